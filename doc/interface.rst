@@ -1,0 +1,721 @@
+Roding-CICQ interface specification
+===================================
+
+This document says what is seen at the ports and registers of one instance
+(``rdg_cicq``) and of the chip top (``rdg_chip``, four instances). A
+testbench and a reference model are written from it alone. Where the RTL and
+this document disagree, this document decides which one is fixed.
+
+An instance owns one multicast group of ``NUM_OUTPUTS`` outputs and sees the
+header channels of all ``NUM_INPUTS`` inputs. Crosspoint (i, o) is input row
+i and local output o. The global port number of local output o in group g is
+``g * NUM_OUTPUTS + o``. Input port i and output port i belong to the same
+line card, so the egress credit field that arrives on header channel i
+reports on output port i, and the egress header that leaves on output port
+i carries an ingress credit update for input i.
+
+Parameters
+----------
+
+All sizes come from ``rdg_pkg``. A build selects its size with a define.
+
+============== ========= =========== ========== ========================================
+name           full size chip test   layout     meaning
+============== ========= =========== ========== ========================================
+NUM_INPUTS     64        16          16         input rows seen by an instance
+NUM_OUTPUTS    16        4           16         outputs owned by an instance
+XP_DEPTH       128       32          32         cell locations per crosspoint
+MC_AREA_MAX    64        16          16         largest multicast area (XP_DEPTH / 2)
+NUM_GROUPS     4         4           4          instances in a chip
+NUM_PORTS      64        16          64         NUM_GROUPS * NUM_OUTPUTS
+NUM_CLASSES    8         8           8          classes of service
+NUM_SUBPORTS   4         4           4          sub-ports per port
+SLOT_CYCLES    8         8           8          clocks per cell slot
+BANK_ROWS      4         4           4          input rows per queue bank
+NUM_DOMAINS    260       68          260        flow-control domains per input
+define         (none)    RDG_SIZE_   RDG_SIZE_
+                         CHIPTEST    LAYOUT
+============== ========= =========== ========== ========================================
+
+Input port numbers run from 0 to ``NUM_INPUTS - 1``. The inputs whose port
+numbers instance g owns are ``g * NUM_OUTPUTS`` to ``g * NUM_OUTPUTS +
+NUM_OUTPUTS - 1``; we call them its local inputs.
+
+Clock, reset and slot
+---------------------
+
+An instance has one clock (``clk_i``, 533 MHz) and one active-low reset
+(``rst_ni``). The reset is asserted asynchronously and must be deasserted
+synchronously to ``clk_i``; the integrator provides the synchronizer. APB
+runs on the same clock and reset. The chip top drives the same clock, reset
+and slot strobe to all four instances.
+
+A slot is eight clocks, numbered phase 0 to 7. ``slot_sync_i`` is a one-clock
+pulse, and the clock in which it is high is phase 0. It may come every slot
+or every few slots. The first pulse after reset aligns the phase counter
+silently. A later pulse that arrives when the counter is not at phase 0
+counts in ``CNT_SLOT_PHASE``, sets ``IRQ_STATUS.SLOT_PHASE`` and realigns the
+counter. Until the first pulse the instance is unaligned: it ignores the
+header channels and the exchange, and every valid output stays low.
+
+Slot phases of the ports
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every port group is sampled or driven in one fixed phase. "Valid during
+phase k" means the output is driven from a register during the clock of
+phase k and its valid bit is low in the other seven clocks. "Sampled in
+phase k" means the instance captures the input at the clock edge that ends
+phase k.
+
+====================== ========= ================ =========================================
+port group             direction phase            slot
+====================== ========= ================ =========================================
+header channels        in        sampled in 5     t (the header slot)
+egress credit fields   in        sampled in 5     every slot
+store commands         out       valid during 1   t + 1 for a header of slot t
+retrieve commands      out       valid during 3   t + 2 for a header departing in t + 1
+egress headers         out       valid during 3   every slot; a cell header when a cell
+                                                  departs, else an idle header
+exchange out           out       valid during 5   every slot
+exchange in            in        sampled in 6     every slot
+APB                    in/out    any clock        zero wait states
+====================== ========= ================ =========================================
+
+The egress header phase (3) comes before the header sampling phase (5), so a
+credit can be spent in the slot in which it leaves. The ingress interface has
+phases 3 to 5 to turn a credit into a header, which is what a delay line of
+zero slots means.
+
+Fixed slot offsets
+~~~~~~~~~~~~~~~~~~
+
+For a header sampled in slot t that finds its queue empty and its output
+free to serve it:
+
+=================================== ===================================
+event                               when
+=================================== ===================================
+allocation, queueing, flags set     slot t (phase 7)
+store command                       slot t + 1, phase 1
+departure decision                  slot t + 1 (phases 0 to 3)
+retrieve command, egress header     slot t + 2, phase 3
+unicast credit in an egress header  slot t + 2, phase 3 (local input or
+                                    through the exchange)
+multicast credit (last copy)        slot t + 3, phase 3
+=================================== ===================================
+
+A departure decided in slot u always gives its retrieve command and egress
+header in slot u + 1, and the credit of a unicast location it frees leaves in
+the egress header of slot u + 1, whether the input's coalescer is local or in
+another instance. A multicast location is freed when its last copy departs,
+and its credit leaves one slot later (slot u + 2), because the release is
+found only after the pointer memory gives the copy's address.
+
+The round trip
+~~~~~~~~~~~~~~
+
+The round trip of a domain counts from the slot in which the ingress
+interface sends a cell to the slot in which it can spend that cell's credit
+again, when the cell departs at once (as in section 4.3 of the reference
+paper on the 4-Tb/s CICQ switch). The core's share is two slots on every
+unicast path: the header of slot t departs in slot t + 1 and its credit
+leaves in slot t + 2. The header and credit delay lines outside the core add
+the rest, so a round trip of R slots is two delay lines of total length
+R - 2. A round trip of 2 is two delay lines of zero. With a credit limit
+equal to the round trip a single unicast flow keeps its output busy every
+slot. Multicast domains have a core share of three slots.
+
+Formats
+-------
+
+All multi-bit fields are sent most significant bit first, and bit 31 is the
+first bit of a 32-bit word.
+
+Cell header (header channels)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===== ======== ==============================================================
+bits  field    meaning
+===== ======== ==============================================================
+31    type     0 unicast, 1 multicast
+30:29 group    the multicast group (instance) the bitmap refers to
+28:13 bitmap   one bit per output of the group, bit 13 is output 0
+12:10 class    class of service, 0 is the highest strict priority
+9:8   subport  destination sub-port (unicast in sub-port mode)
+7:0   crc      CRC-8 over bits 31:8
+===== ======== ==============================================================
+
+The CRC-8 uses the polynomial x^8 + x^2 + x + 1 (0x07), initial value 0xFF,
+no reflection and no final XOR, over the 24 bits 31:8 from bit 31 down. The
+definition and an example are in the CRC document (doc/crc.rst). A unicast
+header has exactly one bitmap bit set. Bitmap bits at or above
+``NUM_OUTPUTS`` must be zero. For an output in port mode the sub-port field
+is ignored and taken as 0. A multicast header carries sub-port 0.
+
+Egress credit field (header channels)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===== ======== ==============================================================
+bits  field    meaning
+===== ======== ==============================================================
+15:13 area     0 to 3 sub-port areas, 4 the multicast area; 5 to 7 are
+               invalid
+12:5  total    running total of freed egress locations of the area, modulo 256
+4     empty    the area of the egress buffer is empty
+3:0   check    CRC-4 over bits 15:4
+===== ======== ==============================================================
+
+The CRC-4 uses x^4 + x + 1 (0x3), initial value 0xF, no reflection and no
+final XOR, so an all-zero field fails the check. The field is sampled every
+slot, whether or not the header is valid. Only the instance that owns output
+i reads the field of channel i, and it ignores the field while port i is
+disabled. In port mode unicast cells use area 0.
+
+The egress interface must report every slot. Areas whose total changed since
+they were last reported go first, in round-robin order over the five areas.
+Otherwise it reports the next area in round-robin order. One slot in every
+1,024 is a refresh turn that reports the next area of the round robin even
+when another area has changed. A lost field is therefore healed by a later
+one, and a changed area is reported within one slot unless another area also
+changed.
+
+Egress header (egress header ports)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An egress header port has a 32-bit header and a cell valid bit, both valid
+during phase 3 of every slot once the instance is aligned. The header always
+carries an ingress credit update. With cell valid low it is an idle header
+and its type, class and sub-port are zero.
+
+===== ======== ==============================================================
+bits  field    meaning
+===== ======== ==============================================================
+31    type     type of the departing cell
+30    revoke   1: the interface sets the domain's credit count to zero
+29:21 domain   the ingress domain of the update
+20:13 total    the domain's running total of returned credits, modulo 256
+12:10 class    class of the departing cell
+9:8   subport  sub-port of the departing cell (0 for multicast and port mode)
+7:0   crc      CRC-8 over bits 31:8, as for the cell header
+===== ======== ==============================================================
+
+An ingress interface has one domain per (output port, sub-port) and one
+multicast domain per group. Domain number ``p * 4 + s`` is output port p,
+sub-port s. In port mode only sub-port 0 is used. Domain number
+``NUM_PORTS * 4 + g`` is the multicast domain of group g.
+
+The interface keeps, per domain, a credit count C and the last total it saw,
+L. On a good update (domain d, total T, revoke r) with a correct CRC:
+
+* if r is 1: C[d] = 0 and L[d] = T;
+* otherwise: C[d] = C[d] + ((T - L[d]) mod 256) and L[d] = T.
+
+An egress header with a bad CRC is dropped by the interface. Sending a cell
+to domain d needs C[d] > 0 and decrements C[d]. At power-up an interface has
+C = 0 and L = 0 for every domain.
+
+Store command
+~~~~~~~~~~~~~
+
+One per input row, valid during phase 1 of slot t + 1 for a header accepted
+in slot t. No store command is issued for a dropped header.
+
+========= ============== =====================================================
+field     width          meaning
+========= ============== =====================================================
+valid     1
+type      1              0 unicast, 1 multicast
+fanout    NUM_OUTPUTS    one bit per local output; one bit for unicast
+addr      log2 XP_DEPTH  location in each crosspoint of the fan-out
+========= ============== =====================================================
+
+Retrieve command
+~~~~~~~~~~~~~~~~
+
+One per local output, valid during phase 3 of slot u + 1 for a departure
+decided in slot u.
+
+========= ============== =====================================================
+field     width          meaning
+========= ============== =====================================================
+valid     1
+type      1              0 unicast, 1 multicast
+row       log2 NUM_INPUTS input row of the crosspoint
+addr      log2 XP_DEPTH  location
+========= ============== =====================================================
+
+The data slices may reuse a location for a new store only after its retrieve
+command. The core never allocates a location freed by the decision of slot u
+to a header of slot u or earlier, so the new store command (slot u + 2 at
+the earliest) follows the retrieve command (slot u + 1).
+
+Exchange
+~~~~~~~~
+
+Each instance drives one exchange bus (``xch_o``), valid during phase 5 of
+every slot, and receives the buses of the three others (``xch_i[0..2]``),
+sampled in phase 6. Input j of instance k comes from instance (k + 1 + j) mod
+4. The chip top registers each bus once (one clock, phase 5 to phase 6).
+Every record has its own SEC-DED code (extended Hamming, doc/secded.rst), so
+a single error is corrected and a double error is detected per record.
+The receiver always accepts: every record lands in a counter of its own, so
+the exchange has no backpressure and never drops a record.
+
+================ ================================ ================================
+record           content                          meaning
+================ ================================ ================================
+uc[o] (one per   valid, row, sub-port             output o of the sender departed a
+local output)                                     unicast cell of this input row in
+                                                  this slot; one credit of domain
+                                                  (sender's port of o, sub-port)
+mc[o] (one per   valid, row                       a multicast address of this row
+local output)                                     was released through output o's
+                                                  departure in the previous slot
+immediate        one bit per input row, in        a good multicast header of this
+                 chunks of 16 bits                row with an empty filtered fan-out
+                                                  arrived in the previous slot
+ctrl (one)       kind (none, revoke, grant),      revoke or grant of the sender's
+                 scope (domain, output, input),   domains of one input row
+                 mc, row, output, sub-port,
+                 amount
+================ ================================ ================================
+
+The packed layout of the bus is ``rdg_pkg::xch_bus_t``: the code words are
+the data bits followed by the check bits, with uc[NUM_OUTPUTS-1] first. Each
+instance also keeps its own bus and uses its records for its local inputs
+with the same timing as a peer's. A single error in a record is corrected and
+counted in ``CNT_XCH_SINGLE``. A double error drops the record, counts in
+``CNT_XCH_DOUBLE`` and sets the fatal ``IRQ_STATUS.XCH_DOUBLE``; software
+recovers with a resync of the affected ports.
+
+Credit flow
+-----------
+
+Departures and records
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every freed location is one credit of its domain. A unicast departure frees
+its location at once, and its record names (row, sub-port) on the lane of
+its output. A multicast location is freed when its last copy departs, and
+its record names its row on the lane of the output whose departure cleared
+the last fan-out bit (the lowest numbered one when several clear in one
+slot). A multicast header whose filtered fan-out is empty frees nothing, but
+it counts as one immediate release of its row, because the interface spent a
+credit on it.
+
+Coalescer
+~~~~~~~~~
+
+Instance g keeps the coalescer of its local inputs. Per local input and
+domain it holds a running total T (mod 256), a frozen flag and a count of
+revoke repeats still to send. Each record of a non-frozen domain adds one to
+T (a multicast domain adds its count of records of the slot). A record of a
+frozen domain is absorbed and does not change T. All records of a slot land
+at the end of phase 7 of the slot in which they are on the exchange.
+
+Each slot, the egress header of local output o carries exactly one update
+for local input o, picked at phase 0 of the slot from the state at the end of
+the previous slot, in this order:
+
+1. A refresh turn, once every ``REFRESH_PERIOD`` slots: the next domain of
+   the refresh round robin.
+2. A frozen domain with revoke repeats left, in round-robin order. The update
+   carries revoke = 1 and one repeat is used.
+3. A changed, non-frozen domain, in round-robin order.
+4. Otherwise a refresh of the next domain of the refresh round robin.
+
+An update names the domain and its total T, with revoke equal to its frozen
+flag. A refresh of a frozen domain is therefore a repeated revoke. A revoke
+arrives at the interface within ``REVOKE_REPEATS`` slots of being issued
+when no update is lost, and a lost update or revoke is healed within one
+refresh cycle of ``NUM_DOMAINS * REFRESH_PERIOD`` slots.
+
+Revoke and grant
+~~~~~~~~~~~~~~~~
+
+A revoke of a set of domains (one domain, the unicast domains of one output,
+or every domain of one input in the sender's group) sets frozen and
+``REVOKE_REPEATS`` (2) repeats on each. A grant of amount A to one domain
+adds A to T, clears frozen and its repeats, and marks the domain changed. A
+control record takes effect before the credit records of the same slot.
+
+After reset every domain is frozen with its repeats set and T = 0. When a
+port becomes enabled, the instance that owns each affected crosspoint waits
+``DRAIN_TIME`` slots and then grants each newly live domain its limit, one
+grant per slot on its control record. A domain (i, p, s) is live when input
+i and port p are both enabled, and a multicast domain (i, g) is live when
+input i is enabled and its multicast area is not zero.
+
+The limit of unicast domain (i, p, s) is ``min(UC_LIMIT[p], area)``, where
+the area is ``XP_DEPTH - MC_AREA[i]`` in port mode and ``floor((XP_DEPTH -
+MC_AREA[i]) / 4)`` in sub-port mode. The limit of multicast domain (i, g) is
+``min(MC_LIMIT[i], MC_AREA[i])``.
+
+``DRAIN_TIME`` must be at least the round trip plus ``REVOKE_REPEATS *
+NUM_DOMAINS`` slots, so that the revokes sent after a reset have reached the
+interface before a grant. Its reset value is 1,024 slots.
+
+Credit invariant
+~~~~~~~~~~~~~~~~
+
+For every live domain outside the window between a revoke and its grant:
+the interface's credits, plus cells in flight to the core, plus occupied
+locations of the domain, plus credits in flight back ((T - L) mod 256 when
+no update was lost) equal the domain's limit.
+
+Arrival path
+------------
+
+A header sampled in slot t is checked in this order, and the first failing
+check decides:
+
+1. Instance unaligned or init sweep running: ignored, not counted.
+2. Input disabled: dropped, ``CNT_DISABLED_INPUT``.
+3. CRC error: dropped, ``CNT_CRC_ERROR`` and the per-input counter,
+   ``IRQ_STATUS.CRC_ERROR``; it also starts a resync of that input's domains
+   in this group.
+4. Group field not this instance's group: ignored, not counted (the header is
+   for another instance).
+5. Malformed (a bitmap bit at or above ``NUM_OUTPUTS``, or a unicast with
+   other than one bitmap bit set): dropped, ``CNT_MALFORMED``.
+6. Bitmap bits of disabled outputs are cleared, and a header that loses a
+   bit counts once in ``CNT_DISABLED_OUTPUT``. A draining output is still enabled. A unicast
+   left with no bit is dropped. A multicast left with no bit counts as an
+   immediate release of its row and ``CNT_MC_EMPTY``.
+7. Unicast: crosspoint fenced: dropped, ``CNT_FENCE_DROP``. Area full
+   (occupancy of its area equal to the area size): credit violation.
+   Multicast: no free address in the row's pool: credit violation. A fenced
+   crosspoint is removed from a multicast fan-out and counted in
+   ``CNT_FENCE_DROP``.
+8. Otherwise the cell is accepted: a location is allocated, the cell is
+   queued, and the store command follows.
+
+A credit violation drops the cell, counts in ``CNT_VIOLATION``, captures the
+first violation's input, output and area in ``VIOLATION_CAPTURE`` and sets
+``IRQ_STATUS.VIOLATION``.
+
+A unicast cell takes the crosspoint's fresh pointer while it is below
+``XP_DEPTH``, starting at ``MC_AREA[i]``, and otherwise the head of the free
+list. It joins queue (sub-port, class) of its crosspoint. A multicast cell
+takes one address below ``MC_AREA[i]`` in every crosspoint of its fan-out and
+joins the multicast queue of its class in each of them.
+
+Departure path
+--------------
+
+Each output decides once per slot among its queues. A queue is eligible when
+it is non-empty, its crosspoint is not fenced, and the egress area of its
+destination has credit. The destinations are the four sub-ports (sub-port 0
+alone in port mode) and multicast. Turns rotate over SP0, MC, SP1, MC, SP2,
+MC, SP3, MC (SP0, MC in port mode), and a turn whose destination has nothing
+eligible passes to the next destination in that order that has, so an output
+idles only when nothing is eligible. The turn pointer advances past the
+destination served.
+
+The class of the destination is picked by strict priority, class 0 first,
+until the multi-layer scheduler is built (``CLASS_MODE`` and
+``CLASS_MIN_BW`` hold its settings). The crosspoint is picked among the
+eligible crosspoints of that destination and class by a smooth weighted
+round robin over ``WRR_WEIGHT`` (1 to 255), kept per output and destination:
+every eligible crosspoint adds its weight to its current value, the largest
+current value wins (lowest row on a tie), and the winner subtracts the sum of
+the eligible weights. Over any window the shares of saturated crosspoints
+follow their weights.
+
+Each decision sends one cell to the egress area of its destination and so
+uses one egress credit. An area has credit while the cells sent minus the
+freed total last reported stays below its limit. When an output becomes
+enabled, or after reset, its areas have no credit until the egress interface
+has reported every area of that output empty; the totals of those reports
+become the base. A report whose total moved further than the cells sent
+since the previous report is an egress overflow: the area is clamped to its
+full limit, ``CNT_EGRESS_OVERFLOW`` counts and ``IRQ_STATUS.EGRESS_OVERFLOW``
+is set. A field with a bad check or an invalid area is dropped and counted in
+``CNT_ECF_ERROR`` with ``IRQ_STATUS.ECF_ERROR``.
+
+Requests that meet
+------------------
+
+========================================= =====================================================
+case                                      outcome
+========================================= =====================================================
+enqueue and dequeue of one queue in a     Both happen. The decision of slot u sees cells whose
+slot                                      headers came in slot u - 1 or earlier. An arrival
+                                          of slot u to a queue that the decision of slot u
+                                          emptied becomes its new head and only cell.
+push and pop of one free list in a slot   Both happen. The allocations of slot u see the
+                                          free list before the pushes of the departures of
+                                          slot u, which join it at the end of the slot.
+area occupancy in a slot                  Allocations of slot u see the occupancy before the
+                                          departures of slot u.
+multicast allocation and release in one   Both happen. An address released in slot u is free
+row and slot                              for allocation from slot u + 1.
+credit record and update of one domain    The update picked at phase 0 of slot u + 1 includes
+                                          every record that landed in slot u.
+revoke and credit record in one slot      The revoke first; the record is absorbed.
+grant and credit record in one slot       The grant first; the record then counts.
+two drain requests                        One drain at a time, in the order of the requests.
+two grants in one slot                    Cannot happen: one control record per instance per
+                                          slot, and each names a domain of its own group.
+========================================= =====================================================
+
+Errors
+------
+
+================================== ===========================================================
+event                              action
+================================== ===========================================================
+header CRC error                   drop; ``CNT_CRC_ERROR``, per-input counter; IRQ CRC_ERROR;
+                                   resync of the input's domains in this group
+egress credit field check error    drop the field; ``CNT_ECF_ERROR``; IRQ ECF_ERROR
+disabled input, disabled output,   drop or clear the bit; ``CNT_DISABLED_INPUT``,
+malformed                          ``CNT_DISABLED_OUTPUT``, ``CNT_MALFORMED``
+unicast area full, multicast pool  credit violation: drop; ``CNT_VIOLATION``; capture; IRQ
+empty                              VIOLATION
+egress report beyond the limit     clamp; ``CNT_EGRESS_OVERFLOW``; IRQ EGRESS_OVERFLOW
+memory single-bit error            correct, write back; ``CNT_RAM_SINGLE``
+memory double-bit error            capture bank and word in ``RAM_ERROR_CAPTURE``; IRQ
+                                   RAM_DOUBLE (fatal); fence the crosspoint from arbitration
+                                   and allocation, arrivals to it dropped and counted in
+                                   ``CNT_FENCE_DROP``; a drain covering it reinitializes it
+                                   and counts its lost cells in ``CNT_CELLS_LOST``
+exchange single-bit error          correct; ``CNT_XCH_SINGLE``
+exchange double-bit error          drop the record; ``CNT_XCH_DOUBLE``; IRQ XCH_DOUBLE (fatal)
+slot strobe out of phase           ``CNT_SLOT_PHASE``; IRQ SLOT_PHASE; realign
+drain time-out                     abort; ``CNT_DRAIN_ABORT``; IRQ DRAIN_ABORT
+================================== ===========================================================
+
+Reset
+-----
+
+A reset of ``rst_ni`` resets every register of the instance:
+
+* configuration registers to their reset values, so every port is disabled;
+* counters to zero, captures invalid, interrupt status clear;
+* queue flags empty, fences clear, free lists empty, fresh pointers at the
+  multicast area, area counters zero; the link and pointer memories are not
+  reset, and an init sweep writes every word with valid check bits in the
+  first ``XP_DEPTH + 8`` clocks after reset (``STATUS.INIT_DONE``);
+* coalescer totals zero, every domain frozen with its revoke repeats set;
+* egress credit trackers waiting for every area to report empty;
+* the slot phase counter unaligned.
+
+Cells queued before a reset are lost, and the ingress interface learns of it
+through the revokes. While ``rst_ni`` is low no port accepts a transfer:
+header channels, the exchange and APB are ignored, and every valid output is
+low. In the first clock after reset an APB access completes with zero wait
+states: a read returns the register's reset value and a write takes effect.
+A port enable written during the init sweep takes effect when the sweep
+ends.
+
+Registers
+---------
+
+The APB4 slave has a 16-bit byte address (``paddr_i[15:0]``), 32-bit data,
+``pstrb_i`` honoured per byte, and ``pready_o`` always high. An access to an
+unmapped address completes with ``pslverr_o`` high and reads zero. Counters
+are 32-bit and saturate, and a write of any value clears one. Limit and weight
+fields hold 1 to 255, and a write of 0 stores 1. Shadowed registers are
+written and read at their shadow; ``COMMIT`` moves every shadow to its live
+copy at the next slot boundary.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+====== =================== ====== ============ =================================================
+offset name                access reset        fields
+====== =================== ====== ============ =================================================
+0x000  ID                  RO     0x52444701   block identifier and version
+0x004  CONFIG              RO     size         [7:0] NUM_INPUTS, [15:8] NUM_OUTPUTS,
+                                               [23:16] XP_DEPTH - 1, [25:24] group
+0x008  STATUS              RO     0            [0] INIT_DONE, [1] ALIGNED, [2] DRAIN_BUSY,
+                                               [3] GRANT_BUSY
+0x00C  COMMIT              RW     0            [0] commit shadows at the next slot boundary;
+                                               reads 1 until done
+0x010  PORT_EN_LO          RW     0            ports 31 to 0 enabled (input, and output if
+                                               owned)
+0x014  PORT_EN_HI          RW     0            ports 63 to 32
+0x018  SUBPORT_MODE        RW     0            [o] local output o in sub-port mode
+0x01C  REFRESH_PERIOD      RW     1024         [15:0] slots between refresh turns (0 reads
+                                               as 1)
+0x020  DRAIN_TIME          RW     1024         [19:0] slots
+0x024  DRAIN_TIMEOUT       RW     0x10000      [23:0] slots
+0x028  DRAIN_REQ           RW     0            [2:0] operation (1 mode change, 2 multicast
+                                               resize, 3 enable change, 4 resync), [13:8]
+                                               port, [23:16] value; a write queues it
+0x02C  DRAIN_STATUS        RO     0            [0] busy, [1] last aborted, [15:8] queued
+0x030  SCRUB_CTRL          RW     1            [0] scrubber enabled
+0x034  ERR_INJECT          RW     0            [0] arm, [1] pointer memory, [2] double,
+                                               [15:8] bank, [23:16] bit; flips bits of the
+                                               bank's next write, clears when done
+0x040  IRQ_STATUS          W1C    0            see below
+0x044  IRQ_ENABLE          RW     0            same bits; ``irq_o`` = OR of status and enable
+0x048  IRQ_TEST            WO     0            a write sets the written status bits
+0x050  VIOLATION_CAPTURE   RO     0            [31] valid, [21:16] row, [11:8] output,
+                                               [2:0] area; a write clears
+0x054  RAM_ERROR_CAPTURE   RO     0            [31] valid, [30] pointer memory, [21:16]
+                                               row, [11:8] output, [7:0] word; a write clears
+====== =================== ====== ============ =================================================
+
+Interrupt bits: [0] CRC_ERROR, [1] ECF_ERROR, [2] VIOLATION, [3]
+EGRESS_OVERFLOW, [4] RAM_DOUBLE (fatal), [5] XCH_DOUBLE (fatal), [6]
+SLOT_PHASE, [7] DRAIN_DONE, [8] DRAIN_ABORT.
+
+Counters
+~~~~~~~~
+
+====== =================== =====================================================
+offset name                counts
+====== =================== =====================================================
+0x100  CNT_CRC_ERROR       headers with a CRC error
+0x104  CNT_DISABLED_INPUT  headers from disabled inputs
+0x108  CNT_DISABLED_OUTPUT headers with a bit of a disabled output cleared
+0x10C  CNT_MALFORMED       malformed headers
+0x110  CNT_VIOLATION       credit violations
+0x114  CNT_FENCE_DROP      arrivals to fenced crosspoints
+0x118  CNT_ECF_ERROR       egress credit fields with a bad check
+0x11C  CNT_EGRESS_OVERFLOW egress reports beyond the limit
+0x120  CNT_RAM_SINGLE      corrected memory errors
+0x124  CNT_RAM_DOUBLE      detected double memory errors
+0x128  CNT_XCH_SINGLE      corrected exchange records
+0x12C  CNT_XCH_DOUBLE      exchange records with a double error
+0x130  CNT_SLOT_PHASE      slot strobes out of phase
+0x134  CNT_MC_EMPTY        multicast headers with an empty filtered fan-out
+0x138  CNT_CELLS_LOST      cells lost when a fenced crosspoint is reinitialized
+0x13C  CNT_DRAIN_ABORT     drains aborted by the time-out
+0x140  CNT_ARRIVALS        accepted cells
+0x144  CNT_DEPARTURES      departures (retrieve commands)
+0x200  CNT_CRC_INPUT[i]    per input i, at 0x200 + 4 i, CRC errors
+====== =================== =====================================================
+
+Tables
+~~~~~~
+
+====== =================== ====== ===== =============================================
+offset name                access reset fields
+====== =================== ====== ===== =============================================
+0x300  MC_AREA[i]          RW     0     at 0x300 + 4 i: [6:0] multicast area of row i,
+                                        0 to MC_AREA_MAX
+0x400  MC_LIMIT[i]         RW     1     at 0x400 + 4 i: [7:0] multicast credit limit
+0x500  UC_LIMIT[o]         RW     1     at 0x500 + 4 o: [7:0] unicast credit limit of
+                                        local output o
+0x580  EG_LIMIT[o]         RW     1     at 0x580 + 8 o: [7:0] area 0, [15:8] area 1,
+                                        [23:16] area 2, [31:24] area 3; at
+                                        0x584 + 8 o: [7:0] multicast area
+0x600  CLASS_MODE[o]       RW sh  0xFF  at 0x600 + 16 o: [c] class c strict
+0x604  CLASS_MIN_BW[o]     RW sh  0     at 0x604 + 16 o and 0x608 + 16 o: one byte per
+                                        class, in 1/256 of the destination's service
+0x800  FENCE[o]            RO     0     at 0x800 + 8 o (rows 31 to 0) and 0x804 + 8 o
+                                        (rows 63 to 32): fenced crosspoints of output o
+0x1000 WRR_WEIGHT          RW sh  1     weight of crosspoint (i, o) in byte
+                                        (o * NUM_INPUTS + i) of the table
+====== =================== ====== ===== =============================================
+
+``sh`` marks a shadowed register. ``SUBPORT_MODE``, ``MC_AREA`` and the
+disabling of a port take effect through the drain sequencer. While it is not
+built, a write to them takes effect at once and software changes them only
+while the ports concerned are disabled.
+
+The C register header for software is ``sw/rdg_regs.h``.
+
+Chip top
+--------
+
+``rdg_chip`` holds four instances with group straps 0 to 3. It broadcasts
+the header channels and the slot strobe to all four, collects the store
+commands of each instance (``NUM_GROUPS * NUM_INPUTS`` store command ports,
+instance g's at index g), the retrieve commands and egress headers of each
+output port (port p from instance p / NUM_OUTPUTS), and registers the
+exchange buses once. Its APB slave has an 18-bit address, and bits 17:16
+select the instance. ``irq_o`` is the OR of the four interrupts.
+
+Ports of rdg_cicq
+-----------------
+
+================== ====== ======================================= ===================================
+port               dir    type                                    meaning
+================== ====== ======================================= ===================================
+clk_i              in     logic
+rst_ni             in     logic
+group_id_i         in     logic [1:0]                             group strap
+slot_sync_i        in     logic                                   phase 0 strobe
+hdr_valid_i        in     logic [NUM_INPUTS-1:0]                  header channels
+hdr_i              in     cell_header_t [NUM_INPUTS-1:0]
+egress_field_i     in     egress_field_t [NUM_INPUTS-1:0]
+store_cmd_o        out    store_cmd_t [NUM_INPUTS-1:0]
+retrieve_cmd_o     out    retrieve_cmd_t [NUM_OUTPUTS-1:0]
+egress_valid_o     out    logic [NUM_OUTPUTS-1:0]                 cell valid of the egress header
+egress_hdr_o       out    egress_header_t [NUM_OUTPUTS-1:0]
+xch_o              out    xch_bus_t
+xch_i              in     xch_bus_t [2:0]
+paddr_i            in     logic [15:0]                            APB4
+psel_i, penable_i, in     logic
+pwrite_i
+pwdata_i           in     logic [31:0]
+pstrb_i            in     logic [3:0]
+pprot_i            in     logic [2:0]                             ignored
+prdata_o           out    logic [31:0]
+pready_o           out    logic
+pslverr_o          out    logic
+irq_o              out    logic                                   level interrupt
+================== ====== ======================================= ===================================
+
+``rdg_chip`` has the same ports, with ``NUM_GROUPS * NUM_INPUTS`` store
+commands, ``NUM_PORTS`` retrieve commands and egress headers, no exchange
+ports, no group strap and an 18-bit ``paddr_i``.
+
+Unit interfaces
+---------------
+
+This part is internal to the instance. It fixes the records that pass
+between units and the phase in which each is valid, so that the units can be
+built and tested apart. The types are in ``rdg_pkg``. Every unit gets
+``clk_i``, ``rst_ni``, the one-hot phase ``phase_i[7:0]`` and ``aligned_i``
+from ``rdg_slot_timer``. A record "valid during phase k" comes from a
+register and is read at the clock edge that ends phase k.
+
+=================== ==================== ======================= ============= ==========================
+from                to                   record                  valid during  content
+=================== ==================== ======================= ============= ==========================
+rdg_slot_timer      all units            phase, aligned          every clock   one-hot phase
+rdg_hdr_rx          rdg_qm               arrival_t [NUM_INPUTS]  7             checked, filtered cells
+rdg_hdr_rx          rdg_ecrd             egress_report_t         7             good egress fields of
+                                         [NUM_OUTPUTS]                         the local outputs
+rdg_hdr_rx          rdg_icrd, rdg_mcam   immediate [NUM_INPUTS]  7             empty multicast fan-out
+rdg_mcam            rdg_qm               mc_alloc_t              7             multicast address of the
+                                         [NUM_INPUTS]                          row's arrival
+rdg_qm              rdg_dsc              store_cmd_t             0 (slot t+1)  accepted cells
+                                         [NUM_INPUTS]
+rdg_qm              rdg_oarb             nonempty [o][i][q],     every clock   flags, read at phase 0
+                                         fence [o][i]
+rdg_ecrd            rdg_oarb             area_credit [o][a]      every clock   area has credit, read at
+                                                                               phase 0
+rdg_oarb            rdg_qm, rdg_ecrd,    decision_t              4             one decision per output
+                    rdg_icrd
+rdg_qm              rdg_dsc, rdg_ehb,    dequeue_t               7             the departing cell and its
+                    rdg_mcam             [NUM_OUTPUTS]                         address
+rdg_icrd            rdg_fcx              xch_records_t           4             this slot's own records
+rdg_fcx             rdg_icrd             xch_records_t [4]       7             own (index 0) and peers'
+                                                                               records, decoded
+rdg_icrd            rdg_ehb              credit_update_t         2             update for the local input
+                                         [NUM_OUTPUTS]                         of each local output
+rdg_dsc             ports                store, retrieve         1, 3
+rdg_ehb             ports                egress headers          3
+rdg_csr             all units            configuration           every clock   live copies
+all units           rdg_csr              event vectors           one clock     one bit per event and
+                                                                               unit index, counted
+=================== ==================== ======================= ============= ==========================
+
+The queue manager clears the non-empty flag of the decided queue at the end
+of phase 4 when its last-cell flag is set, and it refreshes the last-cell
+flags of that queue before phase 0 of the next slot. The egress credit
+tracker counts the decided cell at the end of phase 4. The arbiter therefore
+sees both at its next sampling. Arrivals set their flags at the end of phase
+7. The occupancy decrement and the free-list push of a departure in slot u
+take effect at the end of phase 7 of slot u, after the allocations of that
+phase.
+
+Multicast records of a departure in slot u go on the exchange in slot u + 1
+(``rdg_mcam`` hands them to ``rdg_icrd`` during phase 4 of slot u + 1), and
+immediate releases found at phase 7 of slot t go on the exchange in slot
+t + 1.

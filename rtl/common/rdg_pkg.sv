@@ -1,0 +1,294 @@
+// Roding-CICQ shared parameters, formats and inter-unit records
+package rdg_pkg;
+
+  // Build sizes
+`ifdef RDG_SIZE_CHIPTEST
+  localparam int unsigned NUM_INPUTS = 16;
+  localparam int unsigned NUM_OUTPUTS = 4;
+  localparam int unsigned XP_DEPTH = 32;
+`elsif RDG_SIZE_LAYOUT
+  localparam int unsigned NUM_INPUTS = 16;
+  localparam int unsigned NUM_OUTPUTS = 16;
+  localparam int unsigned XP_DEPTH = 32;
+`else
+  localparam int unsigned NUM_INPUTS = 64;
+  localparam int unsigned NUM_OUTPUTS = 16;
+  localparam int unsigned XP_DEPTH = 128;
+`endif
+
+  localparam int unsigned NUM_GROUPS = 4;
+  localparam int unsigned NUM_PORTS = NUM_GROUPS * NUM_OUTPUTS;
+  localparam int unsigned MC_AREA_MAX = XP_DEPTH / 2;
+  localparam int unsigned NUM_CLASSES = 8;
+  localparam int unsigned NUM_SUBPORTS = 4;
+  localparam int unsigned SLOT_CYCLES = 8;
+  localparam int unsigned BANK_ROWS = 4;
+  localparam int unsigned NUM_BANK_GROUPS = NUM_INPUTS / BANK_ROWS;
+
+  // Queues of one crosspoint: 32 unicast (sub-port, class), then 8 multicast (class)
+  localparam int unsigned UC_QUEUES = NUM_SUBPORTS * NUM_CLASSES;
+  localparam int unsigned MC_QUEUES = NUM_CLASSES;
+  localparam int unsigned XP_QUEUES = UC_QUEUES + MC_QUEUES;
+
+  // Egress areas of an output: four sub-ports and multicast
+  localparam int unsigned NUM_AREAS = NUM_SUBPORTS + 1;
+  localparam int unsigned MC_AREA_INDEX = NUM_SUBPORTS;
+
+  // Ingress flow-control domains of one input
+  localparam int unsigned NUM_DOMAINS = NUM_PORTS * NUM_SUBPORTS + NUM_GROUPS;
+  localparam int unsigned MC_DOMAIN_BASE = NUM_PORTS * NUM_SUBPORTS;
+
+  // Widths
+  localparam int unsigned INPUT_W = $clog2(NUM_INPUTS);
+  localparam int unsigned OUTPUT_W = (NUM_OUTPUTS > 1) ? $clog2(NUM_OUTPUTS) : 1;
+  localparam int unsigned PORT_W = $clog2(NUM_PORTS);
+  localparam int unsigned GROUP_W = 2;
+  localparam int unsigned ADDR_W = $clog2(XP_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(XP_DEPTH + 1);
+  localparam int unsigned CLASS_W = 3;
+  localparam int unsigned SUBPORT_W = 2;
+  localparam int unsigned AREA_W = 3;
+  localparam int unsigned QUEUE_W = $clog2(XP_QUEUES);
+  localparam int unsigned PHASE_W = $clog2(SLOT_CYCLES);
+  localparam int unsigned BANK_ROW_W = $clog2(BANK_ROWS);
+  localparam int unsigned TOTAL_W = 8;
+  localparam int unsigned LIMIT_W = 8;
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned DOMAIN_FIELD_W = 9;
+  localparam int unsigned DOMAIN_W = $clog2(NUM_DOMAINS);
+  localparam int unsigned BITMAP_W = 16;
+
+  // Slot phases: fixed offsets of every port group inside the slot
+  localparam int unsigned PH_STORE = 1;
+  localparam int unsigned PH_DECIDE_START = 0;
+  localparam int unsigned PH_DECISION = 4;
+  localparam int unsigned PH_EGRESS = 3;
+  localparam int unsigned PH_XCH_OUT = 5;
+  localparam int unsigned PH_XCH_IN = 6;
+  localparam int unsigned PH_HEADER = 5;
+  localparam int unsigned PH_ARRIVAL = 7;
+  localparam int unsigned PH_DEQUEUE = 7;
+  localparam int unsigned PH_CREDIT_UPDATE = 2;
+  localparam int unsigned PH_RECORD = 7;
+
+  // Cell header on the header channels (32 bits)
+  typedef enum logic {
+    CELL_UNICAST   = 1'b0,
+    CELL_MULTICAST = 1'b1
+  } cell_type_e;
+
+  typedef struct packed {
+    cell_type_e            cell_type;
+    logic [GROUP_W-1:0]    group;
+    logic [BITMAP_W-1:0]   bitmap;
+    logic [CLASS_W-1:0]    cls;
+    logic [SUBPORT_W-1:0]  subport;
+    logic [7:0]            crc;
+  } cell_header_t;
+
+  // Egress credit field on the header channels (16 bits)
+  typedef struct packed {
+    logic [AREA_W-1:0]     area;
+    logic [TOTAL_W-1:0]    total;
+    logic                  empty;
+    logic [3:0]            check;
+  } egress_field_t;
+
+  // Ingress credit update carried in the egress header (18 bits)
+  typedef struct packed {
+    logic                       revoke;
+    logic [DOMAIN_FIELD_W-1:0]  domain;
+    logic [TOTAL_W-1:0]         total;
+  } credit_update_t;
+
+  // Egress header (32 bits)
+  typedef struct packed {
+    cell_type_e            cell_type;
+    credit_update_t        update;
+    logic [CLASS_W-1:0]    cls;
+    logic [SUBPORT_W-1:0]  subport;
+    logic [7:0]            crc;
+  } egress_header_t;
+
+  localparam logic [7:0] CRC8_POLY = 8'h07;
+  localparam logic [7:0] CRC8_INIT = 8'hFF;
+  localparam logic [3:0] CRC4_POLY = 4'h3;
+  localparam logic [3:0] CRC4_INIT = 4'hF;
+
+  // Store command (one per input row, phase PH_STORE of slot t+1)
+  typedef struct packed {
+    logic                    valid;
+    cell_type_e              cell_type;
+    logic [NUM_OUTPUTS-1:0]  fanout;
+    logic [ADDR_W-1:0]       addr;
+  } store_cmd_t;
+
+  // Retrieve command (one per output, phase PH_EGRESS of slot t+2)
+  typedef struct packed {
+    logic                  valid;
+    cell_type_e            cell_type;
+    logic [INPUT_W-1:0]    row;
+    logic [ADDR_W-1:0]     addr;
+  } retrieve_cmd_t;
+
+  // Header receiver to queue manager, per input row, valid during PH_ARRIVAL
+  typedef struct packed {
+    logic                    valid;
+    cell_type_e              cell_type;
+    logic [NUM_OUTPUTS-1:0]  fanout;
+    logic [CLASS_W-1:0]      cls;
+    logic [SUBPORT_W-1:0]    subport;
+  } arrival_t;
+
+  // Multicast address manager to queue manager, per input row, valid during PH_ARRIVAL
+  typedef struct packed {
+    logic               valid;
+    logic [ADDR_W-1:0]  addr;
+  } mc_alloc_t;
+
+  // Egress credit report of one output, valid during PH_ARRIVAL
+  typedef struct packed {
+    logic                valid;
+    logic [AREA_W-1:0]   area;
+    logic [TOTAL_W-1:0]  total;
+    logic                empty;
+  } egress_report_t;
+
+  // Arbiter decision, per output, valid during PH_DECISION
+  typedef struct packed {
+    logic                  valid;
+    cell_type_e            cell_type;
+    logic [INPUT_W-1:0]    row;
+    logic [SUBPORT_W-1:0]  subport;
+    logic [CLASS_W-1:0]    cls;
+  } decision_t;
+
+  // Dequeue result, per output, valid during PH_DEQUEUE of the decision slot
+  typedef struct packed {
+    logic                  valid;
+    cell_type_e            cell_type;
+    logic [INPUT_W-1:0]    row;
+    logic [SUBPORT_W-1:0]  subport;
+    logic [CLASS_W-1:0]    cls;
+    logic [ADDR_W-1:0]     addr;
+  } dequeue_t;
+
+  // Credit records
+  typedef struct packed {
+    logic                  valid;
+    logic [INPUT_W-1:0]    row;
+    logic [SUBPORT_W-1:0]  subport;
+  } uc_record_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [INPUT_W-1:0]  row;
+  } mc_record_t;
+
+  typedef enum logic [1:0] {
+    CTRL_NONE   = 2'd0,
+    CTRL_REVOKE = 2'd1,
+    CTRL_GRANT  = 2'd2
+  } ctrl_kind_e;
+
+  typedef enum logic [1:0] {
+    SCOPE_DOMAIN = 2'd0,
+    SCOPE_OUTPUT = 2'd1,
+    SCOPE_INPUT  = 2'd2
+  } ctrl_scope_e;
+
+  typedef struct packed {
+    ctrl_kind_e            kind;
+    ctrl_scope_e           scope;
+    logic                  mc;
+    logic [INPUT_W-1:0]    row;
+    logic [OUTPUT_W-1:0]   output_index;
+    logic [SUBPORT_W-1:0]  subport;
+    logic [LIMIT_W-1:0]    amount;
+  } ctrl_record_t;
+
+  // One instance's records of one slot
+  typedef struct packed {
+    uc_record_t [NUM_OUTPUTS-1:0]  uc;
+    mc_record_t [NUM_OUTPUTS-1:0]  mc;
+    logic [NUM_INPUTS-1:0]         immediate;
+    ctrl_record_t                  ctrl;
+  } xch_records_t;
+
+  // Exchange bus: every record with its own SEC-DED check bits
+  function automatic int unsigned secded_check_bits(int unsigned data_width);
+    int unsigned r;
+    r = 1;
+    while ((1 << r) < data_width + r + 1) r++;
+    return r + 1;
+  endfunction
+
+  localparam int unsigned UC_RECORD_W = $bits(uc_record_t);
+  localparam int unsigned MC_RECORD_W = $bits(mc_record_t);
+  localparam int unsigned CTRL_RECORD_W = $bits(ctrl_record_t);
+  localparam int unsigned IMM_CHUNK_W = 16;
+  localparam int unsigned IMM_CHUNKS = (NUM_INPUTS + IMM_CHUNK_W - 1) / IMM_CHUNK_W;
+  localparam int unsigned UC_CODE_W = UC_RECORD_W + secded_check_bits(UC_RECORD_W);
+  localparam int unsigned MC_CODE_W = MC_RECORD_W + secded_check_bits(MC_RECORD_W);
+  localparam int unsigned CTRL_CODE_W = CTRL_RECORD_W + secded_check_bits(CTRL_RECORD_W);
+  localparam int unsigned IMM_CODE_W = IMM_CHUNK_W + secded_check_bits(IMM_CHUNK_W);
+
+  typedef struct packed {
+    logic [NUM_OUTPUTS-1:0][UC_CODE_W-1:0]  uc;
+    logic [NUM_OUTPUTS-1:0][MC_CODE_W-1:0]  mc;
+    logic [IMM_CHUNKS-1:0][IMM_CODE_W-1:0]  immediate;
+    logic [CTRL_CODE_W-1:0]                 ctrl;
+  } xch_bus_t;
+
+  localparam int unsigned XCH_BUS_W = $bits(xch_bus_t);
+  localparam int unsigned XCH_PEERS = NUM_GROUPS - 1;
+
+  // Per-slot error and count events for the counters
+  typedef struct packed {
+    logic                  valid;
+    logic [INPUT_W-1:0]    row;
+    logic [OUTPUT_W-1:0]   output_index;
+    logic [AREA_W-1:0]     area;
+  } violation_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  pointer_ram;
+    logic [INPUT_W-1:0]    row;
+    logic [OUTPUT_W-1:0]   output_index;
+    logic [ADDR_W:0]       word;
+  } ram_error_t;
+
+  // Sub-port mode of an output
+  typedef enum logic {
+    MODE_PORT    = 1'b0,
+    MODE_SUBPORT = 1'b1
+  } port_mode_e;
+
+  // Helpers
+  function automatic logic [QUEUE_W-1:0] uc_queue(logic [SUBPORT_W-1:0] subport,
+                                                  logic [CLASS_W-1:0] cls);
+    return QUEUE_W'({subport, cls});
+  endfunction
+
+  function automatic logic [QUEUE_W-1:0] mc_queue(logic [CLASS_W-1:0] cls);
+    return QUEUE_W'(UC_QUEUES) + QUEUE_W'(cls);
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] area_size(port_mode_e mode,
+                                                   logic [COUNT_W-1:0] mc_area);
+    logic [COUNT_W-1:0] unicast;
+    unicast = COUNT_W'(XP_DEPTH) - mc_area;
+    return (mode == MODE_SUBPORT) ? (unicast >> 2) : unicast;
+  endfunction
+
+  function automatic logic [DOMAIN_FIELD_W-1:0] uc_domain(logic [PORT_W-1:0] port,
+                                                         logic [SUBPORT_W-1:0] subport);
+    return DOMAIN_FIELD_W'({port, subport});
+  endfunction
+
+  function automatic logic [DOMAIN_FIELD_W-1:0] mc_domain(logic [GROUP_W-1:0] group);
+    return DOMAIN_FIELD_W'(MC_DOMAIN_BASE) + DOMAIN_FIELD_W'(group);
+  endfunction
+
+endpackage
