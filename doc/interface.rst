@@ -433,6 +433,37 @@ full limit, ``CNT_EGRESS_OVERFLOW`` counts and ``IRQ_STATUS.EGRESS_OVERFLOW``
 is set. A field with a bad check or an invalid area is dropped and counted in
 ``CNT_ECF_ERROR`` with ``IRQ_STATUS.ECF_ERROR``.
 
+Drain and resync
+----------------
+
+Software asks for a sub-port mode change, a multicast area resize, a port
+enable change or a resync through ``DRAIN_REQ``. The drain sequencer runs one
+request at a time, in order. Other ports keep running at full rate.
+
+1. Freeze and revoke the affected domains. A mode change of output o affects
+   the unicast domains of column o. A resize of input i's multicast area
+   affects every domain of row i in this instance. A port disable affects
+   its row and its column.
+2. Wait ``DRAIN_TIME`` slots, so that no cell sent under the old credits is
+   still on its way and the revokes have reached the interfaces.
+3. For a mode change or a resize, wait until the affected queues are empty
+   and, for a mode change, until the output's unicast egress credits are
+   back at their limits. For a disable, flush instead: the output takes one
+   cell per slot from its queues and discards it (no retrieve command, no
+   egress credit), and from the start of the flush the output's bit is
+   cleared from arriving multicast headers, with the immediate-release rule
+   when the fan-out becomes empty. Cells of the row in other columns depart
+   normally.
+4. Apply the new setting, reset the affected fresh pointers, free lists and
+   counters, and grant the new limits. A resync skips step 3 and grants the
+   limit minus the occupancy.
+
+A drain that passes ``DRAIN_TIMEOUT`` slots in step 3 is aborted: the old
+setting stays, each affected domain is granted its old limit minus its
+occupancy (as a resync), ``CNT_DRAIN_ABORT`` counts, ``IRQ_STATUS.DRAIN_ABORT``
+is set, and the next request runs. A header CRC error queues a resync of the
+input's domains in this group.
+
 Requests that meet
 ------------------
 

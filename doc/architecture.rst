@@ -1,0 +1,221 @@
+Roding-CICQ architecture
+========================
+
+Roding-CICQ is the control section of a buffered crossbar. The payload is
+striped over separate data-slice chips, so all we keep here is where each
+cell sits and in which order it leaves. One instance owns one multicast group
+of 16 outputs and sees the headers of all 64 inputs, which makes 1,024
+crosspoints of 128 cell locations. Four instances make the chip.
+
+For every accepted header we allocate a location in the right crosspoint,
+link it into a queue and tell the data slices where to store the payload.
+Once per slot every output picks one queued cell, and we tell the data slices
+where to retrieve it and send a rebuilt header to the egress fabric
+interface. The credit for the freed location goes back to the ingress fabric
+interface in the header that leaves on the port with the same number.
+
+The scheme follows section 4.3 of the reference paper on the 4-Tb/s
+single-stage CICQ switch. Its sizes and rates do not apply. What is seen at
+the ports and registers is in the interface specification
+(doc/interface.rst), and this document explains how we get there.
+
+Block diagram
+-------------
+
+::
+
+   header channels (64 x valid, 32-bit header, 16-bit egress field)
+        |
+   rdg_hdr_rx ---- egress reports ----> rdg_ecrd ---- area credit ---+
+        | arrivals                                                    |
+        v                                                             v
+   rdg_qm: 256 x (rdg_ucam + rdg_qm_bank) -- non-empty, fence --> rdg_oarb x 16
+        |  store                 ^   | dequeue           decisions |
+        v                        +---+-----------------------------+
+   rdg_dsc --> store / retrieve commands                           |
+                                                                   v
+   rdg_ehb <-- credit updates -- rdg_icrd <--> rdg_fcx <--> other instances
+        |
+   egress headers (16 x 32 bits)
+
+   rdg_csr (APB4, registers, counters, interrupt)   rdg_slot_timer (phase)
+
+Slot and phases
+---------------
+
+Everything runs on one clock of 533 MHz. A slot is eight clocks, and a phase
+counter that follows ``slot_sync_i`` tells every unit where it is in the
+slot. Each port group has one fixed phase, and each unit hands its records
+to the next in a fixed phase, so the units need no handshakes. The whole
+path of one cell looks like this, counting clocks from the header sampling
+edge at the end of phase 5 of slot t:
+
+======= ================= ===========================================================
+slot    phase             work
+======= ================= ===========================================================
+t       5                 header channels sampled
+t       6                 CRC-8, group filter, enables, malformed check
+t       7                 area check, allocation, non-empty and last-cell flags set
+t+1     0                 arbiter samples flags and egress credit; mask
+t+1     1                 store command out; arbiter destination and class
+t+1     1 to 3            arbiter crosspoint pick (smooth weighted round robin)
+t+1     4                 decision; non-empty cleared from last-cell, egress credit
+                          used; unicast record encoded for the exchange; pointer
+                          memory read of the head
+t+1     5                 exchange bus out; head address decoded
+t+1     6                 exchange bus in (one chip-top register); records decoded;
+                          link read of the next head
+t+1     7                 records land in the coalescer counters; last-cell flag
+                          refreshed; free-list push; dequeue result to the command
+                          units
+t+2     0                 coalescer picks one domain per input
+t+2     1                 picked total read
+t+2     2                 egress header built with its CRC-8
+t+2     3                 retrieve command and egress header out
+t+2     5                 the ingress interface spends the credit on a new header
+======= ================= ===========================================================
+
+This is the budget behind the two-slot core share of the round trip. A
+foreign credit crosses the exchange in the same phases as a local one,
+because every record of a slot travels in parallel on one wide bus (535 bits
+at full size) instead of being serialized over the slot, and local records
+are delayed by the same clock to keep one timing. Each clock above holds at
+most a SEC-DED decode, a counter increment or one level of a 260-way round
+robin, which fits in 1.875 ns at the slow corner.
+
+Multicast credits are the exception. A multicast location is freed when its
+last copy departs, and we only learn the copy's address from the pointer
+memory after the decision. The release is found at phase 7 and goes on the
+exchange one slot later, so multicast domains have a core share of three
+slots.
+
+Arrival path
+------------
+
+``rdg_hdr_rx`` checks the CRC and drops a bad header. It drops a header from
+a disabled input and a malformed header, ignores a header for another group,
+and clears bitmap bits of disabled outputs. A draining output is still
+enabled, because cells on their way to it were sent under valid credits. A
+good multicast whose filtered fan-out is empty allocates nothing and counts
+as one immediate release of its row, because the interface spent a credit on
+it.
+
+Unicast allocation is local to the crosspoint (``rdg_ucam``, one per bank).
+A crosspoint has a fresh pointer that hands out never-used addresses of the
+unicast range [M_i, XP_DEPTH), and a free list of returned addresses
+threaded through its link memory. The split into one or four areas is kept
+by occupancy counters, not by address ranges, so a sub-port mode change
+rewrites no memory. An arrival whose area is already full is a credit
+violation. Since a compliant interface never has more credits than free
+locations, a violation always means a misbehaving interface, a lost revoke
+or a wrong limit.
+
+Multicast allocation is per row. Row i owns addresses [0, M_i) of each of its
+16 crosspoints, and a multicast cell takes the same address in all of them.
+The multicast address manager keeps one fan-out bit per (row, address,
+output) and releases an address when its last bit clears.
+
+Queue manager
+-------------
+
+The queue manager is 256 banks. A bank serves four rows of one column, so it
+sees at most four arrivals and one departure per slot. It keeps 32 unicast
+queues (sub-port, class) and 8 multicast queues (class) per crosspoint as
+linked lists. The link memory has one word per location and one field per
+row, and the pointer memory one word per queue and one field per row, each
+field with its own SEC-DED code. Both are 1R1W register-file macros behind
+``rdg_ram_1r1w``. A fixed eight-phase schedule gives every operation its own
+read and write slot, so nothing ever stalls, and the three spare phases run
+the scrubber. The schedule, and the forwarding between an enqueue and a
+dequeue of one queue in one slot, are in the queue bank document
+(doc/qm_bank.rst) and were model-checked cycle by cycle before the RTL.
+
+The arbiter cannot wait for a RAM read, so each queue has a non-empty flag
+and a last-cell flag in flops. A decision clears the non-empty flag when the
+last-cell flag is set, and the bank refreshes the last-cell flag from the new
+head and the tail before the next decision. Without the last-cell flag a
+one-cell queue would be picked twice in a row, because its only record
+(head equal to tail) sits in the pointer memory.
+
+After reset an init sweep writes every word of both memories with valid
+check bits, so nothing ever reads an unwritten word. A double error fences
+its crosspoint from arbitration and allocation until a drain reinitializes
+it.
+
+Output arbiter
+--------------
+
+Each output has its own arbiter, which decides once per slot in four steps
+spread over phases 0 to 3: mask, destination, class and crosspoint. The mask
+keeps queues that are non-empty, not fenced, and whose egress area has
+credit. The destination follows SP0, MC, SP1, MC, SP2, MC, SP3, MC, but as a
+priority order and not as a schedule: a turn with nothing eligible passes to
+the next destination that has something, so an output idles only when
+nothing at all is eligible. The class is picked by strict priority until the
+multi-layer scheduler is built. The crosspoint is picked by a smooth
+weighted round robin, which interleaves service in proportion to the weights
+instead of serving one crosspoint its whole weight in a row.
+
+Egress credits
+--------------
+
+``rdg_ecrd`` keeps, per output and area, the running total of cells sent and
+the last running total of freed locations reported by the egress interface.
+An area has credit while their difference is below its limit. Because the
+egress interface reports running totals, a lost report is healed by the next
+one. The egress interface reports changed areas first and refreshes the
+others only in the remaining slots and in one slot of every 1,024, so a
+credit limit equal to the round trip keeps a single sub-port busy. When an
+output is enabled, the tracker waits until every area has reported empty and
+takes the reported totals as its base.
+
+Ingress credits and the exchange
+--------------------------------
+
+Every freed location is one credit of its domain. ``rdg_icrd`` turns the
+decisions of the slot into records, one per output, and ``rdg_fcx`` sends
+them with the multicast releases and one control record on the instance's
+exchange bus. Each instance receives the buses of the three others, and the
+coalescer of each instance counts the records of its 16 local inputs, one
+running total per domain. Every counter has a single source, so the records
+of a slot all land at once.
+
+Each slot the egress header of port p carries one update for input p. A
+refresh turn comes once every ``REFRESH_PERIOD`` slots, revokes and their
+repeats come next, then domains whose total changed, and otherwise the next
+domain of the refresh round robin. The refresh turns bound the time in which
+a lost update or revoke is healed, even under full load where some domain
+always changes.
+
+The interface starts with no credits. When a port is enabled, the instance
+that owns each crosspoint waits the drain time and grants every newly live
+domain its limit, which is the smaller of its output's limit and its area.
+A revoke freezes a domain and tells the interface to zero its count, and a
+grant of the limit minus the occupancy unfreezes it. This resync needs no
+empty queues, and it restores credits lost to a bad header or a reset.
+
+Configuration
+-------------
+
+``rdg_csr`` is an APB4 slave with zero wait states. Weights and class
+settings have live and shadow copies, and ``COMMIT`` moves the shadows at the
+next slot boundary, so a decision never sees a half-written set. Settings
+that change the partition of a crosspoint go through the drain sequencer.
+
+Sizes and memories
+------------------
+
+============================ ================= =============================================
+memory                       full instance     organization
+============================ ================= =============================================
+link memory                  256 x 128 x 48    one fakeregfile_128x64 per bank
+pointer memory               256 x 40 x 80     two fakeregfile_64x64 per bank
+non-empty and last-cell      81,920 flops      read by the column's arbiter every slot
+free lists, fresh pointers,  about 50,000      in the unicast address managers
+area counters                flops
+coalescer                    16 x 260 domains  total, frozen, revoke repeats, changed
+============================ ================= =============================================
+
+At the layout size (16 inputs, 32 locations) the link memory maps onto
+fakeregfile_32x46 and the pointer memory onto fakeregfile_64x64, so the bank
+memories never turn into flops.

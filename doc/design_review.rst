@@ -1,0 +1,162 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and who worked concrete cases through it. Each row
+below is a fault they could show, the fix now in the design, and the test or
+run that covers it. A row marked "not yet covered" has no test that shows it
+yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 1
+     - A one-cell queue is picked in two slots in a row, because head equal to
+       tail is only in the pointer memory, read after the decision. The second
+       pick retrieves a stale address and returns an extra credit.
+     - serious
+     - Last-cell flag in flops beside the non-empty flag; the decision clears
+       non-empty when last-cell is set, and the bank refreshes last-cell
+       before the next decision.
+     - not yet covered
+   * - 2
+     - Sub-port mode with only SP0 and SP1 loaded: the SP2 and SP3 turns pass
+       to an empty multicast destination and the output is at most 75% busy.
+     - serious
+     - The SP, MC pattern is a priority order; a turn with nothing eligible
+       goes to the next destination that has something.
+     - not yet covered
+   * - 3
+     - Bits of draining outputs are filtered, so cells sent under valid
+       credits during a mode change are lost.
+     - serious
+     - Only disabled outputs are filtered; a draining output stays enabled
+       until its drain applies.
+     - not yet covered
+   * - 4
+     - A multicast whose only bit is a disabled output allocates nothing and
+       returns no credit, so the row's multicast credits leak away.
+     - serious
+     - A good multicast with an empty filtered fan-out counts as one immediate
+       release of its row.
+     - not yet covered
+   * - 5
+     - Rows with different multicast areas share one output limit, so a row
+       with a large multicast area is granted more credits than its
+       sub-port area holds.
+     - serious
+     - A domain's limit is the smaller of the output's limit and its area.
+     - not yet covered
+   * - 6
+     - A mode change reloads the multicast egress credit while copies sit in
+       the egress buffer, and the buffer overflows; the same after a reset
+       with full egress buffers.
+     - serious
+     - A mode change reloads only the unicast areas; at enable the tracker
+       waits for every area to report empty.
+     - not yet covered
+   * - 7
+     - A port with a dead line card (no egress credit) never drains, and every
+       later drain waits behind it; a lost egress field at limit 1 stops a
+       sub-port.
+     - serious
+     - A disable flushes its queues; egress reports carry running totals; a
+       drain has a time-out.
+     - not yet covered
+   * - 8
+     - A double error fences a crosspoint, but allocation still pops its
+       corrupted free list and can hand out a live location.
+     - serious
+     - The fence stops allocation too; a drain reinitializes the crosspoint
+       and counts the lost cells.
+     - not yet covered
+   * - 9
+     - A header with a bad CRC, or an exchange record dropped on a parity
+       error, loses credits for good; at limit 1 the domain stops.
+     - serious
+     - SEC-DED on exchange records; a CRC error starts a resync; updates carry
+       running totals and are refreshed.
+     - not yet covered
+   * - 10
+     - With the credit limit equal to a round trip that excludes the core, the
+       core holds each credit two more slots, so an output is at most 97%
+       busy (50% at a round trip of 2).
+     - serious
+     - The round trip is the whole loop including the core's two slots, as in
+       the reference paper.
+     - not yet covered
+   * - 11
+     - The phase counter restarts at reset, so the first strobe after every
+       reset is out of phase and raises an error.
+     - minor
+     - The first strobe after reset aligns silently; headers are ignored until
+       it has.
+     - not yet covered
+   * - 12
+     - At the layout size the bank arrays become about 235,000 flops.
+     - minor
+     - The RAM wrapper maps the link and pointer arrays to register-file
+       macros at every size.
+     - not yet covered
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 13
+     - Under full load some domain of an input always changes, so with
+       changed domains first no refresh is ever sent. A lost update of a
+       domain at limit 1 is never healed, and a lost revoke followed by a
+       grant doubles an interface's credits.
+     - serious
+     - One refresh turn every ``REFRESH_PERIOD`` slots; revokes and their
+       repeats go ahead of credit updates; the drain time covers the bound.
+     - not yet covered
+   * - 14
+     - Records for a foreign input were serialized over a slot, so the credit
+       left a slot late and a flow from input 0 to output 16 at limit 2 and
+       round trip 2 ran at 67%.
+     - serious
+     - Every record of a slot goes in parallel on one wide exchange bus at
+       phase 5, and the clock-by-clock budget (architecture, "Slot and
+       phases") meets the egress header of the next slot.
+     - not yet covered
+   * - 15
+     - A drain that times out leaves its domains revoked, and the port stays
+       without credit after the stalled egress recovers.
+     - serious
+     - An aborted drain grants each affected domain its old limit minus its
+       occupancy, as a resync does.
+     - not yet covered (drain sequencer not built)
+   * - 16
+     - A port cannot be disabled while other inputs keep sending multicast to
+       it, because new copies arrive as fast as the flush removes them.
+     - serious
+     - From the start of the flush the output's bit is cleared from arriving
+       multicast headers, with the immediate-release rule.
+     - not yet covered (drain sequencer and multicast manager not built)
+   * - 17
+     - An egress interface that reports its five areas in turn lengthens the
+       egress credit loop, so a permutation at egress limit 64 reaches only
+       94% busy.
+     - serious
+     - The egress interface reports changed areas first and refreshes in one
+       slot of every 1,024.
+     - not yet covered
