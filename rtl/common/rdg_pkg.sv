@@ -57,6 +57,8 @@ package rdg_pkg;
   localparam int unsigned DOMAIN_FIELD_W = 9;
   localparam int unsigned DOMAIN_W = $clog2(NUM_DOMAINS);
   localparam int unsigned BITMAP_W = 16;
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_CHIP_ADDR_W = APB_ADDR_W + GROUP_W;
 
   // Slot phases: fixed offsets of every port group inside the slot
   localparam int unsigned PH_STORE = 1;

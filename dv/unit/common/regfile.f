@@ -1,0 +1,2 @@
+-f rtl/macros.f
+dv/unit/common/tb_regfile.sv

@@ -1,0 +1,4 @@
+rtl/macros/rdg_regfile_model.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
