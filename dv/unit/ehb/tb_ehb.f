@@ -1,0 +1,4 @@
+rtl/common/rdg_pkg.sv
+-f rtl/common.f
+-f rtl/arrival_units.f
+dv/unit/ehb/tb_ehb.sv

@@ -1,0 +1,121 @@
+// Egress header builder
+//
+// The departure of slot u is held from the end of phase 7. At the end of phase 2 of slot
+// u + 1 it is joined with that slot's ingress credit update and the CRC-8 is added, so the
+// header is valid during phase 3. An output with no departure sends an idle header, which
+// still carries its credit update. Outside phase 3, and before alignment, the port is zero.
+
+`include "rdg_assert.svh"
+
+module rdg_ehb
+  import rdg_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic           [SLOT_CYCLES-1:0] phase_i,
+    input  logic                             aligned_i,
+    // Row and address of a departure go to the data slices, not into the header.
+    // verilator lint_off UNUSEDSIGNAL
+    input  dequeue_t       [NUM_OUTPUTS-1:0] dequeue_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  credit_update_t [NUM_OUTPUTS-1:0] credit_update_i,
+    output logic           [NUM_OUTPUTS-1:0] egress_valid_o,
+    output egress_header_t [NUM_OUTPUTS-1:0] egress_hdr_o
+);
+
+  localparam int unsigned CoveredWidth = $bits(egress_header_t) - 8;
+
+  typedef struct packed {
+    logic                 valid;
+    cell_type_e           cell_type;
+    logic [CLASS_W-1:0]   cls;
+    logic [SUBPORT_W-1:0] subport;
+  } departure_t;
+
+  logic                             departure_load;
+  logic                             header_load;
+  departure_t     [NUM_OUTPUTS-1:0] departure_d;
+  departure_t     [NUM_OUTPUTS-1:0] departure_q;
+  egress_header_t [NUM_OUTPUTS-1:0] header_d;
+  egress_header_t [NUM_OUTPUTS-1:0] header_q;
+  logic           [NUM_OUTPUTS-1:0] valid_q;
+
+  assign departure_load = aligned_i && phase_i[PH_DEQUEUE];
+  assign header_load = aligned_i && phase_i[PH_CREDIT_UPDATE];
+
+  // Departures
+  // A multicast cell leaves with sub-port 0 whatever its queue record says.
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_departure
+    always_comb begin
+      departure_d[o] = '0;
+      if (dequeue_i[o].valid) begin
+        departure_d[o].valid     = 1'b1;
+        departure_d[o].cell_type = dequeue_i[o].cell_type;
+        departure_d[o].cls       = dequeue_i[o].cls;
+        if (dequeue_i[o].cell_type == CELL_UNICAST) begin
+          departure_d[o].subport = dequeue_i[o].subport;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      departure_q <= '0;
+    end else if (departure_load) begin
+      departure_q <= departure_d;
+    end
+  end
+
+  // Header and CRC
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_header
+    logic [7:0] header_crc;
+
+    assign header_d[o].cell_type = departure_q[o].cell_type;
+    assign header_d[o].update    = credit_update_i[o];
+    assign header_d[o].cls       = departure_q[o].cls;
+    assign header_d[o].subport   = departure_q[o].subport;
+    assign header_d[o].crc       = header_crc;
+
+    rdg_crc8 #(
+        .DATA_WIDTH(CoveredWidth)
+    ) u_crc (
+        .data_i({
+          departure_q[o].cell_type, credit_update_i[o], departure_q[o].cls, departure_q[o].subport
+        }),
+        .crc_o(header_crc)
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_q <= '0;
+      valid_q  <= '0;
+    end else if (header_load) begin
+      header_q <= header_d;
+      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+        valid_q[o] <= departure_q[o].valid;
+      end
+    end else begin
+      header_q <= '0;
+      valid_q  <= '0;
+    end
+  end
+
+  assign egress_valid_o = valid_q;
+  assign egress_hdr_o   = header_q;
+
+  // Assertions
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_check
+    `RDG_ASSERT(a_idle_header_clear, !departure_q[o].valid |-> departure_q[o] == '0, clk_i, rst_ni)
+  end
+
+  `RDG_ASSERT(a_valid_after_phase2, valid_q != '0 |-> $past(header_load), clk_i, rst_ni)
+  `RDG_ASSERT(a_header_after_phase2, header_q != '0 |-> $past(header_load), clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN(a_outputs_known, {valid_q, header_q}, clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN_IF(a_update_known, credit_update_i, header_load, clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN_IF(a_dequeue_known, dequeue_i, departure_load, clk_i, rst_ni)
+  `RDG_ASSERT_INIT(a_header_covers_crc, CoveredWidth == 24)
+  `RDG_ASSERT_INIT(a_update_before_egress, PH_CREDIT_UPDATE + 1 == PH_EGRESS)
+
+endmodule
