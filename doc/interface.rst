@@ -419,17 +419,18 @@ eligible crosspoints of that destination and class by a smooth weighted
 round robin over ``WRR_WEIGHT`` (1 to 255), kept per output and destination:
 every eligible crosspoint adds its weight to its current value, the largest
 current value wins (lowest row on a tie), and the winner subtracts the sum of
-the eligible weights. Over any window the shares of saturated crosspoints
-follow their weights.
+the eligible weights. After a warm-up, the shares of saturated crosspoints over a window follow
+their weights.
 
 Each decision sends one cell to the egress area of its destination and so
 uses one egress credit. An area has credit while the cells sent minus the
 freed total last reported stays below its limit. When an output becomes
 enabled, or after reset, its areas have no credit until the egress interface
 has reported every area of that output empty; the totals of those reports
-become the base. A report whose total moved further than the cells sent
-since the previous report is an egress overflow: the area is clamped to its
-full limit, ``CNT_EGRESS_OVERFLOW`` counts and ``IRQ_STATUS.EGRESS_OVERFLOW``
+become the base. With S the cells sent, R the last reported total and N the
+new report's total, a report with ``(N - R) mod 256 > (S - R) mod 256`` frees
+more than was sent and is an egress overflow: sent and reported totals
+restart at N, so the area is back at its full limit, ``CNT_EGRESS_OVERFLOW`` counts and ``IRQ_STATUS.EGRESS_OVERFLOW``
 is set. A field with a bad check or an invalid area is dropped and counted in
 ``CNT_ECF_ERROR`` with ``IRQ_STATUS.ECF_ERROR``.
 

@@ -1,0 +1,4 @@
+rtl/common/rdg_pkg.sv
+-f rtl/common.f
+-f rtl/departure_units.f
+dv/unit/oarb/tb_oarb.sv

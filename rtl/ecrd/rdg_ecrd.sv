@@ -1,0 +1,134 @@
+// Egress credit tracker
+//
+// For every output and egress area we keep the running total of cells sent and the freed total
+// last reported by the egress interface, both modulo 256. An area has credit while their
+// difference is below its limit. After reset, and while an output is disabled, its areas have no
+// credit; once enabled it waits until every area has reported empty and takes the reported
+// totals as its base.
+
+`include "rdg_assert.svh"
+
+module rdg_ecrd
+  import rdg_pkg::*;
+(
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    input  logic           [SLOT_CYCLES-1:0]                             phase_i,
+    input  logic                                                         aligned_i,
+    input  logic           [NUM_OUTPUTS-1:0]                             output_enable_i,
+    input  port_mode_e     [NUM_OUTPUTS-1:0]                             subport_mode_i,
+    input  logic           [NUM_OUTPUTS-1:0][NUM_AREAS-1:0][LIMIT_W-1:0] limit_i,
+    input  egress_report_t [NUM_OUTPUTS-1:0]                             report_i,
+    input  decision_t      [NUM_OUTPUTS-1:0]                             decision_i,
+    output logic           [NUM_OUTPUTS-1:0][NUM_AREAS-1:0]              area_credit_o,
+    output logic           [NUM_OUTPUTS-1:0]                             overflow_o
+);
+
+  for (genvar out = 0; out < NUM_OUTPUTS; out++) begin : g_output
+    logic                                        count_valid;
+    logic           [   AREA_W-1:0]              count_area;
+    logic                                        report_valid;
+    egress_report_t                              report;
+    logic                                        active;
+    logic           [NUM_AREAS-1:0]              based_q;
+    logic           [NUM_AREAS-1:0]              based_d;
+    logic           [NUM_AREAS-1:0][TOTAL_W-1:0] sent_q;
+    logic           [NUM_AREAS-1:0][TOTAL_W-1:0] sent_d;
+    logic           [NUM_AREAS-1:0][TOTAL_W-1:0] reported_q;
+    logic           [NUM_AREAS-1:0][TOTAL_W-1:0] reported_d;
+    logic           [NUM_AREAS-1:0][TOTAL_W-1:0] outstanding_q;
+    logic           [NUM_AREAS-1:0][TOTAL_W-1:0] outstanding_d;
+    logic           [NUM_AREAS-1:0]              credit_q;
+    logic           [NUM_AREAS-1:0]              credit_d;
+    logic                                        overflow_q;
+    logic                                        overflow_d;
+
+    // Events of the slot
+    // In port mode every unicast cell uses area 0.
+    assign count_valid = aligned_i & phase_i[PH_DECISION] & decision_i[out].valid;
+    assign count_area = (decision_i[out].cell_type == CELL_MULTICAST) ? AREA_W'(MC_AREA_INDEX) :
+        (subport_mode_i[out] == MODE_SUBPORT) ? AREA_W'(decision_i[out].subport) : '0;
+    assign report = report_i[out];
+    assign report_valid = aligned_i & phase_i[PH_ARRIVAL] & report.valid & output_enable_i[out];
+    assign active = &based_q;
+
+    always_comb begin
+      for (int unsigned area = 0; area < NUM_AREAS; area++) begin
+        outstanding_q[area] = sent_q[area] - reported_q[area];
+      end
+    end
+
+    // Next state of each area
+    always_comb begin
+      logic [TOTAL_W-1:0] moved;
+      based_d = based_q;
+      sent_d = sent_q;
+      reported_d = reported_q;
+      overflow_d = 1'b0;
+      for (int unsigned area = 0; area < NUM_AREAS; area++) begin
+        moved = report.total - reported_q[area];
+
+        // Cell sent
+        if (count_valid && count_area == AREA_W'(area)) begin
+          sent_d[area] = sent_q[area] + TOTAL_W'(1);
+        end
+
+        // Report
+        // Before the base is complete every report restarts its area at the reported total,
+        // and only an empty one counts towards the base. Later a total that moved past the cells
+        // sent is an overflow, and the area restarts at the reported total with its full limit.
+        if (report_valid && report.area == AREA_W'(area)) begin
+          reported_d[area] = report.total;
+          if (!active) begin
+            based_d[area] = report.empty;
+            sent_d[area]  = report.total;
+          end else if (moved > outstanding_q[area]) begin
+            overflow_d   = 1'b1;
+            sent_d[area] = report.total;
+          end
+        end
+      end
+
+      // Disabled output
+      if (!output_enable_i[out]) begin
+        based_d = '0;
+      end
+    end
+
+    // Credit from the next state, so that it is in place at the next phase 0
+    always_comb begin
+      for (int unsigned area = 0; area < NUM_AREAS; area++) begin
+        outstanding_d[area] = sent_d[area] - reported_d[area];
+        credit_d[area] = (&based_d) & (outstanding_d[area] < limit_i[out][area]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        based_q    <= '0;
+        sent_q     <= '0;
+        reported_q <= '0;
+        credit_q   <= '0;
+        overflow_q <= 1'b0;
+      end else begin
+        based_q    <= based_d;
+        sent_q     <= sent_d;
+        reported_q <= reported_d;
+        credit_q   <= credit_d;
+        overflow_q <= overflow_d;
+      end
+    end
+
+    assign area_credit_o[out] = credit_q;
+    assign overflow_o[out] = overflow_q;
+
+    `RDG_ASSERT(a_report_area, report_valid |-> report.area < AREA_W'(NUM_AREAS), clk_i, rst_ni)
+    `RDG_ASSERT(a_count_no_wrap, count_valid && active |-> outstanding_q[count_area] != '1, clk_i,
+                rst_ni)
+    `RDG_ASSERT(a_count_apart, !(count_valid && report_valid), clk_i, rst_ni)
+    `RDG_ASSERT_KNOWN(a_credit_known, credit_q, clk_i, rst_ni)
+  end
+
+  `RDG_ASSERT_INIT(a_phases_apart, PH_DECISION != PH_ARRIVAL)
+
+endmodule

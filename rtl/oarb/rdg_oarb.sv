@@ -1,0 +1,195 @@
+// Output arbiter
+//
+// One arbiter serves one output and makes one decision per slot. At phase 0 we mask the queue
+// flags with the fences and the egress credit, pick a class for every destination and the
+// destination by its turns, and register the eligible rows of each destination. Phases 1 to 3
+// run the weighted round robin over the rows of the chosen destination and class, the decision
+// is held during phase 4, and the scheduler state is updated at the end of phase 4, when the
+// queue manager and the egress credit tracker take the decision too.
+
+`include "rdg_assert.svh"
+
+module rdg_oarb
+  import rdg_pkg::*;
+  import rdg_oarb_pkg::*;
+(
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic       [SLOT_CYCLES-1:0]                phase_i,
+    input  logic                                        aligned_i,
+    input  logic                                        output_enable_i,
+    input  port_mode_e                                  subport_mode_i,
+    input  logic       [ NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty_i,
+    input  logic       [ NUM_INPUTS-1:0]                fence_i,
+    input  logic       [  NUM_AREAS-1:0]                area_credit_i,
+    input  logic       [ NUM_INPUTS-1:0][ WEIGHT_W-1:0] weight_i,
+    input  logic       [NUM_CLASSES-1:0]                class_mode_i,
+    input  logic       [NUM_CLASSES-1:0][          7:0] class_min_bw_i,
+    output decision_t                                   decision_o
+);
+
+  logic      [ NUM_DESTS-1:0]                                  dest_open;
+  logic      [ NUM_DESTS-1:0][NUM_CLASSES-1:0][NUM_INPUTS-1:0] eligible;
+  logic      [ NUM_DESTS-1:0][NUM_CLASSES-1:0]                 backlog;
+  logic      [ NUM_DESTS-1:0]                                  dest_backlog;
+  logic      [ NUM_DESTS-1:0][NUM_CLASSES-1:0]                 class_onehot;
+  logic      [ NUM_DESTS-1:0][    CLASS_W-1:0]                 class_index;
+  logic      [ NUM_DESTS-1:0][ NUM_INPUTS-1:0]                 rows;
+  logic                                                        dest_valid;
+  logic      [ NUM_DESTS-1:0]                                  dest_onehot;
+  logic      [    TURN_W-1:0]                                  turn;
+  logic                                                        sample;
+
+  logic      [ NUM_DESTS-1:0]                                  dest_q;
+  logic      [    TURN_W-1:0]                                  turn_q;
+  logic      [ NUM_DESTS-1:0][    CLASS_W-1:0]                 class_q;
+  logic      [ NUM_DESTS-1:0][ NUM_INPUTS-1:0]                 rows_q;
+
+  logic      [NUM_INPUTS-1:0]                                  chosen_rows;
+  logic      [   CLASS_W-1:0]                                  chosen_class;
+  logic      [ SUBPORT_W-1:0]                                  chosen_subport;
+  logic                                                        winner_valid;
+  logic      [   INPUT_W-1:0]                                  winner_row;
+  decision_t                                                   decision_q;
+  logic                                                        served;
+
+  // Mask
+  // Sub-ports 1 to 3 exist only in sub-port mode. In port mode unicast uses sub-port 0 and area 0.
+  always_comb begin
+    for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
+      dest_open[dest] = area_credit_i[dest] &
+          (dest == 0 || dest == MC_DEST || subport_mode_i == MODE_SUBPORT);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+          eligible[dest][cls][row] = nonempty_i[row][dest*NUM_CLASSES+cls] & ~fence_i[row] &
+              dest_open[dest];
+        end
+        backlog[dest][cls] = |eligible[dest][cls];
+      end
+    end
+  end
+
+  // Class of each destination
+  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_class
+    rdg_oarb_class u_class (
+        .backlog_i      (backlog[dest]),
+        .strict_i       (class_mode_i),
+        .min_bandwidth_i(class_min_bw_i),
+        .valid_o        (dest_backlog[dest]),
+        .class_onehot_o (class_onehot[dest]),
+        .class_o        (class_index[dest])
+    );
+  end
+
+  // Eligible rows of each destination and its class
+  always_comb begin
+    for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
+      rows[dest] = '0;
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        rows[dest] = rows[dest] | (class_onehot[dest][cls] ? eligible[dest][cls] : '0);
+      end
+    end
+  end
+
+  // Destination
+  rdg_oarb_dest u_dest (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .mode_i       (subport_mode_i),
+      .backlog_i    (dest_backlog),
+      .valid_o      (dest_valid),
+      .dest_o       (dest_onehot),
+      .turn_o       (turn),
+      .advance_i    (served),
+      .served_turn_i(turn_q)
+  );
+
+  // Phase 0 sample
+  assign sample = aligned_i & phase_i[PH_DECIDE_START];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dest_q <= '0;
+      turn_q <= '0;
+    end else if (sample) begin
+      dest_q <= (output_enable_i && dest_valid) ? dest_onehot : '0;
+      turn_q <= turn;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sample) begin
+      class_q <= class_index;
+      rows_q  <= rows;
+    end
+  end
+
+  // Chosen destination
+  always_comb begin
+    chosen_rows  = '0;
+    chosen_class = '0;
+    for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
+      chosen_rows  = chosen_rows | (dest_q[dest] ? rows_q[dest] : '0);
+      chosen_class = chosen_class | (dest_q[dest] ? class_q[dest] : '0);
+    end
+  end
+
+  always_comb begin
+    chosen_subport = '0;
+    for (int unsigned dest = 0; dest < NUM_SUBPORTS; dest++) begin
+      chosen_subport = chosen_subport | (dest_q[dest] ? SUBPORT_W'(dest) : '0);
+    end
+  end
+
+  // Crosspoint
+  rdg_oarb_wrr u_wrr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .dest_i        (dest_q),
+      .eligible_i    (chosen_rows),
+      .weight_i      (weight_i),
+      .update_i      (served),
+      .winner_valid_o(winner_valid),
+      .winner_row_o  (winner_row)
+  );
+
+  // Decision
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_q <= '0;
+    end else begin
+      decision_q.valid <= aligned_i & phase_i[PH_DECISION-1] & winner_valid;
+      if (phase_i[PH_DECISION-1]) begin
+        decision_q.cell_type <= dest_q[MC_DEST] ? CELL_MULTICAST : CELL_UNICAST;
+        decision_q.row       <= winner_row;
+        decision_q.subport   <= chosen_subport;
+        decision_q.cls       <= chosen_class;
+      end
+    end
+  end
+
+  assign decision_o = decision_q;
+  assign served = decision_q.valid & phase_i[PH_DECISION];
+
+  `RDG_ASSERT_INIT(a_queue_order, MC_DEST * NUM_CLASSES == UC_QUEUES && PH_DECIDE_START == 0)
+  `RDG_ASSERT(a_phase_onehot, aligned_i |-> $onehot(phase_i), clk_i, rst_ni)
+  `RDG_ASSERT(a_sample_onehot, $onehot0(dest_q), clk_i, rst_ni)
+  // A slot strobe out of phase restarts the slot at phase 0, so the decision of the broken slot
+  // can show in phase 0. Every unit reads it in phase 4 only, and the state is not updated.
+  `RDG_ASSERT(a_decision_phase,
+              decision_o.valid |-> phase_i[PH_DECISION] || phase_i[PH_DECIDE_START], clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN_IF(a_decision_known, decision_o, decision_o.valid, clk_i, rst_ni)
+  `RDG_ASSERT(a_decision_row, decision_o.valid |-> chosen_rows[decision_o.row], clk_i, rst_ni)
+  `RDG_ASSERT(a_winner_when_chosen,
+              aligned_i && phase_i[PH_DECISION-1] |-> winner_valid == (|dest_q), clk_i, rst_ni)
+  `RDG_ASSERT(a_port_mode_subport,
+              decision_o.valid && subport_mode_i == MODE_PORT |-> decision_o.subport == '0, clk_i,
+              rst_ni)
+
+endmodule

@@ -1,0 +1,57 @@
+// Four-way maximum node of the crosspoint tree
+
+`include "rdg_assert.svh"
+
+module rdg_oarb_max4
+  import rdg_pkg::*;
+  import rdg_oarb_pkg::*;
+(
+    input  wrr_node_t [TREE_RADIX-1:0]               child_i,
+    input  logic      [TREE_RADIX-1:0][WEIGHT_W-1:0] bonus_i,
+    output wrr_node_t                                node_o
+);
+
+  localparam int unsigned DiffWidth = KEY_W + 1;
+
+  logic [TREE_RADIX-1:0][DiffWidth-1:0] operand;
+  logic [TREE_RADIX-1:0][TREE_RADIX-1:0] beats;
+  logic [TREE_RADIX-1:0] wins;
+
+  // Key plus bonus
+  // The bonus is the weight of the row at the leaves and zero above them.
+  always_comb begin
+    for (int unsigned a = 0; a < TREE_RADIX; a++) begin
+      operand[a] = {child_i[a].key[KEY_W-1], child_i[a].key} + DiffWidth'(bonus_i[a]);
+    end
+  end
+
+  // Pairwise compares, the lower child winning a tie
+  always_comb begin
+    logic [DiffWidth-1:0] difference;
+    beats = '1;
+    for (int unsigned a = 0; a < TREE_RADIX; a++) begin
+      for (int unsigned b = a + 1; b < TREE_RADIX; b++) begin
+        difference  = operand[a] - operand[b];
+        beats[a][b] = child_i[a].valid & (~child_i[b].valid | ~difference[DiffWidth-1]);
+        beats[b][a] = child_i[b].valid & (~child_i[a].valid | difference[DiffWidth-1]);
+      end
+    end
+    for (int unsigned a = 0; a < TREE_RADIX; a++) begin
+      wins[a] = &beats[a];
+    end
+  end
+
+  // Winner and weight sum
+  always_comb begin
+    node_o = '0;
+    node_o.valid = |wins;
+    for (int unsigned a = 0; a < TREE_RADIX; a++) begin
+      node_o.key = node_o.key | (wins[a] ? operand[a][KEY_W-1:0] : '0);
+      node_o.row = node_o.row | (wins[a] ? child_i[a].row : '0);
+      node_o.weight_sum = node_o.weight_sum + child_i[a].weight_sum;
+    end
+  end
+
+  `RDG_ASSERT_INIT(a_radix_four, TREE_RADIX == 4)
+
+endmodule

@@ -1,0 +1,36 @@
+// Output arbiter constants and tree records
+
+package rdg_oarb_pkg;
+
+  import rdg_pkg::*;
+
+  // Destinations: sub-ports 0 to 3, then multicast, numbered as the egress areas
+  localparam int unsigned NUM_DESTS = NUM_AREAS;
+  localparam int unsigned MC_DEST = MC_AREA_INDEX;
+
+  // Turns SP0, MC, SP1, MC, SP2, MC, SP3, MC
+  localparam int unsigned NUM_TURNS = 2 * NUM_SUBPORTS;
+  localparam int unsigned TURN_W = $clog2(NUM_TURNS);
+
+  // Crosspoint tree of four-way nodes
+  localparam int unsigned TREE_RADIX = 4;
+  localparam int unsigned TREE_LEVELS = $clog2(NUM_INPUTS) / 2;
+
+  // Weight sums and scheduler values
+  // A value needs the range of twice the largest weight sum; see rdg_oarb_wrr.
+  localparam int unsigned SUM_W = $clog2(NUM_INPUTS * ((1 << WEIGHT_W) - 1) + 1);
+  localparam int unsigned VALUE_W = SUM_W + 2;
+  localparam int unsigned KEY_W = VALUE_W + 1;
+
+  typedef logic signed [VALUE_W-1:0] wrr_value_t;
+  typedef logic signed [KEY_W-1:0] wrr_key_t;
+
+  // Best candidate of a subtree and the eligible weight below it
+  typedef struct packed {
+    logic               valid;
+    wrr_key_t           key;
+    logic [INPUT_W-1:0] row;
+    logic [SUM_W-1:0]   weight_sum;
+  } wrr_node_t;
+
+endpackage
