@@ -183,7 +183,8 @@ Egress header (egress header ports)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An egress header port has a 32-bit header and a cell valid bit, both valid
-during phase 3 of every slot once the instance is aligned. The header always
+during phase 3 of every slot from the first slot after the one in which the
+instance aligned. The header always
 carries an ingress credit update. With cell valid low it is an idle header
 and its type, class and sub-port are zero.
 
@@ -343,8 +344,10 @@ After reset every domain is frozen with its repeats set and T = 0. When a
 port becomes enabled, the instance that owns each affected crosspoint waits
 ``DRAIN_TIME`` slots and then grants each newly live domain its limit, one
 grant per slot on its control record. A domain (i, p, s) is live when input
-i and port p are both enabled, and a multicast domain (i, g) is live when
-input i is enabled and its multicast area is not zero.
+i and port p are both enabled and s is 0 or port p is in sub-port mode. A
+multicast domain (i, g) is live when input i is enabled and its multicast
+area is not zero. The wait counts from the first slot after the enable (or
+after the init sweep), and the order of the grants is free.
 
 The limit of unicast domain (i, p, s) is ``min(UC_LIMIT[p], area)``, where
 the area is ``XP_DEPTH - MC_AREA[i]`` in port mode and ``floor((XP_DEPTH -
@@ -369,7 +372,9 @@ Arrival path
 A header sampled in slot t is checked in this order, and the first failing
 check decides:
 
-1. Instance unaligned or init sweep running: ignored, not counted.
+1. Instance unaligned, or ``STATUS.INIT_DONE`` still low: ignored, not
+   counted. Every instance checks every header, so a header with a CRC error
+   or from a disabled input counts in all four instances.
 2. Input disabled: dropped, ``CNT_DISABLED_INPUT``.
 3. CRC error: dropped, ``CNT_CRC_ERROR`` and the per-input counter,
    ``IRQ_STATUS.CRC_ERROR``; it also starts a resync of that input's domains
@@ -396,7 +401,7 @@ first violation's input, output and area in ``VIOLATION_CAPTURE`` and sets
 
 A unicast cell takes the crosspoint's fresh pointer while it is below
 ``XP_DEPTH``, starting at ``MC_AREA[i]``, and otherwise the head of the free
-list. It joins queue (sub-port, class) of its crosspoint. A multicast cell
+list. The order in which returned locations are reused is free. It joins queue (sub-port, class) of its crosspoint. A multicast cell
 takes one address below ``MC_AREA[i]`` in every crosspoint of its fan-out and
 joins the multicast queue of its class in each of them.
 
@@ -410,13 +415,18 @@ alone in port mode) and multicast. Turns rotate over SP0, MC, SP1, MC, SP2,
 MC, SP3, MC (SP0, MC in port mode), and a turn whose destination has nothing
 eligible passes to the next destination in that order that has, so an output
 idles only when nothing is eligible. The turn pointer advances past the
-destination served.
+destination served. After reset the turn pointer is at SP0 and every current
+value is zero. One eight-turn pointer serves both modes, and in port mode its
+parity selects SP0 or MC, so a mode change keeps the pointer and the current
+values.
 
 The class of the destination is picked by strict priority, class 0 first,
 until the multi-layer scheduler is built (``CLASS_MODE`` and
 ``CLASS_MIN_BW`` hold its settings). The crosspoint is picked among the
 eligible crosspoints of that destination and class by a smooth weighted
-round robin over ``WRR_WEIGHT`` (1 to 255), kept per output and destination:
+round robin over ``WRR_WEIGHT`` (1 to 255), kept per output and destination
+in signed values that saturate at twice the largest weight sum (which a
+constant eligible set never reaches):
 every eligible crosspoint adds its weight to its current value, the largest
 current value wins (lowest row on a tie), and the winner subtracts the sum of
 the eligible weights. After a warm-up, the shares of saturated crosspoints over a window follow
@@ -463,7 +473,8 @@ A drain that passes ``DRAIN_TIMEOUT`` slots in step 3 is aborted: the old
 setting stays, each affected domain is granted its old limit minus its
 occupancy (as a resync), ``CNT_DRAIN_ABORT`` counts, ``IRQ_STATUS.DRAIN_ABORT``
 is set, and the next request runs. A header CRC error queues a resync of the
-input's domains in this group.
+input's domains in this group, unless a resync of that input is already
+queued or running.
 
 Requests that meet
 ------------------
@@ -535,8 +546,9 @@ A reset of ``rst_ni`` resets every register of the instance:
 Cells queued before a reset are lost, and the ingress interface learns of it
 through the revokes. While ``rst_ni`` is low no port accepts a transfer:
 header channels, the exchange and APB are ignored, and every valid output is
-low. In the first clock after reset an APB access completes with zero wait
-states: a read returns the register's reset value and a write takes effect.
+low. An APB access whose setup phase is in the first clock after reset
+completes in the second clock with no wait state: a read returns the
+register's reset value and a write takes effect.
 A port enable written during the init sweep takes effect when the sweep
 ends.
 
@@ -593,6 +605,9 @@ Interrupt bits: [0] CRC_ERROR, [1] ECF_ERROR, [2] VIOLATION, [3]
 EGRESS_OVERFLOW, [4] RAM_DOUBLE (fatal), [5] XCH_DOUBLE (fatal), [6]
 SLOT_PHASE, [7] DRAIN_DONE, [8] DRAIN_ABORT.
 
+Limit fields reset to 1 (``EG_LIMIT`` reads 0x01010101 and 0x00000001).
+``VIOLATION_CAPTURE`` of a multicast violation holds output 0 and area 4.
+
 Counters
 ~~~~~~~~
 
@@ -644,9 +659,10 @@ offset name                access reset fields
 ====== =================== ====== ===== =============================================
 
 ``sh`` marks a shadowed register. ``SUBPORT_MODE``, ``MC_AREA`` and the
-disabling of a port take effect through the drain sequencer. While it is not
-built, a write to them takes effect at once and software changes them only
-while the ports concerned are disabled.
+disabling of a port take effect through the drain sequencer. A write to
+``SUBPORT_MODE`` or ``MC_AREA`` while the ports concerned are disabled and
+have never carried traffic since reset takes effect at once, and the fresh
+pointers of row i start at the new ``MC_AREA[i]``.
 
 The C register header for software is ``sw/rdg_regs.h``.
 
@@ -655,8 +671,8 @@ Chip top
 
 ``rdg_chip`` holds four instances with group straps 0 to 3. It broadcasts
 the header channels and the slot strobe to all four, collects the store
-commands of each instance (``NUM_GROUPS * NUM_INPUTS`` store command ports,
-instance g's at index g), the retrieve commands and egress headers of each
+commands of each instance (``NUM_GROUPS * NUM_INPUTS`` store command ports;
+row i of instance g is at index ``g * NUM_INPUTS + i``), the retrieve commands and egress headers of each
 output port (port p from instance p / NUM_OUTPUTS), and registers the
 exchange buses once. Its APB slave has an 18-bit address, and bits 17:16
 select the instance. ``irq_o`` is the OR of the four interrupts.
