@@ -1,0 +1,4 @@
+rtl/common/rdg_pkg.sv
+-f rtl/common.f
+-f rtl/mcam.f
+dv/unit/mcam/tb_mcam.sv

@@ -1,0 +1,854 @@
+// Multicast address manager testbench
+//
+// A pool model predicts every allocation, violation, fence release and release record.
+// The testbench keeps the queued copies of every allocated cell per output, row and class,
+// and departs them in order. A directed part runs the cases where requests meet, then
+// random traffic runs in epochs of different load, with a reset in mid-traffic, and at the
+// end we drain everything and refill each row's whole pool.
+
+module tb_mcam;
+
+  import rdg_pkg::*;
+
+  localparam int unsigned NI = NUM_INPUTS;
+  localparam int unsigned NO = NUM_OUTPUTS;
+  localparam int unsigned AreaMax = MC_AREA_MAX;
+  localparam int unsigned LastPhase = SLOT_CYCLES - 1;
+  localparam int unsigned ReleasePhase = 4;
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned MaxReports = 30;
+
+  // DUT
+  logic                                      clk = 1'b0;
+  logic                                      rst_n;
+  logic       [SLOT_CYCLES-1:0]              phase;
+  logic                                      aligned;
+  arrival_t   [         NI-1:0]              arrival;
+  logic       [         NO-1:0][     NI-1:0] fence;
+  logic       [         NI-1:0][COUNT_W-1:0] mc_area;
+  dequeue_t   [         NO-1:0]              dequeue;
+  mc_alloc_t  [         NI-1:0]              mc_alloc;
+  violation_t [         NI-1:0]              violation;
+  logic       [         NI-1:0]              fence_release;
+  logic       [         NI-1:0]              fence_drop;
+  mc_record_t [         NO-1:0]              mc_release;
+
+  always #5 clk = ~clk;
+
+  rdg_mcam u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .phase_i        (phase),
+      .aligned_i      (aligned),
+      .arrival_i      (arrival),
+      .fence_i        (fence),
+      .mc_area_i      (mc_area),
+      .dequeue_i      (dequeue),
+      .mc_alloc_o     (mc_alloc),
+      .violation_o    (violation),
+      .fence_release_o(fence_release),
+      .fence_drop_o   (fence_drop),
+      .mc_release_o   (mc_release)
+  );
+
+  // Slot timing as the slot timer gives it
+  int unsigned          cycle;
+  int unsigned          slot_phase;
+  bit                   slot_aligned;
+  bit                   strobe_request;
+  bit                   strobe_now;
+  bit                   in_reset;
+  int unsigned          realign_permille;
+  int unsigned          loose_slots;
+
+  // Pool model: fan-out bits per row and address, and the queued copies
+  logic        [NO-1:0] pool                    [NI] [AreaMax];
+  int unsigned          copies                  [NO] [     NI] [NUM_CLASSES][$];
+  int unsigned          area                    [NI];
+
+  // Expectations
+  bit                   expect_violation        [NI];
+  bit                   expect_fence_drop       [NI];
+  bit                   next_violation          [NI];
+  bit                   next_fence_drop         [NI];
+  bit                   pending_release         [NO];
+  int unsigned          pending_release_row     [NO];
+  int unsigned          released_last_slot      [NI] [      $];
+  bit                   step_alloc              [NI];
+  int unsigned          step_addr               [NI];
+  logic        [NO-1:0] step_bits               [NI];
+
+  // What the DUT gave in the last slot, for the directed checks
+  bit                   seen_alloc              [NI];
+  int unsigned          seen_alloc_addr         [NI];
+  bit                   seen_violation          [NI];
+  bit                   seen_fence_release      [NI];
+  bit                   seen_release            [NO];
+  int unsigned          seen_release_row        [NO];
+
+  // Traffic settings
+  int unsigned          arrival_permille;
+  int unsigned          multicast_percent;
+  int unsigned          departure_percent;
+  int unsigned          fence_permille;
+  int unsigned          area_change_percent;
+  int unsigned          fanout_style;
+  bit                   lockstep;
+  bit                   junk;
+  bit                   directed;
+  bit                   first_slot_check;
+  arrival_t             directed_arrival        [NI];
+  dequeue_t             directed_dequeue        [NO];
+
+  // Counts
+  int unsigned          errors;
+  int unsigned          reports;
+  int unsigned          count_alloc;
+  int unsigned          count_violation;
+  int unsigned          count_violation_no_area;
+  int unsigned          count_fence_release;
+  int unsigned          count_partial_fence;
+  int unsigned          count_release;
+  int unsigned          count_shared_release;
+  int unsigned          count_shared_upper_lane;
+  int unsigned          count_same_slot;
+  int unsigned          count_reuse;
+  int unsigned          count_first_slot;
+  int unsigned          count_refill;
+  int unsigned          count_resets;
+  int unsigned          count_realigns;
+  int unsigned          count_realign_lost;
+
+  function automatic void fail(input string text);
+    errors++;
+    if (reports < MaxReports) begin
+      reports++;
+      $error("cycle %0d phase %0d: %s", cycle, slot_phase, text);
+    end
+  endfunction
+
+  // Model functions
+  function automatic int lowest_free(input int unsigned row);
+    for (int unsigned addr = 0; addr < area[row] && addr < AreaMax; addr++) begin
+      if (pool[row][addr] == '0) return addr;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit row_empty(input int unsigned row);
+    for (int unsigned addr = 0; addr < AreaMax; addr++) begin
+      if (pool[row][addr] != '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned queued_total();
+    int unsigned total = 0;
+    for (int unsigned o = 0; o < NO; o++) begin
+      for (int unsigned row = 0; row < NI; row++) begin
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          total += copies[o][row][cls].size();
+        end
+      end
+    end
+    return total;
+  endfunction
+
+  function automatic logic [NO-1:0] fence_column(input int unsigned row);
+    logic [NO-1:0] column;
+    for (int unsigned o = 0; o < NO; o++) column[o] = fence[o][row];
+    return column;
+  endfunction
+
+  function automatic int unsigned random_area();
+    int unsigned pick = $urandom_range(99);
+    if (pick < 10) return 0;
+    if (pick < 20) return 1;
+    if (pick < 35) return $urandom_range(3, 2);
+    if (pick < 55) return AreaMax;
+    return $urandom_range(AreaMax, 1);
+  endfunction
+
+  function automatic logic [NO-1:0] random_fanout();
+    logic [NO-1:0] bits;
+    case (fanout_style)
+      1: bits = '1;
+      2: bits = NO'(1) << $urandom_range(NO - 1);
+      3: bits = (NO'(1) << $urandom_range(NO - 1)) | (NO'(1) << $urandom_range(NO - 1));
+      default: bits = NO'($urandom());
+    endcase
+    if (bits == '0) bits = NO'(1) << $urandom_range(NO - 1);
+    return bits;
+  endfunction
+
+  function automatic arrival_t multicast_arrival(input logic [NO-1:0] bits);
+    arrival_t result;
+    result.valid = 1'b1;
+    result.cell_type = CELL_MULTICAST;
+    result.fanout = bits;
+    result.cls = CLASS_W'($urandom_range(NUM_CLASSES - 1));
+    result.subport = '0;
+    return result;
+  endfunction
+
+  function automatic arrival_t unicast_arrival();
+    arrival_t result;
+    result.valid = 1'b1;
+    result.cell_type = CELL_UNICAST;
+    result.fanout = NO'(1) << $urandom_range(NO - 1);
+    result.cls = CLASS_W'($urandom());
+    result.subport = SUBPORT_W'($urandom());
+    return result;
+  endfunction
+
+  function automatic arrival_t junk_arrival();
+    arrival_t result;
+    result = arrival_t'({$urandom(), $urandom()});
+    return result;
+  endfunction
+
+  function automatic dequeue_t junk_dequeue();
+    dequeue_t result;
+    result = dequeue_t'({$urandom(), $urandom()});
+    return result;
+  endfunction
+
+  // Takes the head copy of one queue of output o as this slot's departure
+  function automatic dequeue_t take_copy(input int unsigned o, input int unsigned row,
+                                         input int unsigned cls);
+    dequeue_t result;
+    result.valid = 1'b1;
+    result.cell_type = CELL_MULTICAST;
+    result.row = INPUT_W'(row);
+    result.subport = SUBPORT_W'($urandom());
+    result.cls = CLASS_W'(cls);
+    result.addr = ADDR_W'(copies[o][row][cls].pop_front());
+    return result;
+  endfunction
+
+  // Lowest row and class first in lockstep, so that the copies of a cell leave together
+  function automatic dequeue_t pick_departure(input int unsigned o);
+    int unsigned start;
+    int unsigned queues;
+    queues = NI * NUM_CLASSES;
+    start  = lockstep ? 0 : $urandom_range(queues - 1);
+    for (int unsigned step = 0; step < queues; step++) begin
+      int unsigned index = (start + step) % queues;
+      int unsigned row = index / NUM_CLASSES;
+      int unsigned cls = index % NUM_CLASSES;
+      if (copies[o][row][cls].size() > 0) return take_copy(o, row, cls);
+    end
+    return '0;
+  endfunction
+
+  task automatic reset_model();
+    for (int unsigned row = 0; row < NI; row++) begin
+      for (int unsigned addr = 0; addr < AreaMax; addr++) pool[row][addr] = '0;
+      for (int unsigned o = 0; o < NO; o++) begin
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) copies[o][row][cls].delete();
+      end
+      expect_violation[row] = 1'b0;
+      expect_fence_drop[row] = 1'b0;
+      next_violation[row] = 1'b0;
+      next_fence_drop[row] = 1'b0;
+      released_last_slot[row].delete();
+    end
+    for (int unsigned o = 0; o < NO; o++) pending_release[o] = 1'b0;
+  endtask
+
+  // Inputs of one clock
+  task automatic drive_inputs();
+    bit arrival_clock;
+    arrival_clock = rst_n && slot_aligned && slot_phase == LastPhase;
+
+    for (int unsigned row = 0; row < NI; row++) begin
+      arrival[row] = junk ? junk_arrival() : '0;
+      if (arrival_clock) begin
+        arrival[row] = '0;
+        if (directed) begin
+          arrival[row] = directed_arrival[row];
+          directed_arrival[row] = '0;
+        end else if (first_slot_check || $urandom_range(999) < arrival_permille) begin
+          if (first_slot_check || $urandom_range(99) < multicast_percent) begin
+            arrival[row] = multicast_arrival(random_fanout());
+          end else begin
+            arrival[row] = unicast_arrival();
+          end
+        end
+      end
+    end
+
+    for (int unsigned o = 0; o < NO; o++) begin
+      dequeue[o] = junk ? junk_dequeue() : '0;
+      if (arrival_clock) begin
+        dequeue[o] = '0;
+        if (directed) begin
+          dequeue[o] = directed_dequeue[o];
+          directed_dequeue[o] = '0;
+        end else if ($urandom_range(99) < departure_percent) begin
+          dequeue[o] = pick_departure(o);
+        end
+        if (!dequeue[o].valid && junk && $urandom_range(3) == 0) begin
+          dequeue[o] = junk_dequeue();
+          dequeue[o].cell_type = CELL_UNICAST;
+        end
+      end
+    end
+
+    // Fences may change in any clock
+    if (!directed && fence_permille > 0 && $urandom_range(999) < fence_permille) begin
+      int unsigned o = $urandom_range(NO - 1);
+      int unsigned row = $urandom_range(NI - 1);
+      fence[o][row] = !fence[o][row];
+    end
+
+    // Areas change only while the row holds no address, at phase 0
+    if (rst_n && slot_phase == 0 && $urandom_range(99) < area_change_percent) begin
+      int unsigned row = $urandom_range(NI - 1);
+      if (row_empty(row)) area[row] = random_area();
+    end
+    for (int unsigned row = 0; row < NI; row++) mc_area[row] = COUNT_W'(area[row]);
+  endtask
+
+  // Checks of one clock and the model's step at the edge that ends it
+  task automatic check_and_step();
+    bit arrival_clock;
+    arrival_clock = rst_n && slot_aligned && slot_phase == LastPhase;
+
+    // Registered events of the clock after phase 7
+    for (int unsigned row = 0; row < NI; row++) begin
+      if (violation[row].valid !== expect_violation[row]) begin
+        fail($sformatf(
+             "row %0d violation %b, expected %b", row, violation[row].valid, expect_violation[row]
+             ));
+      end else if (expect_violation[row]) begin
+        if (violation[row].row !== INPUT_W'(row) || violation[row].output_index !== '0 ||
+            violation[row].area !== AREA_W'(MC_AREA_INDEX)) begin
+          fail($sformatf("row %0d violation record %p", row, violation[row]));
+        end
+      end
+      if (fence_drop[row] !== expect_fence_drop[row]) begin
+        fail($sformatf(
+             "row %0d fence drop %b, expected %b", row, fence_drop[row], expect_fence_drop[row]));
+      end
+      if (violation[row].valid === 1'b1) seen_violation[row] = 1'b1;
+    end
+
+    // Release records during phase 4
+    // After an out-of-phase strobe a due record may come in another phase or be lost, but it
+    // never comes twice and never without a release.
+    for (int unsigned o = 0; o < NO; o++) begin
+      bit expected;
+      expected = rst_n && slot_phase == ReleasePhase && pending_release[o];
+      if (loose_slots > 0) begin
+        if (mc_release[o].valid === 1'b1) begin
+          if (!pending_release[o] || mc_release[o].row !== INPUT_W'(pending_release_row[o])) begin
+            fail($sformatf(
+                 "lane %0d release of row %0d after a strobe, none due", o, mc_release[o].row));
+          end
+          pending_release[o] = 1'b0;
+        end
+      end else if (mc_release[o].valid !== expected) begin
+        fail($sformatf("lane %0d release %b, expected %b", o, mc_release[o].valid, expected));
+      end else if (expected && mc_release[o].row !== INPUT_W'(pending_release_row[o])) begin
+        fail($sformatf(
+             "lane %0d release of row %0d, expected row %0d",
+             o,
+             mc_release[o].row,
+             pending_release_row[o]
+             ));
+      end
+      if (mc_release[o].valid === 1'b1) begin
+        seen_release[o] = 1'b1;
+        seen_release_row[o] = mc_release[o].row;
+      end
+      if (rst_n && slot_phase == ReleasePhase && loose_slots == 0) pending_release[o] = 1'b0;
+    end
+
+    // Allocations, violations and fence releases of phase 7
+    for (int unsigned row = 0; row < NI; row++) begin
+      bit            expect_alloc;
+      bit            expect_release;
+      int            addr;
+      logic [NO-1:0] bits;
+
+      expect_alloc = 1'b0;
+      expect_release = 1'b0;
+      addr = -1;
+      bits = '0;
+      next_violation[row] = 1'b0;
+      next_fence_drop[row] = 1'b0;
+      if (arrival_clock && arrival[row].valid && arrival[row].cell_type == CELL_MULTICAST) begin
+        bits = arrival[row].fanout & ~fence_column(row);
+        if (bits == '0) begin
+          expect_release = 1'b1;
+          next_fence_drop[row] = 1'b1;
+          count_fence_release++;
+        end else begin
+          addr = lowest_free(row);
+          if (addr >= 0) begin
+            expect_alloc = 1'b1;
+            if (bits != arrival[row].fanout) count_partial_fence++;
+          end else begin
+            next_violation[row] = 1'b1;
+            count_violation++;
+            if (area[row] == 0) count_violation_no_area++;
+          end
+        end
+      end
+
+      if (mc_alloc[row].valid !== expect_alloc) begin
+        fail($sformatf("row %0d allocation %b, expected %b", row, mc_alloc[row].valid, expect_alloc
+             ));
+      end else if (expect_alloc) begin
+        if (mc_alloc[row].addr !== ADDR_W'(addr)) begin
+          fail($sformatf("row %0d allocated %0d, expected %0d", row, mc_alloc[row].addr, addr));
+        end
+        if (mc_alloc[row].addr < AreaMax && pool[row][mc_alloc[row].addr] != '0) begin
+          fail($sformatf("row %0d allocated live address %0d", row, mc_alloc[row].addr));
+        end
+      end
+      if (fence_release[row] !== expect_release) begin
+        fail($sformatf(
+             "row %0d fence release %b, expected %b", row, fence_release[row], expect_release));
+      end
+
+      if (arrival_clock) begin
+        seen_alloc[row] = mc_alloc[row].valid === 1'b1;
+        seen_alloc_addr[row] = mc_alloc[row].addr;
+        seen_fence_release[row] = fence_release[row] === 1'b1;
+        seen_violation[row] = 1'b0;
+      end
+
+      // Allocation takes effect at the edge, after this slot's lookups
+      step_alloc[row] = expect_alloc;
+      if (expect_alloc) begin
+        count_alloc++;
+        if (first_slot_check) count_first_slot++;
+        for (int k = 0; k < released_last_slot[row].size(); k++) begin
+          if (released_last_slot[row][k] == addr) count_reuse++;
+        end
+        pool[row][addr] = bits;
+        step_addr[row]  = addr;
+        step_bits[row]  = bits;
+      end
+    end
+
+    // Departures of phase 7 clear their bits, and an emptied address is released
+    if (arrival_clock) begin
+      logic [NO-1:0] hits[NO];
+      for (int unsigned o = 0; o < NO; o++) begin
+        if (pending_release[o]) count_realign_lost++;
+        pending_release[o] = 1'b0;
+      end
+      if (loose_slots > 0) loose_slots--;
+      for (int unsigned row = 0; row < NI; row++) released_last_slot[row].delete();
+      for (int unsigned o = 0; o < NO; o++) begin
+        hits[o] = '0;
+        if (dequeue[o].valid && dequeue[o].cell_type == CELL_MULTICAST) begin
+          for (int unsigned other = 0; other < NO; other++) begin
+            hits[o][other] = dequeue[other].valid && dequeue[other].cell_type == CELL_MULTICAST
+                          && dequeue[other].row == dequeue[o].row
+                          && dequeue[other].addr == dequeue[o].addr;
+          end
+        end
+      end
+      for (int unsigned o = 0; o < NO; o++) begin
+        if (hits[o] != '0) begin
+          int unsigned row = dequeue[o].row;
+          int unsigned addr = dequeue[o].addr;
+          if (addr >= AreaMax || !pool[row][addr][o]) begin
+            fail($sformatf(
+                 "testbench departs a copy that is not held: output %0d row %0d addr %0d",
+                 o,
+                 row,
+                 addr
+                 ));
+          end else begin
+            pool[row][addr][o] = 1'b0;
+          end
+        end
+      end
+      for (int unsigned o = 0; o < NO; o++) begin
+        if (hits[o] != '0 && (hits[o] & ((NO'(1) << o) - 1)) == '0) begin
+          int unsigned row = dequeue[o].row;
+          int unsigned addr = dequeue[o].addr;
+          if (addr < AreaMax && pool[row][addr] == '0) begin
+            pending_release[o] = 1'b1;
+            pending_release_row[o] = row;
+            released_last_slot[row].push_back(addr);
+            count_release++;
+            if (!$onehot(hits[o])) begin
+              count_shared_release++;
+              if (o > 0) count_shared_upper_lane++;
+            end
+            if (arrival[row].valid && arrival[row].cell_type == CELL_MULTICAST &&
+                arrival[row].fanout != '0) begin
+              count_same_slot++;
+            end
+          end
+        end
+      end
+
+      // Copies of this slot's cells join their queues after the slot's departures
+      for (int unsigned row = 0; row < NI; row++) begin
+        if (step_alloc[row]) begin
+          for (int unsigned o = 0; o < NO; o++) begin
+            if (step_bits[row][o]) copies[o][row][arrival[row].cls].push_back(step_addr[row]);
+          end
+        end
+      end
+      first_slot_check = 1'b0;
+    end
+
+    for (int unsigned row = 0; row < NI; row++) begin
+      expect_violation[row]  = next_violation[row];
+      expect_fence_drop[row] = next_fence_drop[row];
+    end
+  endtask
+
+  // One clock: the phase advances at the falling edge, inputs follow, checks settle
+  task automatic tick();
+    @(negedge clk);
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $error("watchdog: %0d cycles", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+    // The first clock after reset is phase 0, and the clock after a strobe is phase 1
+    if (!rst_n) begin
+      slot_phase   = 0;
+      slot_aligned = 1'b0;
+      strobe_now   = 1'b0;
+      in_reset     = 1'b1;
+    end else begin
+      if (in_reset) slot_phase = 0;
+      else if (strobe_now) slot_phase = 1;
+      else slot_phase = (slot_phase + 1) % SLOT_CYCLES;
+      in_reset     = 1'b0;
+      slot_aligned = slot_aligned || strobe_now;
+      strobe_now   = 1'b0;
+      if (slot_phase == 0 && strobe_request) begin
+        strobe_now = 1'b1;
+        strobe_request = 1'b0;
+      end else if (slot_aligned && $urandom_range(999) < realign_permille) begin
+        strobe_now = 1'b1;
+        count_realigns++;
+        if (loose_slots < 2) loose_slots = (slot_phase == LastPhase) ? 2 : 1;
+      end
+    end
+    phase   = SLOT_CYCLES'(1) << slot_phase;
+    aligned = slot_aligned;
+    drive_inputs();
+    #1;
+    check_and_step();
+  endtask
+
+  task automatic ticks(input int unsigned count);
+    repeat (count) tick();
+  endtask
+
+  // Runs to the end of the next phase 7
+  task automatic next_slot();
+    do tick(); while (slot_phase != LastPhase);
+  endtask
+
+  task automatic slots(input int unsigned count);
+    repeat (count) next_slot();
+  endtask
+
+  task automatic check(input string what, input bit ok);
+    if (!ok) fail(what);
+  endtask
+
+  // Directed cases
+  function automatic dequeue_t directed_copy(input int unsigned o, input int unsigned row);
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (copies[o][row][cls].size() > 0) return take_copy(o, row, cls);
+    end
+    fail($sformatf("directed case has no copy for output %0d row %0d", o, row));
+    return '0;
+  endfunction
+
+  task automatic directed_cases();
+    directed = 1'b1;
+    for (int unsigned row = 0; row < NI; row++) area[row] = 0;
+    area[0] = 1;
+    area[1] = 2;
+    area[2] = 0;
+    area[3] = AreaMax;
+    fence   = '0;
+    next_slot();
+
+    // Three outputs leave one address in the same slot: lane 1 gets the record
+    directed_arrival[1] = multicast_arrival(NO'(4'b1110));
+    next_slot();
+    check("three-way allocation at address 0", seen_alloc[1] && seen_alloc_addr[1] == 0);
+    for (int unsigned o = 1; o <= 3; o++) directed_dequeue[o] = directed_copy(o, 1);
+    next_slot();
+    next_slot();
+    check("shared release on lane 1 only",
+          seen_release[1] && seen_release_row[1] == 1 && !seen_release[2] && !seen_release[3]);
+    seen_release = '{default: 1'b0};
+
+    // Allocation and release in one row and slot: the address is not reused in that slot
+    directed_arrival[0] = multicast_arrival(NO'(1));
+    next_slot();
+    check("row 0 allocation", seen_alloc[0] && seen_alloc_addr[0] == 0);
+    directed_dequeue[0] = directed_copy(0, 0);
+    directed_arrival[0] = multicast_arrival(NO'(4'b0100));
+    next_slot();
+    check("no reuse in the release slot", !seen_alloc[0]);
+    directed_arrival[0] = multicast_arrival(NO'(4'b0100));
+    tick();
+    check("violation when the pool is empty", seen_violation[0]);
+    next_slot();
+    check("reuse in the next slot", seen_alloc[0] && seen_alloc_addr[0] == 0);
+    check("release of row 0 on lane 0", seen_release[0] && seen_release_row[0] == 0);
+    directed_dequeue[2] = directed_copy(2, 0);
+    next_slot();
+
+    // Row without a multicast area, then fully fenced
+    directed_arrival[2] = multicast_arrival(NO'(4'b0011));
+    next_slot();
+    tick();
+    check("violation without an area", seen_violation[2]);
+    fence[0][2] = 1'b1;
+    fence[1][2] = 1'b1;
+    directed_arrival[2] = multicast_arrival(NO'(4'b0011));
+    next_slot();
+    check("fence release", seen_fence_release[2] && !seen_alloc[2]);
+    tick();
+    check("no violation for a fenced fan-out", !seen_violation[2]);
+
+    // Partly fenced fan-out keeps its other copies
+    fence[0][3] = 1'b1;
+    directed_arrival[3] = multicast_arrival(NO'(4'b0011));
+    next_slot();
+    check("partly fenced allocation", seen_alloc[3] && seen_alloc_addr[3] == 0);
+    directed_arrival[3] = multicast_arrival(NO'(4'b1000));
+    next_slot();
+    check("next address", seen_alloc[3] && seen_alloc_addr[3] == 1);
+    seen_release = '{default: 1'b0};
+    directed_dequeue[1] = directed_copy(1, 3);
+    directed_dequeue[3] = directed_copy(3, 3);
+    next_slot();
+    next_slot();
+    check("two releases of row 3", seen_release[1] && seen_release[3]);
+
+    // Exhaustion of a two-address pool
+    directed_arrival[1] = multicast_arrival(NO'(1));
+    next_slot();
+    directed_arrival[1] = multicast_arrival(NO'(2));
+    next_slot();
+    directed_arrival[1] = multicast_arrival(NO'(4));
+    next_slot();
+    tick();
+    check("violation of a full pool", seen_violation[1]);
+    directed_dequeue[0] = directed_copy(0, 1);
+    directed_dequeue[1] = directed_copy(1, 1);
+    next_slot();
+    fence = '0;
+    slots(2);
+    check("directed cases leave no copies", queued_total() == 0);
+    directed = 1'b0;
+  endtask
+
+  // Reset at a random point of a random clock, then an arrival on every row in the
+  // first slot after it
+  task automatic reset_in_traffic();
+    int unsigned hold;
+    ticks($urandom_range(6 * SLOT_CYCLES, 1));
+    #($urandom_range(1) ? 2 : 6);
+    rst_n = 1'b0;
+    count_resets++;
+    reset_model();
+    fence = '0;
+    loose_slots = 0;
+    #1;
+    check("outputs clear when reset asserts",
+          violation == '0 && fence_drop == '0 && mc_release == '0);
+    hold = $urandom_range(5, 2);
+    repeat (hold) begin
+      tick();
+      check("outputs clear in reset",
+            mc_alloc == '0 && violation == '0 && fence_drop == '0 &&
+            mc_release == '0 && fence_release == '0);
+    end
+    rst_n = 1'b1;
+    strobe_request = 1'b1;
+    first_slot_check = 1'b1;
+    next_slot();
+    for (int unsigned row = 0; row < NI; row++) begin
+      if (area[row] > 0)
+        check($sformatf("row %0d first slot allocation", row),
+              seen_alloc[row] && seen_alloc_addr[row] == 0);
+    end
+  endtask
+
+  // Stops arrivals, lets every copy leave, then fills each row's whole area
+  task automatic drain_and_refill();
+    int unsigned guard;
+    arrival_permille = 0;
+    departure_percent = 100;
+    lockstep = 1'b0;
+    guard = 0;
+    while (queued_total() > 0 && guard < 4 * NI * AreaMax) begin
+      next_slot();
+      guard++;
+    end
+    check("copies left after the drain", queued_total() == 0);
+    slots(2);
+    for (int unsigned row = 0; row < NI; row++) begin
+      check($sformatf("row %0d holds addresses after the drain", row), row_empty(row));
+    end
+
+    directed = 1'b1;
+    fence = '0;
+    for (int unsigned count = 0; count <= AreaMax; count++) begin
+      for (int unsigned row = 0; row < NI; row++) begin
+        directed_arrival[row] = multicast_arrival(NO'(1) << ((row + count) % NO));
+      end
+      next_slot();
+      for (int unsigned row = 0; row < NI; row++) begin
+        if (count < area[row]) begin
+          check($sformatf("row %0d refill %0d", row, count),
+                seen_alloc[row] && seen_alloc_addr[row] == count);
+          count_refill++;
+        end else begin
+          check($sformatf("row %0d refill beyond its area", row), !seen_alloc[row]);
+        end
+      end
+    end
+    tick();
+    for (int unsigned row = 0; row < NI; row++) begin
+      check($sformatf("row %0d violation after its area", row), seen_violation[row]);
+    end
+    directed = 1'b0;
+
+    guard = 0;
+    while (queued_total() > 0 && guard < 4 * NI * AreaMax) begin
+      next_slot();
+      guard++;
+    end
+    slots(2);
+    check("copies left after the refill", queued_total() == 0);
+    for (int unsigned row = 0; row < NI; row++) begin
+      check($sformatf("row %0d holds addresses after the refill", row), row_empty(row));
+    end
+  endtask
+
+  // The load is the copies offered to each output per slot, in percent of one
+  task automatic epoch(input string name, input int unsigned count, input int unsigned load,
+                       input int unsigned depart, input int unsigned style, input bit step_lock,
+                       input int unsigned fence_rate);
+    real mean_copies;
+    fanout_style = style;
+    case (style)
+      1: mean_copies = NO;
+      2: mean_copies = 1.0;
+      3: mean_copies = 2.0 - 1.0 / NO;
+      default: mean_copies = NO / 2.0;
+    endcase
+    arrival_permille = int'(10.0 * load * NO / (NI * mean_copies * multicast_percent / 100.0));
+    if (arrival_permille > 1000) arrival_permille = 1000;
+    departure_percent = depart;
+    lockstep = step_lock;
+    fence_permille = fence_rate;
+    $display("epoch %s: %0d slots, load %0d%%, arrivals %0d per mille, departures %0d%%", name,
+             count, load, arrival_permille, depart);
+    slots(count);
+  endtask
+
+  initial begin
+    int unsigned slot_count;
+    if (!$value$plusargs("slots=%d", slot_count)) slot_count = 400;
+    $display("%0d inputs, %0d outputs, multicast area up to %0d, %0d slots per epoch", NI, NO,
+             AreaMax, slot_count);
+
+    cycle = 0;
+    errors = 0;
+    reports = 0;
+    slot_phase = 0;
+    slot_aligned = 1'b0;
+    strobe_request = 1'b0;
+    strobe_now = 1'b0;
+    in_reset = 1'b1;
+    realign_permille = 0;
+    loose_slots = 0;
+    directed = 1'b0;
+    first_slot_check = 1'b0;
+    junk = 1'b1;
+    multicast_percent = 90;
+    area_change_percent = 0;
+    arrival_permille = 0;
+    departure_percent = 0;
+    fanout_style = 0;
+    lockstep = 1'b0;
+    fence_permille = 0;
+    fence = '0;
+    phase = '0;
+    aligned = 1'b0;
+    arrival = '0;
+    dequeue = '0;
+    foreach (directed_arrival[row]) directed_arrival[row] = '0;
+    foreach (directed_dequeue[o]) directed_dequeue[o] = '0;
+    for (int unsigned row = 0; row < NI; row++) area[row] = random_area();
+    mc_area = '0;
+    reset_model();
+
+    rst_n = 1'b0;
+    ticks(3);
+    rst_n = 1'b1;
+
+    // Traffic before alignment is ignored
+    ticks(3 * SLOT_CYCLES);
+    check("nothing allocated before alignment", count_alloc == 0 && count_violation == 0);
+    strobe_request = 1'b1;
+    next_slot();
+
+    directed_cases();
+
+    for (int unsigned row = 0; row < NI; row++) area[row] = random_area();
+    area_change_percent = 20;
+    epoch("light", slot_count, 50, 100, 0, 1'b0, 5);
+    epoch("overload", slot_count / 2, 300, 60, 0, 1'b0, 5);
+    epoch("drain", slot_count, 30, 100, 2, 1'b0, 5);
+    epoch("lockstep", slot_count, 90, 100, 1, 1'b1, 0);
+    reset_in_traffic();
+    epoch("after reset", slot_count / 2, 80, 100, 2, 1'b0, 20);
+    epoch("pairs", slot_count, 90, 100, 3, 1'b1, 10);
+    epoch("balanced", slot_count, 90, 100, 0, 1'b0, 2);
+    realign_permille = 60;
+    epoch("strobes out of phase", slot_count / 2, 90, 100, 0, 1'b0, 2);
+    realign_permille = 0;
+    slots(2);
+    area_change_percent = 0;
+    drain_and_refill();
+
+    $display("allocations %0d, violations %0d (%0d without an area), fence releases %0d,",
+             count_alloc, count_violation, count_violation_no_area, count_fence_release);
+    $display("partly fenced %0d, releases %0d, shared %0d (%0d above lane 0),",
+             count_partial_fence, count_release, count_shared_release, count_shared_upper_lane);
+    $display("release beside an arrival %0d, reuse in the next slot %0d, first slot %0d,",
+             count_same_slot, count_reuse, count_first_slot);
+    $display("refilled addresses %0d, resets %0d, strobes out of phase %0d (%0d records lost)",
+             count_refill, count_resets, count_realigns, count_realign_lost);
+    check("every case was seen",
+          count_alloc > 0 && count_violation > 0 && count_violation_no_area > 0 &&
+          count_fence_release > 0 && count_partial_fence > 0 && count_release > 0 &&
+          count_shared_release > 0 && count_shared_upper_lane > 0 && count_same_slot > 0 &&
+          count_reuse > 0 && count_first_slot > 0 && count_refill > 0 && count_resets > 0 &&
+          count_realigns > 0);
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("%0d errors", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

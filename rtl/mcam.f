@@ -1,0 +1,4 @@
+rtl/mcam/rdg_mcam_pkg.sv
+rtl/mcam/rdg_mcam_row.sv
+rtl/mcam/rdg_mcam_release.sv
+rtl/mcam/rdg_mcam.sv
