@@ -334,29 +334,43 @@ refresh cycle of ``NUM_DOMAINS * REFRESH_PERIOD`` slots.
 Revoke and grant
 ~~~~~~~~~~~~~~~~
 
-A revoke of a set of domains (one domain, the unicast domains of one output,
-or every domain of one input in the sender's group) sets frozen and
-``REVOKE_REPEATS`` (2) repeats on each. A grant of amount A to one domain
-adds A to T, clears frozen and its repeats, and marks the domain changed. A
-control record takes effect before the credit records of the same slot.
+Revokes and grants travel as control records on the same path, and with the
+same latency, as the credit records. A revoke of a set of domains (one
+domain, the unicast domains of one output, or every domain of one input in
+the sender's group) sets frozen and ``REVOKE_REPEATS`` (2) repeats on each. A
+grant of amount A to one domain adds A to T, clears frozen and its repeats,
+and marks the domain changed. The coalescer applies the credit records of a
+slot first and its control record after them, so a departure in the slot of
+a grant is absorbed by the still-frozen domain. Every grant is the domain's
+limit minus its occupancy after the departures of the slot in which the
+grant is sent. A grant never goes to a domain that is not frozen.
 
 After reset every domain is frozen with its repeats set and T = 0. When a
 port becomes enabled, the instance that owns each affected crosspoint waits
-``DRAIN_TIME`` slots and then grants each newly live domain its limit, one
-grant per slot on its control record. A domain (i, p, s) is live when input
-i and port p are both enabled and s is 0 or port p is in sub-port mode. A
-multicast domain (i, g) is live when input i is enabled and its multicast
-area is not zero. The wait counts from the first slot after the enable (or
-after the init sweep), and the order of the grants is free.
+``DRAIN_TIME`` slots and then grants each newly live domain, one grant per
+slot on its control record. A domain (i, p, s) is live when input i and port
+p are both enabled and s is 0 or port p is in sub-port mode. A multicast
+domain (i, g) is live when input i is enabled and its multicast area is not
+zero. The wait counts from the first slot after the enable (or after the init
+sweep), and the order of the grants is free. A port enable takes effect for
+the arrival path at its grants: headers from the input are dropped until its
+domain has been granted.
 
 The limit of unicast domain (i, p, s) is ``min(UC_LIMIT[p], area)``, where
 the area is ``XP_DEPTH - MC_AREA[i]`` in port mode and ``floor((XP_DEPTH -
 MC_AREA[i]) / 4)`` in sub-port mode. The limit of multicast domain (i, g) is
 ``min(MC_LIMIT[i], MC_AREA[i])``.
 
-``DRAIN_TIME`` must be at least the round trip plus ``REVOKE_REPEATS *
-NUM_DOMAINS`` slots, so that the revokes sent after a reset have reached the
-interface before a grant. Its reset value is 1,024 slots.
+``REVOKE_REPEATS`` must be at least one more than the number of lost egress
+headers that a drain is to survive. ``DRAIN_TIME`` must be at least
+``W + max(R - 3, 0)`` slots, where R is the round trip and W is the number of
+slots the coalescer needs to send every repeat of the domains frozen at once
+for one input, counting refresh turns:
+``W = n * REVOKE_REPEATS + ceil(n * REVOKE_REPEATS / (REFRESH_PERIOD - 1))``.
+n is 65 when one instance freezes every domain of an input and 260 after a
+reset, so at a round trip of 64 the drain time must be at least 582 slots.
+Its reset value is 1,024 slots. This rule was found with the credit protocol
+model (model/README.rst).
 
 Credit invariant
 ~~~~~~~~~~~~~~~~
@@ -495,8 +509,9 @@ multicast allocation and release in one   Both happen. An address released in sl
 row and slot                              for allocation from slot u + 1.
 credit record and update of one domain    The update picked at phase 0 of slot u + 1 includes
                                           every record that landed in slot u.
-revoke and credit record in one slot      The revoke first; the record is absorbed.
-grant and credit record in one slot       The grant first; the record then counts.
+revoke and credit record in one slot      The record first, then the revoke.
+grant and credit record in one slot       The record first (absorbed by the frozen
+                                          domain), then the grant.
 two drain requests                        One drain at a time, in the order of the requests.
 two grants in one slot                    Cannot happen: one control record per instance per
                                           slot, and each names a domain of its own group.
