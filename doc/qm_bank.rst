@@ -1,0 +1,304 @@
+Queue bank
+==========
+
+The queue manager is built from ``NUM_BANK_GROUPS * NUM_OUTPUTS`` queue banks.
+Bank (b, o) holds the queues of rows 4b to 4b + 3 of output column o: 32
+unicast queues (sub-port, class) and 8 multicast queues (class) per row. A
+queue is a linked list over the locations of its crosspoint. Its head and tail
+sit in the pointer memory and the next pointer of each cell in the link
+memory. The free list of each crosspoint is threaded through the same link
+memory, and the unicast address manager (``rdg_ucam``, one per bank) keeps its
+head, tail and count in flops, beside the fresh pointer and the area
+counters.
+
+Bank index b * NUM_OUTPUTS + o names a bank in the memory error event vectors
+and in error injection.
+
+In port mode a unicast cell joins queue (0, class) and counts in area 0,
+whatever sub-port its header carries, because the arbiter serves only sub-port
+0 there. A departure decrements the area of its queue.
+
+Memories
+--------
+
+Both memories are 1R1W register files with a write mask per row field. A read
+returns its word in the next clock. A read and a write of one word in the same
+clock return the newly written fields (write-through), and the schedule relies
+on that in two places (see below). Every field carries its own extended
+Hamming code, so a row's write never touches another row's check bits.
+
+=============== ============= ===================================== =====================
+memory          words         field per row                         full size (32 loc.)
+=============== ============= ===================================== =====================
+link            XP_DEPTH      next pointer (ADDR_W) + SEC-DED       128 x 48 (32 x 40)
+pointer         XP_QUEUES     head, tail (2 ADDR_W) + one SEC-DED   40 x 80 (40 x 60)
+=============== ============= ===================================== =====================
+
+At full size the link memory is one fakeregfile_128x64 and the pointer memory
+two fakeregfile_64x64. At 32 locations they are one fakeregfile_32x46 and one
+fakeregfile_64x64.
+
+Flags
+-----
+
+Each queue has a non-empty flag and a last-cell flag in flops. The arbiter
+samples the non-empty flags at phase 0, and they are exact there: a queue is
+non-empty when it holds a cell whose header arrived in an earlier slot and
+that no earlier decision has taken, and its last-cell flag is set when it
+holds exactly one such cell.
+
+An arrival sets the non-empty flag at the end of phase 7 and sets the
+last-cell flag when the queue was empty, or clears it otherwise. A decision
+(valid during phase 4) clears the non-empty flag at the end of phase 4 when
+the last-cell flag is set. Otherwise the bank follows the link and, at the end
+of phase 7, sets the last-cell flag when the new head equals the tail. The
+tail read at phase 4 already includes the arrival of the previous slot, and an
+arrival of the current slot to the same queue clears the flag in the same
+clock, which wins.
+
+For example, a queue holds cell 9 and a cell arrives for it in slot t. The
+flags at phase 0 of slot t + 1 show non-empty and not last. The decision of
+slot t + 1 takes cell 9, reads the new tail written by the enqueue at phase 4,
+follows the link of 9 to the new cell and sets the last-cell flag at phase 7,
+so the arbiter sees one cell at phase 0 of slot t + 2.
+
+Schedule
+--------
+
+The enqueues of slot t's arrivals run in slot t + 1. Row r reads its pointer
+word at phase r, writes head and tail at r + 1, and writes the link of the old
+tail at r + 2. A row whose queue was empty at phase 7 writes head and tail
+without reading and writes no link. The dequeue of slot u's decision reads the
+pointer word at phase 4, follows the link of the head at 6 and writes the new
+head at 7. The free-list prefetch of row r reads the link of the free head at
+phase r, so the pop at phase 7 needs no read.
+
+===== ======================= ======================= ========================= =========================
+phase pointer read            pointer write           link read                 link write
+===== ======================= ======================= ========================= =========================
+0     enqueue row 0           scrub write-back        prefetch row 0            scrub write-back
+1     enqueue row 1           enqueue row 0           prefetch row 1
+2     enqueue row 2           enqueue row 1           prefetch row 2            enqueue row 0
+3     enqueue row 3           enqueue row 2           prefetch row 3            enqueue row 1
+4     dequeue (head, tail)    enqueue row 3                                     enqueue row 2
+5     scrub                                           scrub                     enqueue row 3
+6                             scrub write-back        dequeue (next of head)    scrub write-back
+7     scrub                   dequeue (new head)      scrub                     free-list push
+===== ======================= ======================= ========================= =========================
+
+Flag updates, allocations and events:
+
+===== ===============================================================================
+phase action at the end of the phase
+===== ===============================================================================
+0     arbiter has sampled the flags; store commands and events of slot t - 1 valid
+4     decision registered; non-empty cleared when last-cell is set
+5     head and tail of the dequeue registered
+6     dequeue record registered
+7     last-cell refreshed from the new head and the tail; allocations from the
+      registered arrivals, flags set (an arrival overrides the refresh of its
+      queue); then the departure's free-list push and area decrement, so a
+      location freed in slot u is never allocated to a header of slot u; a
+      reinit overrides all of them for its crosspoint
+===== ===============================================================================
+
+Decoded read data is registered before it drives a memory address or write
+enable. Only the write data of the clock after a read depends on the decoder
+(the enqueue's head and tail, the dequeue's new head and the scrubber's
+write-back). So a pointer or link word with a double error is still written,
+and its crosspoint is fenced in the same clock. For the same reason the
+free-list push writes the link of the old free tail whenever the list was not
+empty, without waiting for the pop of the same clock. When that pop takes the
+only free location, the write lands in the link of a cell just allocated,
+which nothing reads before the enqueue of the cell behind it rewrites it.
+
+Two reads depend on write-through. Row 3 writes its enqueue at phase 4, the
+clock in which the dequeue reads its pointer word, so a cell that arrived to an
+empty queue in slot t can leave on the decision of slot t + 1. The scrubber's
+write-back at phase 0 can meet row 0's enqueue read of the same word.
+
+A scrubber read at phase k is written back at phase k + 1, where the write port
+belongs to the scrubber, so no functional write can fall between them. The
+write-back rewrites every field of the word, corrected and re-encoded. With two
+scrub reads per slot on each memory a full pass takes ``XP_DEPTH / 2`` slots
+on the link memory and 20 slots on the pointer memory.
+
+Every functional read is gated by the flags or counts, so nothing reads a word
+whose value no longer matters. In particular the prefetch runs only when the
+free list holds at least two locations, and the dequeue of a last cell follows
+no link.
+
+Errors
+------
+
+Every field read is decoded. A single error is corrected in flight and counted
+(``ram_single_o``) where the field is written back: by the scrubber, by an
+enqueue rewriting its pointer field, or by a dequeue rewriting its head. A
+single error in a link field read by a prefetch or a dequeue is left to the
+scrubber. ``ram_single_o`` is one pulse per corrected word, and pulses that
+meet in one clock are sent in the following clocks.
+
+A double error fences the crosspoint of the failing field. The fence stops
+allocation (arrivals are dropped and reported on ``fence_drop_o``) and the
+arbiter masks the crosspoint. The flags stay as they are. The first double
+error of a crosspoint is reported on ``ram_double_o`` with its row, output,
+memory and word. A scrubber read reports once per word, naming the lowest
+failing row, and fences every failing row. A report that meets another in one
+clock follows in the next. A dequeue whose pointer read fails gives no dequeue
+record and pushes nothing, because its head is unknown. An enqueue whose
+pointer read fails writes no link.
+
+Error injection flips bit ``bit_index`` (and the bit above it, wrapping inside
+the field, for a double error) of every enabled field of the bank's next write
+to the chosen memory, and raises ``inject_done_o`` in the following clock. The
+request is taken once and ignored until ``arm`` drops. Bit numbers at or above
+the field width flip nothing. Note that a scrubber write-back enables every
+field, so an injection that lands on one hits all four rows.
+
+Reinit
+------
+
+The drain sequencer reinitializes a crosspoint when it applies a multicast
+resize and when it clears a fence. It raises ``reinit_i`` for the crosspoint
+during phase 7 (one clock). At the end of that phase the crosspoint's 40
+queues are empty, its fence is clear, its free list is empty, its fresh
+pointer is back at ``MC_AREA[i]`` and its area counters are zero.
+An arrival to it in that phase is refused as a fence drop, and the departure
+of that phase still leaves. The memories are not touched, because no queue or
+free-list word of the crosspoint is read again before it is written.
+
+A reinit empties the multicast queues too, so it is used only where every
+queue of the crosspoint is empty (a multicast resize waits for that) or where
+the crosspoint is fenced. A mode change needs none: the drain leaves the
+unicast queues empty and the area counters at zero, and the fresh pointer and
+free list stay valid because the unicast range does not change.
+
+The bank reports the cells it dropped in ``cells_lost_o`` during the
+following phase 0: the unicast and multicast cells still queued, counting a
+dequeue that was refused for a pointer error as lost. The scrubber rewrites a
+word with a double error when it finds it, so a fence is cleared for good
+once the scrubber has passed the bad word. A drain time above
+``XP_DEPTH / 2`` slots covers that.
+
+Reset and init
+--------------
+
+Reset clears the flags, fences, free lists, fresh pointers and area counters.
+The init sweep then writes every word of both memories with zero, a valid code
+word, one word per clock for ``max(XP_DEPTH, XP_QUEUES)`` clocks (128 at full
+size, 40 at 32 locations). The bank ignores arrivals and decisions until the
+sweep ends and the slot timer is aligned.
+
+Model
+-----
+
+The schedule was model-checked before the RTL was written (model ``qm_bank``).
+The model runs one crosspoint with two queues and four locations, its free
+list, fresh pointer and area counter, clock by clock through the eight phases
+above, with the write-through as the only forwarding. The start state picks
+the row, which sets the phases of its enqueue and prefetch. Arrivals and
+decisions are free, except that a decision picks a queue whose non-empty flag
+is set at phase 0, and the scrubber reads any word in each of its phases and
+writes back what it read. A memory word whose value no longer matters is made
+undefined, so any use of a stale word is an error.
+
+It checks that the flags are exact at phase 0, that every dequeue gives the
+head of a reference queue (FIFO order), that no allocation hands out a live
+location, and that the free list walked through the link memory is distinct,
+holds no live location and, with the queued cells, accounts for every location
+the fresh pointer has handed out. The full run has 108,840 states and takes
+under a second. With three queues it has 800,680 states and takes 14 seconds. Multicast enqueues, error handling and reset are left out,
+because they use the same memory schedule.
+
+With the write-through left out the model fails in two ways, kept as directed
+cases ``qm_1`` (scrubber write-back meets the row 0 enqueue read) and ``qm_2``
+(row 3 enqueue write meets the dequeue read). Both are directed tests of the
+bank testbench.
+
+Unit ports
+----------
+
+``rdg_qm`` holds every bank and gathers their records. Records marked
+phase 0 are registered at the end of phase 7 and valid for the one clock of
+phase 0.
+
+======================= ====== ============================================ ==========================================
+port                    dir    type                                         meaning
+======================= ====== ============================================ ==========================================
+clk_i, rst_ni           in     logic
+phase_i                 in     logic [SLOT_CYCLES-1:0]                      one-hot phase
+aligned_i               in     logic                                        slot timer aligned
+arrival_i               in     arrival_t [NUM_INPUTS-1:0]                   valid during phase 7
+mc_alloc_i              in     mc_alloc_t [NUM_INPUTS-1:0]                  valid during phase 7
+subport_mode_i          in     port_mode_e [NUM_OUTPUTS-1:0]
+mc_area_i               in     logic [NUM_INPUTS-1:0][COUNT_W-1:0]          M_i
+decision_i              in     decision_t [NUM_OUTPUTS-1:0]                 valid during phase 4
+reinit_i                in     logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]      during phase 7, one clock
+scrub_enable_i          in     logic
+inject_i                in     qm_inject_t                                  held until inject_done_o
+inject_done_o           out    logic                                        one clock after the flipped write
+init_done_o             out    logic                                        init sweep finished
+nonempty_o              out    logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]      flops, read at phase 0
+                               [XP_QUEUES-1:0]
+fence_o                 out    logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]      flops
+store_o                 out    store_cmd_t [NUM_INPUTS-1:0]                 phase 0 of slot t + 1
+dequeue_o               out    dequeue_t [NUM_OUTPUTS-1:0]                  valid during phase 7 of the decision slot
+accepted_o              out    logic [NUM_INPUTS-1:0]                       phase 0, one per accepted arrival
+violation_o             out    violation_t [NUM_INPUTS-1:0]                 phase 0, unicast area full
+fence_drop_o            out    logic [NUM_INPUTS-1:0]                       phase 0, an arrival met a fence
+ram_single_o            out    logic [NUM_BANKS-1:0]                        one pulse per corrected word, per bank
+ram_double_o            out    ram_error_t [NUM_BANKS-1:0]                  one clock, per bank
+cells_lost_o            out    logic [NUM_BANKS-1:0][COUNT_W+1:0]           phase 0, cells dropped by a reinit
+======================= ====== ============================================ ==========================================
+
+Verification
+------------
+
+The bank testbench (``tb_qm_bank``) drives one bank, bank (1, 1) at the
+reduced sizes, against reference queues written in the testbench: a plain
+queue per crosspoint queue, a set of live locations and area counts. It does
+not predict which location a unicast cell gets. It checks that the location
+lies in the unicast range and is not live, which covers a location freed in
+the same slot. It checks every outcome (enqueue, violation with its area,
+fence drop), every dequeue record against the reference head, and every
+non-empty flag at phase 0. Decisions pick a random non-empty, unfenced queue.
+Every test starts from a random state with a reset and has a cycle watchdog.
+
+=============== ==============================================================================
+test            stimulus
+=============== ==============================================================================
+random          four rows at 70 % and 15 % load in turns of 200 slots, unicast and multicast,
+                random port mode and multicast areas, full areas, random reinits
+throughput      four arrivals and one decision every slot, full size, 120 slots
+errors          single and double errors in both memories, some into free-list pushes, and a
+                reinit of every fenced crosspoint once the scrubber has passed it
+scrub           single errors only, the scrubber finds and counts them
+reset           resets at random clocks in mid-traffic, every row arrives in the first slot
+                after the init sweep, and nothing is taken while reset is asserted
+one_queue       one queue fed one cell per slot and drained every slot
+qm_1, qm_2      the model's counterexamples
+=============== ==============================================================================
+
+``tb_qm`` runs the whole queue manager at the chip-test size through its ports.
+Its throughput test sends a multicast to every output from every row in every
+slot while the multicast areas last, which is four enqueues in each of the 16
+banks, and decides on every output in every slot.
+
+Measured on the fixed seeds of the test list:
+
+=============================== ==============================================================
+run                             result
+=============================== ==============================================================
+bank throughput, full size      118 of 118 slots with 4 enqueues and 1 dequeue
+queue manager throughput        16 slots of 64 enqueues (4 per bank), a dequeue on every
+(chip test)                     output in 59 of 59 slots, no violation
+bank random (chip test)         3,000 slots: 3,315 enqueues, 2,643 dequeues, 1,066
+                                violations, 52 slots with an enqueue and a dequeue of one
+                                queue, 28 reinits dropping 551 cells
+bank errors (chip test)         173 injections (2 double, 63 into free-list pushes), 177
+                                single reports, 2 double reports, 8 reinits
+bank reset (chip test)          10 resets in mid-traffic
+one queue                       500 cells, one dequeue in every slot after the first
+unit synthesis, full size       8,105 cells, 975 registers, 3 macros; met at 1.875 ns with
+                                about 720 ps to spare in a build for speed
+=============================== ==============================================================

@@ -1,0 +1,392 @@
+// Queue manager testbench through the unit's ports (+test=NAME, +slots=N)
+
+`timescale 1ns / 1ps
+
+module tb_qm;
+
+  import rdg_pkg::*;
+  import rdg_qm_pkg::*;
+  import qm_ref_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic       [SLOT_CYCLES-1:0]                                phase;
+  logic                                                        aligned;
+  arrival_t   [ NUM_INPUTS-1:0]                                arrival;
+  mc_alloc_t  [ NUM_INPUTS-1:0]                                mc_alloc;
+  port_mode_e [NUM_OUTPUTS-1:0]                                mode;
+  logic       [ NUM_INPUTS-1:0][   COUNT_W-1:0]                mc_area;
+  decision_t  [NUM_OUTPUTS-1:0]                                decision;
+  logic                                                        inject_done;
+  logic                                                        init_done;
+  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty;
+  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                fence;
+  store_cmd_t [ NUM_INPUTS-1:0]                                store;
+  dequeue_t   [NUM_OUTPUTS-1:0]                                dequeue;
+  logic       [ NUM_INPUTS-1:0]                                accepted;
+  violation_t [ NUM_INPUTS-1:0]                                violation;
+  logic       [ NUM_INPUTS-1:0]                                fence_drop;
+  logic       [  NUM_BANKS-1:0]                                ram_single;
+  ram_error_t [  NUM_BANKS-1:0]                                ram_double;
+  logic       [  NUM_BANKS-1:0][   COUNT_W+1:0]                cells_lost;
+
+  rdg_qm u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .phase_i       (phase),
+      .aligned_i     (aligned),
+      .arrival_i     (arrival),
+      .mc_alloc_i    (mc_alloc),
+      .subport_mode_i(mode),
+      .mc_area_i     (mc_area),
+      .decision_i    (decision),
+      .reinit_i      ('0),
+      .scrub_enable_i(1'b1),
+      .inject_i      ('0),
+      .inject_done_o (inject_done),
+      .init_done_o   (init_done),
+      .nonempty_o    (nonempty),
+      .fence_o       (fence),
+      .store_o       (store),
+      .dequeue_o     (dequeue),
+      .accepted_o    (accepted),
+      .violation_o   (violation),
+      .fence_drop_o  (fence_drop),
+      .ram_single_o  (ram_single),
+      .ram_double_o  (ram_double),
+      .cells_lost_o  (cells_lost)
+  );
+
+  qm_ref                      model;
+  string                      test_name;
+  int                         slots_wanted;
+  int                         cycle;
+  int                         phase_now;
+  int                         slot_count;
+
+  arrival_t  [NUM_INPUTS-1:0] slot_arrival;
+  mc_alloc_t [NUM_INPUTS-1:0] slot_mc_alloc;
+
+  bit                         dec_pending        [NUM_OUTPUTS];
+  int                         dec_row            [NUM_OUTPUTS];
+  int                         dec_queue          [NUM_OUTPUTS];
+  int                         dec_addr           [NUM_OUTPUTS];
+  decision_t                  dec_record         [NUM_OUTPUTS];
+
+  // Releases of this slot's departures, applied after the next arrivals are taken
+  int                         release_row        [          $];
+  int                         release_column     [          $];
+  int                         release_queue      [          $];
+  int                         release_addr       [          $];
+
+  int                         enqueues;
+  int                         arrivals;
+  int                         dequeues;
+  int                         violations;
+  int                         multicast_slots;
+  int                         measured_slots;
+  int                         full_dequeue_slots;
+
+  function automatic logic [SLOT_CYCLES-1:0] onehot(int index);
+    return SLOT_CYCLES'(1) << index;
+  endfunction
+
+  task automatic make_arrivals();
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      arrival_t  item;
+      mc_alloc_t alloc;
+      int        addr;
+      item = arrival_t'($urandom());
+      alloc = '0;
+      // Random traffic alternates between overload and drain every 200 slots
+      item.valid = (test_name == "throughput") ||
+          ($urandom_range(99) < (((slot_count / 200) % 2 == 0) ? 80 : 4));
+      addr = model.free_mc_addr(row);
+      if (addr >= 0 && (test_name == "throughput" || $urandom_range(99) < 30)) begin
+        item.cell_type = CELL_MULTICAST;
+        item.fanout = (test_name == "throughput") ? '1 : NUM_OUTPUTS'($urandom());
+        alloc.valid = item.valid;
+        alloc.addr = ADDR_W'(addr);
+      end else begin
+        item.cell_type = CELL_UNICAST;
+        // Throughput spreads each row evenly over the outputs, so no area fills in its run
+        item.fanout = NUM_OUTPUTS'(1) << ((test_name == "throughput")
+                    ? (row + slot_count) % NUM_OUTPUTS : $urandom_range(NUM_OUTPUTS - 1));
+      end
+      slot_arrival[row]  = item;
+      slot_mc_alloc[row] = alloc;
+    end
+  endtask
+
+  // Store commands and events of the previous slot, valid during phase 0
+  task automatic check_arrivals();
+    int slot_enqueues;
+    bit all_multicast;
+    slot_enqueues = 0;
+    all_multicast = 1'b1;
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      arrival_t                   item;
+      logic     [NUM_OUTPUTS-1:0] expect_fanout;
+      bit                         expect_violation;
+      int                         violation_column;
+      int                         subport;
+      item = slot_arrival[row];
+      subport = int'(item.subport);
+      expect_fanout = '0;
+      expect_violation = 1'b0;
+      violation_column = 0;
+      if (item.valid) arrivals++;
+      if (!(item.valid && item.cell_type == CELL_MULTICAST && slot_mc_alloc[row].valid)) begin
+        all_multicast = 1'b0;
+      end
+
+      for (int column = 0; column < NUM_OUTPUTS; column++) begin
+        if (!(item.valid && item.fanout[column])) continue;
+        if (item.cell_type == CELL_UNICAST) begin
+          outcome_e outcome;
+          outcome = model.unicast_outcome(row, column, subport);
+          if (outcome == OUTCOME_ENQUEUE) expect_fanout[column] = 1'b1;
+          if (outcome == OUTCOME_VIOLATION) begin
+            expect_violation = 1'b1;
+            violation_column = column;
+          end
+        end else if (slot_mc_alloc[row].valid) begin
+          expect_fanout[column] = 1'b1;
+        end
+      end
+
+      if (store[row].valid !== (expect_fanout != '0) || accepted[row] !== (expect_fanout != '0)
+          || (expect_fanout != '0 && (store[row].fanout !== expect_fanout
+                                      || store[row].cell_type !== item.cell_type))) begin
+        model.fail($sformatf(
+                   "slot %0d row %0d: store %p, expected fan-out %b",
+                   slot_count,
+                   row,
+                   store[row],
+                   expect_fanout
+                   ));
+        continue;
+      end
+      if (violation[row].valid !== expect_violation
+          || (expect_violation && (violation[row].row != INPUT_W'(row)
+              || violation[row].output_index != OUTPUT_W'(violation_column)
+              || int'(violation[row].area) != model.area_of(
+              violation_column, subport
+          )))) begin
+        model.fail($sformatf("slot %0d row %0d: violation %p", slot_count, row, violation[row]));
+      end
+      if (fence_drop[row] !== 1'b0) model.fail($sformatf("row %0d: fence drop", row));
+      if (expect_violation) violations++;
+
+      if (expect_fanout != '0 && item.cell_type == CELL_MULTICAST
+          && store[row].addr != slot_mc_alloc[row].addr) begin
+        model.fail($sformatf(
+                   "row %0d: multicast store at %0d, expected %0d",
+                   row,
+                   store[row].addr,
+                   slot_mc_alloc[row].addr
+                   ));
+      end
+      for (int column = 0; column < NUM_OUTPUTS; column++) begin
+        if (expect_fanout[column]) begin
+          model.enqueue(row, column, item.cell_type, subport, int'(item.cls),
+                        int'(store[row].addr));
+          enqueues++;
+          slot_enqueues++;
+        end
+      end
+    end
+
+    slot_arrival = '0;
+
+    // Departures of the previous slot free their locations after its allocations
+    while (release_row.size() > 0) begin
+      model.free_cell(release_row.pop_front(), release_column.pop_front(),
+                      release_queue.pop_front(), release_addr.pop_front());
+    end
+
+    if (test_name == "throughput" && slot_count > 0 && all_multicast) begin
+      multicast_slots++;
+      if (slot_enqueues != NUM_INPUTS * NUM_OUTPUTS) begin
+        model.fail($sformatf("slot %0d: %0d enqueues", slot_count - 1, slot_enqueues));
+      end
+    end
+  endtask
+
+  task automatic check_flags_and_decide();
+    for (int column = 0; column < NUM_OUTPUTS; column++) begin
+      int candidates_row  [$];
+      int candidates_queue[$];
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        for (int queue = 0; queue < XP_QUEUES; queue++) begin
+          bit expected;
+          expected = model.length(row, column, queue) > 0;
+          if (nonempty[column][row][queue] !== expected) begin
+            model.fail($sformatf(
+                       "slot %0d crosspoint (%0d, %0d) queue %0d: non-empty %b",
+                       slot_count,
+                       row,
+                       column,
+                       queue,
+                       nonempty[column][row][queue]
+                       ));
+          end
+          if (expected) begin
+            candidates_row.push_back(row);
+            candidates_queue.push_back(queue);
+          end
+        end
+      end
+      if (fence[column] !== '0) model.fail("fence without an error");
+
+      dec_pending[column] = 1'b0;
+      if (candidates_row.size() > 0 && (test_name == "throughput" || $urandom_range(99) < 90)) begin
+        int pick;
+        int queue;
+        pick = $urandom_range(candidates_row.size() - 1);
+        queue = candidates_queue[pick];
+        dec_pending[column] = 1'b1;
+        dec_row[column] = candidates_row[pick];
+        dec_queue[column] = queue;
+        dec_addr[column] = model.dequeue(dec_row[column], column, queue);
+        dec_record[column] = decision_t'($urandom());
+        dec_record[column].valid = 1'b1;
+        dec_record[column].row = INPUT_W'(dec_row[column]);
+        dec_record[column].cell_type = (queue >= UC_QUEUES) ? CELL_MULTICAST : CELL_UNICAST;
+        dec_record[column].cls = CLASS_W'(queue % NUM_CLASSES);
+        if (queue < UC_QUEUES) dec_record[column].subport = SUBPORT_W'(queue / NUM_CLASSES);
+      end
+    end
+  endtask
+
+  task automatic check_dequeues();
+    int slot_dequeues;
+    slot_dequeues = 0;
+    for (int column = 0; column < NUM_OUTPUTS; column++) begin
+      if (dec_pending[column]) begin
+        if (dequeue[column].valid !== 1'b1 || dequeue[column].addr != ADDR_W'(dec_addr[column])
+            || dequeue[column].row != INPUT_W'(dec_row[column])
+            || dequeue[column].cell_type != dec_record[column].cell_type
+            || dequeue[column].cls != dec_record[column].cls) begin
+          model.fail($sformatf(
+                     "slot %0d output %0d: dequeue %p, expected row %0d addr %0d",
+                     slot_count,
+                     column,
+                     dequeue[column],
+                     dec_row[column],
+                     dec_addr[column]
+                     ));
+        end
+        dequeues++;
+        slot_dequeues++;
+        release_row.push_back(dec_row[column]);
+        release_column.push_back(column);
+        release_queue.push_back(dec_queue[column]);
+        release_addr.push_back(dec_addr[column]);
+      end else if (dequeue[column].valid !== 1'b0) begin
+        model.fail($sformatf("output %0d: dequeue without a decision", column));
+      end
+    end
+    if (test_name == "throughput" && slot_count >= 1) begin
+      measured_slots++;
+      if (slot_dequeues == NUM_OUTPUTS) full_dequeue_slots++;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("slots=%d", slots_wanted)) slots_wanted = 1000;
+    model = new(NUM_INPUTS, NUM_OUTPUTS);
+    $display("test %s, %0d slots, %0d inputs, %0d outputs, XP_DEPTH %0d", test_name, slots_wanted,
+             NUM_INPUTS, NUM_OUTPUTS, XP_DEPTH);
+
+    for (int column = 0; column < NUM_OUTPUTS; column++) begin
+      mode[column] = (test_name == "throughput") ? MODE_PORT : port_mode_e'($urandom_range(1));
+      model.mode[column] = mode[column];
+    end
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      int area;
+      area = (test_name == "throughput") ? MC_AREA_MAX : $urandom_range(MC_AREA_MAX);
+      mc_area[row] = COUNT_W'(area);
+      model.mc_area[row] = area;
+    end
+
+    phase = '0;
+    aligned = 1'b0;
+    arrival = '0;
+    mc_alloc = '0;
+    decision = '0;
+    slot_arrival = '0;
+    slot_count = 0;
+    cycle = 0;
+    repeat (3) @(posedge clk);
+    rst_n   <= 1'b1;
+    aligned <= 1'b1;
+    phase   <= onehot(0);
+    phase_now = 0;
+
+    while (slot_count < slots_wanted) begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        model.fail("watchdog");
+        break;
+      end
+      if (ram_single !== '0 || ram_double !== '0) model.fail("memory error without injection");
+      if (cells_lost !== '0) model.fail("cells lost without a reinit");
+
+      if (phase_now == 0 && init_done) begin
+        check_arrivals();
+        check_flags_and_decide();
+      end
+      if (phase_now == SLOT_CYCLES - 1 && init_done) begin
+        check_dequeues();
+        slot_count++;
+      end
+
+      phase_now = (phase_now + 1) % SLOT_CYCLES;
+      phase <= onehot(phase_now);
+      if (phase_now == SLOT_CYCLES - 1 && init_done) begin
+        make_arrivals();
+        arrival  <= slot_arrival;
+        mc_alloc <= slot_mc_alloc;
+      end else begin
+        arrival  <= '0;
+        mc_alloc <= '0;
+      end
+      for (int column = 0; column < NUM_OUTPUTS; column++) begin
+        decision[column] <= (phase_now == 4 && dec_pending[column]) ? dec_record[column] : '0;
+      end
+    end
+
+    $display("slots %0d, arrivals %0d, enqueues %0d, dequeues %0d, violations %0d", slot_count,
+             arrivals, enqueues, dequeues, violations);
+    if (test_name == "throughput") begin
+      $display(
+          "throughput: %0d slots with every row multicast to every output, %0d enqueues each (%0d per bank)",
+          multicast_slots, NUM_INPUTS * NUM_OUTPUTS, BANK_ROWS);
+      $display("throughput: %0d of %0d slots with a dequeue on every output", full_dequeue_slots,
+               measured_slots);
+      if (multicast_slots < 8 || full_dequeue_slots != measured_slots || violations != 0) begin
+        model.fail("throughput");
+      end
+    end
+    if (test_name == "random" && (violations == 0 || dequeues < slot_count)) begin
+      model.fail("random test saw no violation or too few dequeues");
+    end
+
+    if (model.errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", model.errors);
+    end
+  end
+
+endmodule

@@ -1,0 +1,735 @@
+// Queue bank testbench against reference queues (+test=NAME, +slots=N, +no_scrub)
+
+`timescale 1ns / 1ps
+
+module tb_qm_bank;
+
+  import rdg_pkg::*;
+  import rdg_qm_pkg::*;
+  import qm_ref_pkg::*;
+
+  localparam int unsigned GROUP = (NUM_BANK_GROUPS > 1) ? 1 : 0;
+  localparam int unsigned COLUMN = (NUM_OUTPUTS > 1) ? 1 : 0;
+  localparam int unsigned ROW_BASE = GROUP * BANK_ROWS;
+  localparam int unsigned BANK = GROUP * NUM_OUTPUTS + COLUMN;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+
+  // Clock and ports
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic       [SLOT_CYCLES-1:0]                phase;
+  logic                                        aligned;
+  arrival_t   [  BANK_ROWS-1:0]                arrival;
+  mc_alloc_t  [  BANK_ROWS-1:0]                mc_alloc;
+  port_mode_e                                  mode;
+  logic       [  BANK_ROWS-1:0][  COUNT_W-1:0] mc_area;
+  decision_t                                   decision;
+  logic       [  BANK_ROWS-1:0]                reinit;
+  logic       [    COUNT_W+1:0]                cells_lost;
+  logic                                        scrub_enable;
+  qm_inject_t                                  inject;
+  logic                                        inject_done;
+  logic                                        init_done;
+  logic       [  BANK_ROWS-1:0][XP_QUEUES-1:0] nonempty;
+  logic       [  BANK_ROWS-1:0]                fence;
+  logic       [  BANK_ROWS-1:0]                enqueue;
+  logic       [  BANK_ROWS-1:0][   ADDR_W-1:0] enqueue_addr;
+  logic       [  BANK_ROWS-1:0]                violation;
+  logic       [  BANK_ROWS-1:0][   AREA_W-1:0] violation_area;
+  logic       [  BANK_ROWS-1:0]                fence_drop;
+  dequeue_t                                    dequeue;
+  logic                                        ram_single;
+  ram_error_t                                  ram_double;
+
+  rdg_qm_bank #(
+      .BANK_GROUP  (GROUP),
+      .OUTPUT_INDEX(COLUMN)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .phase_i         (phase),
+      .aligned_i       (aligned),
+      .arrival_i       (arrival),
+      .mc_alloc_i      (mc_alloc),
+      .subport_mode_i  (mode),
+      .mc_area_i       (mc_area),
+      .decision_i      (decision),
+      .reinit_i        (reinit),
+      .scrub_enable_i  (scrub_enable),
+      .inject_i        (inject),
+      .inject_done_o   (inject_done),
+      .init_done_o     (init_done),
+      .nonempty_o      (nonempty),
+      .fence_o         (fence),
+      .enqueue_o       (enqueue),
+      .enqueue_addr_o  (enqueue_addr),
+      .violation_o     (violation),
+      .violation_area_o(violation_area),
+      .fence_drop_o    (fence_drop),
+      .dequeue_o       (dequeue),
+      .ram_single_o    (ram_single),
+      .ram_double_o    (ram_double),
+      .cells_lost_o    (cells_lost)
+  );
+
+  // Test state
+  qm_ref                     model;
+  string                     test_name;
+  int                        slots_wanted;
+  int                        cycle;
+  int                        phase_now;
+  bit                        running;
+  int                        slot_count;
+
+  int                        p_arrive;
+  int                        p_multicast;
+  int                        p_decide;
+
+  arrival_t  [BANK_ROWS-1:0] slot_arrival;
+  mc_alloc_t [BANK_ROWS-1:0] slot_mc_alloc;
+
+  bit                        dec_pending;
+  int                        dec_row;
+  int                        dec_queue;
+  int                        dec_addr;
+  decision_t                 dec_record;
+
+  // Measured
+  int                        enqueues;
+  int                        dequeues;
+  int                        violations;
+  int                        fence_drops;
+  int                        singles;
+  int                        doubles;
+  int                        double_injections;
+  int                        injections;
+  int                        full_slots;
+  int                        measured_slots;
+  int                        slot_enqueues;
+  int                        resets;
+  int                        same_queue_slots;
+  int                        free_list_injections;
+  int                        reinits;
+  int                        lost_cells;
+  int                        expected_lost;
+  int                        suppressed           [BANK_ROWS];
+  int                        fenced_since         [BANK_ROWS];
+  logic      [BANK_ROWS-1:0] slot_reinit;
+
+  // Directed test controls
+  int                        directed_row;
+  int                        directed_queue;
+  int                        directed_cls;
+  bit                        force_all_rows;
+
+  function automatic int random_percent();
+    return $urandom_range(99);
+  endfunction
+
+  function automatic logic [SLOT_CYCLES-1:0] onehot(int index);
+    return SLOT_CYCLES'(1) << index;
+  endfunction
+
+  // Random configuration after every reset
+  task automatic configure();
+    mode = (test_name == "throughput" || test_name == "qm_1" || test_name == "qm_2"
+            || test_name == "one_queue") ? MODE_PORT : port_mode_e'($urandom_range(1));
+    model.mode[0] = mode;
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      int area;
+      // Throughput keeps every area below full for its run
+      if (test_name == "qm_1" || test_name == "qm_2" || test_name == "one_queue") area = 0;
+      else if (test_name == "throughput") area = MC_AREA_MAX / 4;
+      else area = $urandom_range(MC_AREA_MAX);
+      mc_area[row] = COUNT_W'(area);
+      model.mc_area[row] = area;
+    end
+  endtask
+
+  // Arrivals driven during phase 7
+  task automatic make_arrivals();
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      arrival_t  item;
+      mc_alloc_t alloc;
+      item = arrival_t'($urandom());
+      item.valid = 1'b0;
+      alloc = '0;
+      alloc.addr = ADDR_W'($urandom());
+
+      if (test_name == "qm_1" || test_name == "qm_2" || test_name == "one_queue") begin
+        if (row == directed_row && directed_cls >= 0) begin
+          item.valid = 1'b1;
+          item.cell_type = CELL_UNICAST;
+          item.fanout = '0;
+          item.fanout[COLUMN] = 1'b1;
+          item.cls = CLASS_W'(directed_cls);
+          item.subport = '0;
+        end
+      end else if (force_all_rows || random_percent() < p_arrive) begin
+        int addr;
+        bit throughput;
+        item.valid = 1'b1;
+        throughput = test_name == "throughput";
+        addr = model.free_mc_addr(row);
+        if (random_percent() < p_multicast && (addr >= 0 || !throughput)) begin
+          item.cell_type = CELL_MULTICAST;
+          item.fanout = NUM_OUTPUTS'($urandom());
+          if (random_percent() < 90 || throughput) item.fanout[COLUMN] = 1'b1;
+          if (addr >= 0 && item.fanout[COLUMN]) begin
+            alloc.valid = 1'b1;
+            alloc.addr  = ADDR_W'(addr);
+          end
+        end else begin
+          item.cell_type = CELL_UNICAST;
+          item.fanout = '0;
+          if (random_percent() < 90 || NUM_OUTPUTS == 1 || throughput) begin
+            item.fanout[COLUMN] = 1'b1;
+          end else begin
+            item.fanout[(COLUMN+1)%NUM_OUTPUTS] = 1'b1;
+          end
+        end
+      end
+      slot_arrival[row]  = item;
+      slot_mc_alloc[row] = alloc;
+    end
+  endtask
+
+  // Checks at the end of phase 7: allocations, then the dequeue and its release
+  task automatic check_phase7();
+    slot_enqueues = 0;
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      arrival_t item;
+      outcome_e expect_outcome;
+      int       subport;
+      item = slot_arrival[row];
+      subport = int'(item.subport);
+      expect_outcome = OUTCOME_NONE;
+
+      if (item.valid && item.fanout[COLUMN]) begin
+        if (item.cell_type == CELL_UNICAST) begin
+          expect_outcome = model.unicast_outcome(row, 0, subport);
+        end else if (slot_mc_alloc[row].valid) begin
+          expect_outcome = model.fenced[model.xp(row, 0)] ? OUTCOME_FENCE_DROP : OUTCOME_ENQUEUE;
+        end
+        // A crosspoint reinitialized in this clock takes no arrival
+        if (slot_reinit[row] && expect_outcome != OUTCOME_NONE) begin
+          expect_outcome = OUTCOME_FENCE_DROP;
+        end
+      end
+
+      if (enqueue[row] !== (expect_outcome == OUTCOME_ENQUEUE)
+          || violation[row] !== (expect_outcome == OUTCOME_VIOLATION)
+          || fence_drop[row] !== (expect_outcome == OUTCOME_FENCE_DROP)) begin
+        model.fail($sformatf(
+                   "slot %0d row %0d: outcome %s, seen enqueue %b violation %b drop %b",
+                   slot_count,
+                   row,
+                   expect_outcome.name(),
+                   enqueue[row],
+                   violation[row],
+                   fence_drop[row]
+                   ));
+      end
+
+      if (expect_outcome == OUTCOME_ENQUEUE) begin
+        int addr;
+        addr = int'(enqueue_addr[row]);
+        if (item.cell_type == CELL_MULTICAST && addr != int'(slot_mc_alloc[row].addr)) begin
+          model.fail($sformatf(
+                     "row %0d: multicast at %0d, expected %0d", row, addr, slot_mc_alloc[row].addr
+                     ));
+        end
+        model.enqueue(row, 0, item.cell_type, subport, int'(item.cls), addr);
+        enqueues++;
+        slot_enqueues++;
+      end
+      if (expect_outcome == OUTCOME_VIOLATION) begin
+        violations++;
+        if (int'(violation_area[row]) != model.area_of(0, subport)) begin
+          model.fail($sformatf(
+                     "row %0d: violation area %0d, expected %0d",
+                     row,
+                     violation_area[row],
+                     model.area_of(
+                         0, subport
+                     )
+                     ));
+        end
+      end
+      if (expect_outcome == OUTCOME_FENCE_DROP) fence_drops++;
+    end
+
+    if (dec_pending && slot_arrival[dec_row].valid && slot_arrival[dec_row].fanout[COLUMN]
+        && enqueue[dec_row]
+        && model.queue_of(
+            slot_arrival[dec_row].cell_type,
+            0,
+            int'(slot_arrival[dec_row].subport),
+            int'(slot_arrival[dec_row].cls)
+        ) == dec_queue) begin
+      same_queue_slots++;
+    end
+
+    if (dec_pending) begin
+      bit fenced_now;
+      fenced_now = model.fenced[model.xp(dec_row, 0)];
+      if (dequeue.valid) begin
+        if (dequeue.addr != ADDR_W'(dec_addr) || dequeue.row != INPUT_W'(ROW_BASE + dec_row)
+            || dequeue.cell_type != dec_record.cell_type || dequeue.cls != dec_record.cls
+            || dequeue.subport != ((dec_record.cell_type == CELL_MULTICAST) ? '0
+                                   : SUBPORT_W'(model.area_of(
+                0, dec_record.subport
+            )))) begin
+          model.fail($sformatf(
+                     "slot %0d: dequeue row %0d addr %0d, expected row %0d addr %0d",
+                     slot_count,
+                     dequeue.row,
+                     dequeue.addr,
+                     ROW_BASE + dec_row,
+                     dec_addr
+                     ));
+        end
+        dequeues++;
+      end else if (!fenced_now) begin
+        model.fail($sformatf(
+                   "slot %0d: no dequeue for row %0d queue %0d", slot_count, dec_row, dec_queue));
+      end else begin
+        suppressed[dec_row]++;
+      end
+      model.free_cell(dec_row, 0, dec_queue, dec_addr);
+      dec_pending = 1'b0;
+    end else if (dequeue.valid) begin
+      model.fail($sformatf("slot %0d: dequeue without a decision", slot_count));
+    end
+
+    // Reinit at the end of this phase 7, after its allocations and departure
+    expected_lost = 0;
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      if (slot_reinit[row]) begin
+        expected_lost += model.reinit(row, 0) + suppressed[row];
+        suppressed[row]   = 0;
+        fenced_since[row] = -1;
+        reinits++;
+      end
+    end
+    lost_cells += expected_lost;
+
+    if (test_name == "throughput" && slot_count >= 2) begin
+      measured_slots++;
+      if (slot_enqueues == BANK_ROWS && dequeue.valid) full_slots++;
+      else
+        model.fail(
+            $sformatf(
+            "slot %0d: %0d enqueues and %0d dequeues", slot_count, slot_enqueues, dequeue.valid));
+    end
+  endtask
+
+  // Checks at the end of phase 0: flags, then the decision of this slot
+  task automatic check_phase0();
+    int candidates_row  [$];
+    int candidates_queue[$];
+
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      if (model.fenced[model.xp(row, 0)]) continue;
+      for (int queue = 0; queue < XP_QUEUES; queue++) begin
+        bit expected;
+        expected = model.length(row, 0, queue) > 0;
+        if (nonempty[row][queue] !== expected) begin
+          model.fail($sformatf(
+                     "slot %0d row %0d queue %0d: non-empty %b, expected %b",
+                     slot_count,
+                     row,
+                     queue,
+                     nonempty[row][queue],
+                     expected
+                     ));
+        end
+        if (expected) begin
+          candidates_row.push_back(row);
+          candidates_queue.push_back(queue);
+        end
+      end
+    end
+
+    dec_pending = 1'b0;
+    if (test_name == "qm_1" || test_name == "qm_2" || test_name == "one_queue") begin
+      if (model.length(
+              directed_row, 0, directed_queue
+          ) > 0 && (test_name != "qm_1" || slot_count % 2 == 0)) begin
+        candidates_row   = {directed_row};
+        candidates_queue = {directed_queue};
+      end else begin
+        candidates_row = {};
+      end
+    end
+    if (candidates_row.size() > 0
+        && (test_name == "throughput" || test_name == "one_queue" || test_name == "qm_2"
+            || random_percent() < p_decide)) begin
+      int pick;
+      int queue;
+      pick = $urandom_range(candidates_row.size() - 1);
+      queue = candidates_queue[pick];
+      dec_pending = 1'b1;
+      dec_row = candidates_row[pick];
+      dec_queue = queue;
+      dec_addr = model.dequeue(dec_row, 0, queue);
+      dec_record = decision_t'($urandom());
+      dec_record.valid = 1'b1;
+      dec_record.row = INPUT_W'(ROW_BASE + dec_row);
+      dec_record.cell_type = (queue >= UC_QUEUES) ? CELL_MULTICAST : CELL_UNICAST;
+      dec_record.cls = CLASS_W'(queue % NUM_CLASSES);
+      if (queue < UC_QUEUES) dec_record.subport = SUBPORT_W'(queue / NUM_CLASSES);
+    end
+  endtask
+
+  // Fences and error reports, every clock
+  task automatic watch_errors();
+    int lost_expected;
+    lost_expected = (phase_now == 0) ? expected_lost : 0;
+    if (cells_lost !== (COUNT_W + 2)'(lost_expected)) begin
+      model.fail($sformatf(
+                 "slot %0d: %0d cells lost, expected %0d", slot_count, cells_lost, lost_expected));
+    end
+    if (phase_now == 0) expected_lost = 0;
+    if (ram_single === 1'b1) singles++;
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      int x;
+      x = model.xp(row, 0);
+      if (fence[row] === 1'b1 && !model.fenced[x]) begin
+        model.fenced[x]   = 1'b1;
+        fenced_since[row] = slot_count;
+        if (double_injections == 0) begin
+          model.fail($sformatf("row %0d fenced with no double error injected", row));
+        end
+      end
+      if (fence[row] !== 1'b1 && model.fenced[x]) begin
+        model.fail($sformatf("fence of row %0d dropped", row));
+      end
+    end
+    if (ram_double.valid === 1'b1) begin
+      doubles++;
+      if (double_injections == 0 || ram_double.output_index != OUTPUT_W'(COLUMN)
+          || int'(ram_double.row) < ROW_BASE || int'(ram_double.row) >= ROW_BASE + BANK_ROWS
+          || !model.fenced[model.xp(
+              int'(ram_double.row)-ROW_BASE, 0
+          )]) begin
+        model.fail($sformatf(
+                   "unexpected double error report row %0d output %0d",
+                   ram_double.row,
+                   ram_double.output_index
+                   ));
+      end
+    end
+  endtask
+
+  // Two double errors, late enough that most of the run sees every row live
+  function automatic bit double_allowed();
+    return test_name == "errors" && double_injections < 2
+        && slot_count >= slots_wanted * (double_injections + 2) / 4;
+  endfunction
+
+  // Error injection, armed at a random clock and dropped after done
+  bit inject_busy;
+  int next_injection;
+
+  task automatic drive_injection();
+    if (inject_busy && inject_done) begin
+      inject <= '0;
+      inject_busy = 1'b0;
+      injections++;
+    end else if (!inject_busy && test_name == "errors" && phase_now == SLOT_CYCLES - 1
+                 && dec_pending && dec_queue < UC_QUEUES
+                 && model.free_list_size(
+            dec_row, 0
+        ) >= 2 && random_percent() < 5) begin
+      // The push of this departure is the next link write, so the flip lands in a
+      // free-list word
+      qm_inject_t request;
+      request = '0;
+      request.arm = 1'b1;
+      request.bank = INJECT_BANK_W'(BANK);
+      request.double_error = double_allowed() && random_percent() < 25;
+      request.bit_index = INJECT_BIT_W'($urandom_range(LINK_CODE_W - 1));
+      if (request.double_error) double_injections++;
+      inject <= request;
+      inject_busy = 1'b1;
+      free_list_injections++;
+    end else if (!inject_busy && cycle >= next_injection) begin
+      qm_inject_t request;
+      request = '0;
+      request.arm = 1'b1;
+      request.bank = INJECT_BANK_W'(BANK);
+      request.double_error = double_allowed() && random_percent() < 25;
+      // A double error in a pointer word is always read before it is overwritten, so
+      // the first one goes there to be sure of a fence
+      request.pointer_ram = (test_name == "qm_1") || (request.double_error && double_injections == 0)
+                          ? 1'b1 : 1'($urandom_range(1));
+      request.bit_index =
+          INJECT_BIT_W'($urandom_range((request.pointer_ram ? PTR_CODE_W : LINK_CODE_W) - 1));
+      if (request.double_error) double_injections++;
+      inject <= request;
+      inject_busy = 1'b1;
+      next_injection = cycle + ((test_name == "qm_1") ? 8 : $urandom_range(40, 400));
+    end
+  endtask
+
+  // Reset in mid-traffic
+  int next_reset;
+
+  task automatic do_reset();
+    int wait_cycles;
+    rst_n <= 1'b0;
+    aligned <= 1'b0;
+    phase <= '0;
+    arrival <= '0;
+    mc_alloc <= '0;
+    decision <= '0;
+    inject <= '0;
+    inject_busy = 1'b0;
+    // Nothing is taken while the reset is asserted
+    repeat (2 + $urandom_range(
+        3
+    )) begin
+      arrival_t  [BANK_ROWS-1:0] junk_arrival;
+      decision_t                 junk_decision;
+      junk_arrival  = {BANK_ROWS{arrival_t'($urandom())}};
+      junk_decision = decision_t'($urandom());
+      arrival <= junk_arrival;
+      mc_alloc <= {BANK_ROWS{mc_alloc_t'($urandom())}};
+      decision <= junk_decision;
+      phase <= onehot($urandom_range(SLOT_CYCLES - 1));
+      reinit <= BANK_ROWS'($urandom());
+      @(posedge clk);
+      if (enqueue !== '0 || dequeue.valid !== 1'b0 || violation !== '0 || fence_drop !== '0
+          || init_done !== 1'b0 || cells_lost !== '0) begin
+        model.fail("the bank took a request in reset");
+      end
+    end
+    // Inputs idle for a clock before the reset ends
+    arrival  <= '0;
+    mc_alloc <= '0;
+    decision <= '0;
+    reinit   <= '0;
+    @(posedge clk);
+    model.reset();
+    configure();
+    dec_pending   = 1'b0;
+    slot_reinit   = '0;
+    expected_lost = 0;
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      suppressed[row]   = 0;
+      fenced_since[row] = -1;
+    end
+    rst_n   <= 1'b1;
+    aligned <= 1'b1;
+    phase   <= onehot(0);
+    phase_now = 0;
+    resets++;
+
+    // The init sweep ends within XP_DEPTH + 8 clocks
+    wait_cycles = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      wait_cycles++;
+      phase_now = (phase_now + 1) % SLOT_CYCLES;
+      phase <= onehot(phase_now);
+      if (wait_cycles > XP_DEPTH + 8 + 1) begin
+        model.fail($sformatf("init sweep still running after %0d clocks", wait_cycles));
+        break;
+      end
+    end
+    if (nonempty !== '0 || fence !== '0) model.fail("flags not clear after reset");
+    force_all_rows = 1'b1;
+  endtask
+
+  // Main loop: observe the clock that just ended, then drive the next one
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("slots=%d", slots_wanted)) slots_wanted = 3000;
+    model = new(BANK_ROWS, 1);
+
+    p_arrive = 70;
+    p_multicast = 30;
+    p_decide = 90;
+    scrub_enable = !$test$plusargs("no_scrub");
+    next_reset = -1;
+    next_injection = 1 << 30;
+    directed_row = 0;
+    directed_queue = 0;
+    directed_cls = -1;
+    case (test_name)
+      "random": ;
+      "throughput": begin
+        p_arrive = 100;
+        p_multicast = 20;
+      end
+      "errors": next_injection = 500;
+      "scrub": begin
+        next_injection = 0;
+        p_arrive = 40;
+      end
+      "reset":  next_reset = 300;
+      "qm_1": begin
+        directed_row   = 0;
+        directed_cls   = 1;
+        directed_queue = 1;
+        next_injection = 200;
+      end
+      "qm_2": begin
+        directed_row = BANK_ROWS - 1;
+      end
+      "one_queue": begin
+        directed_row   = BANK_ROWS - 1;
+        directed_cls   = NUM_CLASSES - 1;
+        directed_queue = NUM_CLASSES - 1;
+      end
+      default: begin
+        $error("unknown test %s", test_name);
+        $fatal(1, "TEST FAILED");
+      end
+    endcase
+    $display("test %s, %0d slots, bank %0d (rows %0d to %0d, output %0d), XP_DEPTH %0d", test_name,
+             slots_wanted, BANK, ROW_BASE, ROW_BASE + BANK_ROWS - 1, COLUMN, XP_DEPTH);
+
+    inject = '0;
+    reinit = '0;
+    slot_reinit = '0;
+    arrival = '0;
+    mc_alloc = '0;
+    decision = '0;
+    phase = '0;
+    aligned = 1'b0;
+    mc_area = '0;
+    mode = MODE_PORT;
+    cycle = 0;
+    slot_count = 0;
+    repeat (3) @(posedge clk);
+    do_reset();
+    resets = 0;
+
+    while (slot_count < slots_wanted) begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG_CYCLES) begin
+        model.fail("watchdog");
+        break;
+      end
+
+      watch_errors();
+      if (phase_now == 0) check_phase0();
+      if (phase_now == SLOT_CYCLES - 1) begin
+        check_phase7();
+        slot_count++;
+        if (test_name == "random" || test_name == "errors" || test_name == "reset") begin
+          p_arrive = ((slot_count / 200) % 2 == 0) ? 70 : 15;
+        end
+        force_all_rows = 1'b0;
+        if (test_name == "qm_2") begin
+          // One item to an empty queue of row 3 every other slot
+          directed_cls = (slot_count % 2 == 0) ? $urandom_range(NUM_CLASSES - 1) : -1;
+          if (directed_cls >= 0) directed_queue = directed_cls;
+        end
+      end
+
+      if (next_reset >= 0 && slot_count >= next_reset && phase_now == $urandom_range(7)) begin
+        do_reset();
+        next_reset = slot_count + $urandom_range(100, 400);
+        continue;
+      end
+
+      // Next clock
+      phase_now = (phase_now + 1) % SLOT_CYCLES;
+      phase <= onehot(phase_now);
+      if (test_name == "errors" || test_name == "scrub" || test_name == "qm_1") begin
+        drive_injection();
+      end
+
+      slot_reinit = '0;
+      if (phase_now == SLOT_CYCLES - 1 && init_done) begin
+        for (int row = 0; row < BANK_ROWS; row++) begin
+          // A fenced crosspoint is reinitialized once the scrubber has passed its bad word
+          if (fenced_since[row] >= 0 && slot_count > fenced_since[row] + XP_DEPTH / 2 + 30) begin
+            slot_reinit[row] = 1'b1;
+          end
+          if ((test_name == "random" || test_name == "reset") && random_percent() == 0
+              && $urandom_range(
+                  3
+              ) == 0) begin
+            slot_reinit[row] = 1'b1;
+          end
+        end
+      end
+      reinit <= slot_reinit;
+
+      if (phase_now == SLOT_CYCLES - 1 && init_done) begin
+        make_arrivals();
+        arrival  <= slot_arrival;
+        mc_alloc <= slot_mc_alloc;
+      end else begin
+        arrival_t [BANK_ROWS-1:0] junk;
+        junk = {BANK_ROWS{arrival_t'($urandom())}};
+        for (int row = 0; row < BANK_ROWS; row++) junk[row].valid = 1'b0;
+        slot_arrival = '0;
+        arrival  <= junk;
+        mc_alloc <= '0;
+      end
+
+      if (phase_now == 4 && dec_pending) begin
+        decision <= dec_record;
+      end else begin
+        decision_t junk;
+        junk = decision_t'($urandom());
+        junk.valid = 1'b0;
+        decision <= junk;
+      end
+    end
+
+    // Results
+    $display("slots %0d, enqueues %0d, dequeues %0d, violations %0d, fence drops %0d", slot_count,
+             enqueues, dequeues, violations, fence_drops);
+    $display(
+        "injections %0d (double %0d, into the free list %0d), single reports %0d, double reports %0d, resets %0d",
+        injections, double_injections, free_list_injections, singles, doubles, resets);
+    $display("reinitialized crosspoints %0d, cells lost %0d", reinits, lost_cells);
+    $display("slots with an enqueue and a dequeue of one queue %0d", same_queue_slots);
+    if (test_name == "throughput") begin
+      $display(
+          "throughput: %0d of %0d slots with %0d enqueues and 1 dequeue (%0.2f enqueues, %0.2f dequeues per slot)",
+          full_slots, measured_slots, BANK_ROWS, real'(enqueues) / slot_count,
+          real'(dequeues) / slot_count);
+    end
+
+    // Each test must have reached what it is for
+    if (test_name == "random" && (violations == 0 || dequeues < slot_count / 2)) begin
+      model.fail("random test saw no violation or too few dequeues");
+    end
+    if ((test_name == "errors" || test_name == "scrub" || test_name == "qm_1") && singles == 0) begin
+      model.fail("no single error was reported");
+    end
+    if (test_name == "errors" && (doubles == 0 || fence_drops == 0)) begin
+      model.fail("no double error was reported or no arrival met a fence");
+    end
+    if ((test_name == "random" || test_name == "errors") && (reinits == 0 || lost_cells == 0)) begin
+      model.fail("no crosspoint was reinitialized with cells in it");
+    end
+    if (test_name == "reset" && resets < 3) model.fail("fewer than three resets");
+    if (test_name == "random" && same_queue_slots == 0) model.fail("no enqueue met a dequeue");
+    if (test_name == "errors" && free_list_injections == 0) model.fail("no free-list injection");
+    if (test_name == "one_queue" && dequeues != slot_count - 1) begin
+      model.fail("the single queue missed a slot");
+    end
+    if (test_name == "throughput" && full_slots != measured_slots) model.fail("throughput");
+
+    if (model.errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", model.errors);
+    end
+  end
+
+endmodule

@@ -1,0 +1,102 @@
+// Memory error events of one queue bank
+
+`include "rdg_assert.svh"
+
+module rdg_qm_report
+  import rdg_pkg::*;
+#(
+    parameter int unsigned BANK_GROUP   = 0,
+    parameter int unsigned OUTPUT_INDEX = 0
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       active_i,
+    input  logic       [BANK_ROWS-1:0] fence_i,
+    input  logic       [BANK_ROWS-1:0] ptr_bad_i,
+    input  logic       [     ADDR_W:0] ptr_word_i,
+    input  logic       [BANK_ROWS-1:0] link_bad_i,
+    input  logic       [     ADDR_W:0] link_word_i,
+    input  logic       [          1:0] single_events_i,
+    output logic                       ram_single_o,
+    output ram_error_t                 ram_double_o
+);
+
+  ram_error_t ptr_report;
+  ram_error_t link_report;
+  ram_error_t pending_q, pending_d;
+  ram_error_t double_q, double_d;
+  logic [BANK_ROWS-1:0] ptr_new;
+  logic [BANK_ROWS-1:0] link_new;
+  logic [2:0] single_backlog_q, single_backlog_d;
+  logic single_q;
+
+  // Only the first double error of a crosspoint is reported
+  assign ptr_new  = ptr_bad_i & ~fence_i;
+  assign link_new = link_bad_i & ~fence_i & ~ptr_new;
+
+  // Lowest new row of each memory
+  always_comb begin
+    ptr_report  = '0;
+    link_report = '0;
+    for (int row = BANK_ROWS - 1; row >= 0; row--) begin
+      if (ptr_new[row]) begin
+        ptr_report.valid = active_i;
+        ptr_report.pointer_ram = 1'b1;
+        ptr_report.row = INPUT_W'(BANK_GROUP * BANK_ROWS + row);
+        ptr_report.output_index = OUTPUT_W'(OUTPUT_INDEX);
+        ptr_report.word = ptr_word_i;
+      end
+      if (link_new[row]) begin
+        link_report.valid = active_i;
+        link_report.pointer_ram = 1'b0;
+        link_report.row = INPUT_W'(BANK_GROUP * BANK_ROWS + row);
+        link_report.output_index = OUTPUT_W'(OUTPUT_INDEX);
+        link_report.word = link_word_i;
+      end
+    end
+
+    // Both memories can report in one clock, so the second waits a clock
+    double_d  = '0;
+    pending_d = pending_q;
+    if (pending_q.valid) begin
+      double_d  = pending_q;
+      pending_d = ptr_report.valid ? ptr_report : link_report;
+    end else if (ptr_report.valid) begin
+      double_d  = ptr_report;
+      pending_d = link_report;
+    end else begin
+      double_d = link_report;
+    end
+  end
+
+  // Single errors, one pulse per clock from a small backlog
+  always_comb begin
+    single_backlog_d = single_backlog_q + 3'(single_events_i);
+    if (single_backlog_d != '0) begin
+      single_backlog_d = single_backlog_d - 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      double_q <= '0;
+      single_backlog_q <= '0;
+      single_q <= 1'b0;
+    end else begin
+      pending_q <= pending_d;
+      double_q <= double_d;
+      single_backlog_q <= single_backlog_d;
+      single_q <= (single_backlog_q + 3'(single_events_i)) != '0;
+    end
+  end
+
+  assign ram_single_o = single_q;
+  assign ram_double_o = double_q;
+
+  `RDG_ASSERT(a_pending_not_lost, pending_q.valid && ptr_report.valid |-> !link_report.valid,
+              clk_i, rst_ni)
+  `RDG_ASSERT(a_single_backlog, single_backlog_q < 3'd6, clk_i, rst_ni)
+  `RDG_COVER(c_report_waits, pending_q.valid, clk_i, rst_ni)
+
+endmodule
