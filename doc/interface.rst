@@ -415,7 +415,9 @@ first violation's input, output and area in ``VIOLATION_CAPTURE`` and sets
 
 A unicast cell takes the crosspoint's fresh pointer while it is below
 ``XP_DEPTH``, starting at ``MC_AREA[i]``, and otherwise the head of the free
-list. The order in which returned locations are reused is free. It joins queue (sub-port, class) of its crosspoint. A multicast cell
+list. The order in which returned locations are reused is free. In port
+mode a unicast cell joins queue (0, class) and counts in area 0, whatever
+sub-port its header carries. It joins queue (sub-port, class) of its crosspoint. A multicast cell
 takes one address below ``MC_AREA[i]`` in every crosspoint of its fan-out and
 joins the multicast queue of its class in each of them.
 
@@ -535,8 +537,10 @@ memory single-bit error            correct, write back; ``CNT_RAM_SINGLE``
 memory double-bit error            capture bank and word in ``RAM_ERROR_CAPTURE``; IRQ
                                    RAM_DOUBLE (fatal); fence the crosspoint from arbitration
                                    and allocation, arrivals to it dropped and counted in
-                                   ``CNT_FENCE_DROP``; a drain covering it reinitializes it
-                                   and counts its lost cells in ``CNT_CELLS_LOST``
+                                   ``CNT_FENCE_DROP``; a dequeue that reads a double error
+                                   gives no retrieve command; a drain covering the
+                                   crosspoint reinitializes it and counts its lost
+                                   cells in ``CNT_CELLS_LOST``
 exchange single-bit error          correct; ``CNT_XCH_SINGLE``
 exchange double-bit error          drop the record; ``CNT_XCH_DOUBLE``; IRQ XCH_DOUBLE (fatal)
 slot strobe out of phase           ``CNT_SLOT_PHASE``; IRQ SLOT_PHASE; realign
