@@ -1,0 +1,4 @@
+rtl/common/rdg_pkg.sv
+-f rtl/common.f
+-f rtl/credit_units.f
+dv/unit/csr/tb_rdg_csr.sv

@@ -1,0 +1,842 @@
+// Register block testbench with a register model written from the map
+
+`timescale 1ns / 1ps
+
+module tb_rdg_csr;
+
+  import rdg_pkg::*;
+  import rdg_icrd_pkg::*;
+  import rdg_csr_pkg::*;
+
+  localparam int unsigned MaxCycles = 2_000_000;
+  localparam int unsigned Banks = NUM_BANK_GROUPS * NUM_OUTPUTS;
+  localparam logic [1:0] Group = 2'd2;
+
+  // DUT
+  logic                                                   clk;
+  logic                                                   rst_n;
+  logic        [SLOT_CYCLES-1:0]                          phase;
+  logic                                                   aligned;
+  logic        [15:0]                                     paddr;
+  logic                                                   psel;
+  logic                                                   penable;
+  logic                                                   pwrite;
+  logic        [31:0]                                     pwdata;
+  logic        [ 3:0]                                     pstrb;
+  logic        [31:0]                                     prdata;
+  logic                                                   pready;
+  logic                                                   pslverr;
+  logic                                                   irq;
+  logic        [ NUM_INPUTS-1:0]                          crc_error;
+  logic        [ NUM_INPUTS-1:0]                          disabled_input;
+  logic        [ NUM_INPUTS-1:0]                          disabled_output;
+  logic        [ NUM_INPUTS-1:0]                          malformed;
+  logic        [ NUM_INPUTS-1:0]                          mc_empty;
+  logic        [NUM_OUTPUTS-1:0]                          ecf_error;
+  violation_t  [ NUM_INPUTS-1:0]                          violation;
+  logic        [ NUM_INPUTS-1:0]                          fence_drop;
+  logic        [ NUM_INPUTS-1:0]                          accepted;
+  logic        [NUM_OUTPUTS-1:0]                          departure;
+  logic        [NUM_OUTPUTS-1:0]                          egress_overflow;
+  logic        [      Banks-1:0]                          ram_single;
+  ram_error_t  [      Banks-1:0]                          ram_double;
+  logic        [XCH_ERROR_W-1:0]                          xch_single;
+  logic        [XCH_ERROR_W-1:0]                          xch_double;
+  logic                                                   slot_phase_error;
+  logic        [CELLS_LOST_W-1:0]                         cells_lost;
+  logic                                                   drain_done;
+  logic                                                   drain_abort;
+  logic                                                   err_inject_done;
+  logic                                                   init_done;
+  logic                                                   grant_busy;
+  logic        [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]          fence;
+  logic        [ NUM_INPUTS-1:0]                          input_enable;
+  logic        [NUM_OUTPUTS-1:0]                          output_enable;
+  logic        [NUM_OUTPUTS-1:0]                          subport_mode;
+  logic        [REFRESH_PERIOD_W-1:0]                     refresh_period;
+  logic        [DRAIN_TIME_W-1:0]                         drain_time;
+  logic        [23:0]                                     drain_timeout;
+  logic                                                   scrub_enable;
+  err_inject_t                                            err_inject;
+  logic        [ NUM_INPUTS-1:0][COUNT_W-1:0]             mc_area;
+  logic        [ NUM_INPUTS-1:0][LIMIT_W-1:0]             mc_limit;
+  logic        [NUM_OUTPUTS-1:0][LIMIT_W-1:0]             uc_limit;
+  logic        [NUM_OUTPUTS-1:0][NUM_AREAS-1:0][LIMIT_W-1:0] eg_limit;
+  logic        [NUM_OUTPUTS-1:0][NUM_CLASSES-1:0]         class_mode;
+  logic        [NUM_OUTPUTS-1:0][NUM_CLASSES-1:0][7:0]    class_min_bw;
+  logic        [NUM_OUTPUTS-1:0][ NUM_INPUTS-1:0][7:0]    wrr_weight;
+
+  rdg_csr dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .group_id_i        (Group),
+    .phase_i           (phase),
+    .aligned_i         (aligned),
+    .paddr_i           (paddr),
+    .psel_i            (psel),
+    .penable_i         (penable),
+    .pwrite_i          (pwrite),
+    .pwdata_i          (pwdata),
+    .pstrb_i           (pstrb),
+    .pprot_i           (3'b000),
+    .prdata_o          (prdata),
+    .pready_o          (pready),
+    .pslverr_o         (pslverr),
+    .irq_o             (irq),
+    .crc_error_i       (crc_error),
+    .disabled_input_i  (disabled_input),
+    .disabled_output_i (disabled_output),
+    .malformed_i       (malformed),
+    .mc_empty_i        (mc_empty),
+    .ecf_error_i       (ecf_error),
+    .violation_i       (violation),
+    .fence_drop_i      (fence_drop),
+    .accepted_i        (accepted),
+    .departure_i       (departure),
+    .egress_overflow_i (egress_overflow),
+    .ram_single_i      (ram_single),
+    .ram_double_i      (ram_double),
+    .xch_single_i      (xch_single),
+    .xch_double_i      (xch_double),
+    .slot_phase_error_i(slot_phase_error),
+    .cells_lost_i      (cells_lost),
+    .drain_done_i      (drain_done),
+    .drain_abort_i     (drain_abort),
+    .err_inject_done_i (err_inject_done),
+    .init_done_i       (init_done),
+    .grant_busy_i      (grant_busy),
+    .fence_i           (fence),
+    .input_enable_o    (input_enable),
+    .output_enable_o   (output_enable),
+    .subport_mode_o    (subport_mode),
+    .refresh_period_o  (refresh_period),
+    .drain_time_o      (drain_time),
+    .drain_timeout_o   (drain_timeout),
+    .scrub_enable_o    (scrub_enable),
+    .err_inject_o      (err_inject),
+    .mc_area_o         (mc_area),
+    .mc_limit_o        (mc_limit),
+    .uc_limit_o        (uc_limit),
+    .eg_limit_o        (eg_limit),
+    .class_mode_o      (class_mode),
+    .class_min_bw_o    (class_min_bw),
+    .wrr_weight_o      (wrr_weight)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int unsigned errors = 0;
+  int unsigned cycles = 0;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > MaxCycles) begin
+      $error("watchdog: %0d cycles", cycles);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  task automatic fail(string message);
+    errors++;
+    $error("%s", message);
+    if (errors > 20) begin
+      $display("TEST FAILED");
+      $finish;
+    end
+  endtask
+
+  // Slot phases, free running once aligned
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase <= 8'd1;
+    else phase <= {phase[SLOT_CYCLES-2:0], phase[SLOT_CYCLES-1]};
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Register model
+
+  logic [31:0] m_commit;
+  logic [63:0] m_port_en;
+  logic [31:0] m_subport;
+  logic [31:0] m_refresh;
+  logic [31:0] m_drain_time;
+  logic [31:0] m_drain_timeout;
+  logic [31:0] m_drain_req;
+  logic [31:0] m_scrub;
+  logic [31:0] m_err_inject;
+  logic [31:0] m_irq_status;
+  logic [31:0] m_irq_enable;
+  logic [31:0] m_violation_capture;
+  logic [31:0] m_ram_capture;
+  logic [31:0] m_counter [18];
+  logic [31:0] m_crc_counter [NUM_INPUTS];
+  logic [7:0]  m_mc_area [NUM_INPUTS];
+  logic [7:0]  m_mc_limit [NUM_INPUTS];
+  logic [7:0]  m_uc_limit [NUM_OUTPUTS];
+  logic [7:0]  m_eg_limit [NUM_OUTPUTS][5];
+  logic [7:0]  m_mode [NUM_OUTPUTS];
+  logic [7:0]  m_mode_live [NUM_OUTPUTS];
+  logic [7:0]  m_min_bw [NUM_OUTPUTS][8];
+  logic [7:0]  m_min_bw_live [NUM_OUTPUTS][8];
+  logic [7:0]  m_weight [NUM_OUTPUTS*NUM_INPUTS];
+  logic [7:0]  m_weight_live [NUM_OUTPUTS*NUM_INPUTS];
+
+  task automatic model_reset();
+    m_commit = 0;
+    m_port_en = 0;
+    m_subport = 0;
+    m_refresh = 1024;
+    m_drain_time = 1024;
+    m_drain_timeout = 32'h10000;
+    m_drain_req = 0;
+    m_scrub = 1;
+    m_err_inject = 0;
+    m_irq_status = 0;
+    m_irq_enable = 0;
+    m_violation_capture = 0;
+    m_ram_capture = 0;
+    foreach (m_counter[c]) m_counter[c] = 0;
+    foreach (m_crc_counter[i]) m_crc_counter[i] = 0;
+    foreach (m_mc_area[i]) begin
+      m_mc_area[i] = 0;
+      m_mc_limit[i] = 1;
+    end
+    foreach (m_uc_limit[o]) begin
+      m_uc_limit[o] = 1;
+      for (int unsigned a = 0; a < 5; a++) m_eg_limit[o][a] = 1;
+      m_mode[o] = 8'hFF;
+      m_mode_live[o] = 8'hFF;
+      for (int unsigned c = 0; c < 8; c++) begin
+        m_min_bw[o][c] = 0;
+        m_min_bw_live[o][c] = 0;
+      end
+    end
+    foreach (m_weight[n]) begin
+      m_weight[n] = 1;
+      m_weight_live[n] = 1;
+    end
+  endtask
+
+  // Mapped addresses, from the register tables
+  function automatic bit model_mapped(logic [15:0] address);
+    int unsigned a;
+    a = address & 16'hFFFC;
+    if (a <= 32'h034) return 1;
+    if (a >= 32'h040 && a <= 32'h048) return 1;
+    if (a == 32'h050 || a == 32'h054) return 1;
+    if (a >= 32'h100 && a <= 32'h144) return 1;
+    if (a >= 32'h200 && a < 32'h200 + 4 * NUM_INPUTS) return 1;
+    if (a >= 32'h300 && a < 32'h300 + 4 * NUM_INPUTS) return 1;
+    if (a >= 32'h400 && a < 32'h400 + 4 * NUM_INPUTS) return 1;
+    if (a >= 32'h500 && a < 32'h500 + 4 * NUM_OUTPUTS) return 1;
+    if (a >= 32'h580 && a < 32'h580 + 8 * NUM_OUTPUTS) return 1;
+    if (a >= 32'h600 && a < 32'h600 + 16 * NUM_OUTPUTS && (a % 16) != 12) return 1;
+    if (a >= 32'h800 && a < 32'h800 + 8 * NUM_OUTPUTS) return 1;
+    if (a >= 32'h1000 && a < 32'h1000 + NUM_OUTPUTS * NUM_INPUTS) return 1;
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] bytes(logic [31:0] old_value, logic [31:0] new_value,
+                                        logic [3:0] strobe);
+    for (int unsigned b = 0; b < 4; b++) begin
+      if (strobe[b]) old_value[b*8+:8] = new_value[b*8+:8];
+    end
+    return old_value;
+  endfunction
+
+  function automatic logic [7:0] limit(logic [7:0] old_value, logic [7:0] new_value, bit strobe);
+    if (!strobe) return old_value;
+    return (new_value == 0) ? 8'd1 : new_value;
+  endfunction
+
+  task automatic model_write(logic [15:0] address, logic [31:0] data, logic [3:0] strobe);
+    int unsigned a;
+    int unsigned n;
+    a = address & 16'hFFFC;
+    if (!model_mapped(address)) return;
+    case (a)
+      32'h00C: if (strobe[0] && data[0]) m_commit = 1;
+      32'h010: m_port_en[31:0] = bytes(m_port_en[31:0], data, strobe);
+      32'h014: m_port_en[63:32] = bytes(m_port_en[63:32], data, strobe);
+      32'h018: m_subport = bytes(m_subport, data, strobe);
+      32'h01C: begin
+        m_refresh = bytes(m_refresh, data, strobe) & 32'hFFFF;
+        if (m_refresh == 0) m_refresh = 1;
+      end
+      32'h020: m_drain_time = bytes(m_drain_time, data, strobe) & 32'hF_FFFF;
+      32'h024: m_drain_timeout = bytes(m_drain_timeout, data, strobe) & 32'hFF_FFFF;
+      32'h028: m_drain_req = bytes(m_drain_req, data, strobe) & 32'h00FF_3F07;
+      32'h030: m_scrub = bytes(m_scrub, data, strobe) & 1;
+      32'h034: m_err_inject = bytes(m_err_inject, data, strobe) & 32'h00FF_FF07;
+      32'h040: m_irq_status = m_irq_status & ~bytes(0, data, strobe);
+      32'h044: m_irq_enable = bytes(m_irq_enable, data, strobe) & 32'h1FF;
+      32'h048: m_irq_status = m_irq_status | (bytes(0, data, strobe) & 32'h1FF);
+      32'h050: m_violation_capture = 0;
+      32'h054: m_ram_capture = 0;
+      default: ;
+    endcase
+    m_port_en &= (64'd1 << NUM_PORTS) - 1;
+    m_subport &= (32'd1 << NUM_OUTPUTS) - 1;
+    if (a >= 32'h100 && a <= 32'h144) m_counter[(a-32'h100)/4] = 0;
+    if (a >= 32'h200 && a < 32'h300) m_crc_counter[(a-32'h200)/4] = 0;
+    if (a >= 32'h300 && a < 32'h400 && strobe[0]) begin
+      n = (a - 32'h300) / 4;
+      m_mc_area[n] = (data[6:0] > MC_AREA_MAX) ? 8'(MC_AREA_MAX) : 8'(data[6:0]);
+    end
+    if (a >= 32'h400 && a < 32'h500) m_mc_limit[(a-32'h400)/4] =
+        limit(m_mc_limit[(a-32'h400)/4], data[7:0], strobe[0]);
+    if (a >= 32'h500 && a < 32'h580) m_uc_limit[(a-32'h500)/4] =
+        limit(m_uc_limit[(a-32'h500)/4], data[7:0], strobe[0]);
+    if (a >= 32'h580 && a < 32'h600) begin
+      n = (a - 32'h580) / 8;
+      if (a % 8 == 0) begin
+        for (int unsigned b = 0; b < 4; b++) m_eg_limit[n][b] = limit(m_eg_limit[n][b], data[b*8+:8], strobe[b]);
+      end else begin
+        m_eg_limit[n][4] = limit(m_eg_limit[n][4], data[7:0], strobe[0]);
+      end
+    end
+    if (a >= 32'h600 && a < 32'h700) begin
+      n = (a - 32'h600) / 16;
+      case (a % 16)
+        0: if (strobe[0]) m_mode[n] = data[7:0];
+        4: for (int unsigned b = 0; b < 4; b++) if (strobe[b]) m_min_bw[n][b] = data[b*8+:8];
+        8: for (int unsigned b = 0; b < 4; b++) if (strobe[b]) m_min_bw[n][4+b] = data[b*8+:8];
+        default: ;
+      endcase
+    end
+    if (a >= 32'h1000 && a < 32'h2000) begin
+      n = a - 32'h1000;
+      for (int unsigned b = 0; b < 4; b++) m_weight[n+b] = limit(m_weight[n+b], data[b*8+:8], strobe[b]);
+    end
+  endtask
+
+  function automatic logic [31:0] model_read(logic [15:0] address);
+    int unsigned a;
+    int unsigned n;
+    logic [31:0] value;
+    a = address & 16'hFFFC;
+    value = 0;
+    if (!model_mapped(address)) return 0;
+    case (a)
+      32'h000: value = 32'h5244_4701;
+      32'h004: value = {6'd0, Group, 8'(XP_DEPTH - 1), 8'(NUM_OUTPUTS), 8'(NUM_INPUTS)};
+      32'h008: value = {28'd0, grant_busy, 1'b0, aligned, init_done};
+      32'h00C: value = m_commit;
+      32'h010: value = m_port_en[31:0];
+      32'h014: value = m_port_en[63:32];
+      32'h018: value = m_subport;
+      32'h01C: value = m_refresh;
+      32'h020: value = m_drain_time;
+      32'h024: value = m_drain_timeout;
+      32'h028: value = m_drain_req;
+      32'h030: value = m_scrub;
+      32'h034: value = m_err_inject;
+      32'h040: value = m_irq_status;
+      32'h044: value = m_irq_enable;
+      32'h050: value = m_violation_capture;
+      32'h054: value = m_ram_capture;
+      default: ;
+    endcase
+    if (a >= 32'h100 && a <= 32'h144) value = m_counter[(a-32'h100)/4];
+    if (a >= 32'h200 && a < 32'h300) value = m_crc_counter[(a-32'h200)/4];
+    if (a >= 32'h300 && a < 32'h400) value = m_mc_area[(a-32'h300)/4];
+    if (a >= 32'h400 && a < 32'h500) value = m_mc_limit[(a-32'h400)/4];
+    if (a >= 32'h500 && a < 32'h580) value = m_uc_limit[(a-32'h500)/4];
+    if (a >= 32'h580 && a < 32'h600) begin
+      n = (a - 32'h580) / 8;
+      value = (a % 8 == 0) ? {m_eg_limit[n][3], m_eg_limit[n][2], m_eg_limit[n][1], m_eg_limit[n][0]}
+                           : 32'(m_eg_limit[n][4]);
+    end
+    if (a >= 32'h600 && a < 32'h700) begin
+      n = (a - 32'h600) / 16;
+      case (a % 16)
+        0: value = m_mode[n];
+        4: value = {m_min_bw[n][3], m_min_bw[n][2], m_min_bw[n][1], m_min_bw[n][0]};
+        8: value = {m_min_bw[n][7], m_min_bw[n][6], m_min_bw[n][5], m_min_bw[n][4]};
+        default: ;
+      endcase
+    end
+    if (a >= 32'h800 && a < 32'h900) begin
+      n = (a - 32'h800) / 8;
+      for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
+        if ((a % 8 == 0) && i < 32) value[i] = fence[n][i];
+        if ((a % 8 == 4) && i >= 32) value[i-32] = fence[n][i];
+      end
+    end
+    if (a >= 32'h1000 && a < 32'h2000) begin
+      n = a - 32'h1000;
+      value = {m_weight[n+3], m_weight[n+2], m_weight[n+1], m_weight[n]};
+    end
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // APB bus-functional model, one access at a time with an idle clock between
+
+  task automatic apb_access(logic [15:0] address, bit is_write, logic [31:0] data,
+                            logic [3:0] strobe, output logic [31:0] read_data,
+                            output logic error, input bit start_now = 0);
+    if (!start_now) @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = is_write;
+    paddr = address;
+    pwdata = data;
+    pstrb = is_write ? strobe : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    #0.5;
+    if (pready !== 1'b1) fail("pready low");
+    read_data = prdata;
+    error = pslverr;
+    @(posedge clk);
+    #0.1;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = $urandom();
+    pwdata = $urandom();
+  endtask
+
+  task automatic write_reg(logic [15:0] address, logic [31:0] data, logic [3:0] strobe = 4'hF);
+    logic [31:0] unused;
+    logic error;
+    apb_access(address, 1, data, strobe, unused, error);
+    if (error !== !model_mapped(address)) begin
+      fail($sformatf("write %h: pslverr %b", address, error));
+    end
+    model_write(address, data, strobe);
+  endtask
+
+  task automatic check_reg(logic [15:0] address);
+    logic [31:0] value;
+    logic error;
+    logic [31:0] expected;
+    apb_access(address, 0, 0, 0, value, error);
+    expected = model_read(address);
+    if (error !== !model_mapped(address)) fail($sformatf("read %h: pslverr %b", address, error));
+    if (value !== expected) fail($sformatf("read %h: %h, expected %h", address, value, expected));
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Events and their model
+
+  task automatic clear_events();
+    crc_error = 0;
+    disabled_input = 0;
+    disabled_output = 0;
+    malformed = 0;
+    mc_empty = 0;
+    ecf_error = 0;
+    violation = '0;
+    fence_drop = 0;
+    accepted = 0;
+    departure = 0;
+    egress_overflow = 0;
+    ram_single = 0;
+    ram_double = '0;
+    xch_single = 0;
+    xch_double = 0;
+    slot_phase_error = 0;
+    cells_lost = 0;
+    drain_done = 0;
+    drain_abort = 0;
+    err_inject_done = 0;
+  endtask
+
+  function automatic logic [31:0] saturate(logic [31:0] count, int unsigned add);
+    logic [32:0] sum;
+    sum = 33'(count) + 33'(add);
+    return sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+  endfunction
+
+  function automatic logic [Banks-1:0] random_bits(int unsigned width, int unsigned percent);
+    logic [Banks-1:0] value;
+    value = 0;
+    for (int unsigned i = 0; i < width; i++) value[i] = ($urandom_range(0, 99) < percent);
+    return value;
+  endfunction
+
+  // One clock of random events at the given density, applied to the model
+  task automatic event_clock(int unsigned percent);
+    int unsigned first;
+    int unsigned ram_first;
+    @(negedge clk);
+    crc_error = NUM_INPUTS'(random_bits(NUM_INPUTS, percent));
+    disabled_input = NUM_INPUTS'(random_bits(NUM_INPUTS, percent));
+    disabled_output = NUM_INPUTS'(random_bits(NUM_INPUTS, percent));
+    malformed = NUM_INPUTS'(random_bits(NUM_INPUTS, percent));
+    mc_empty = NUM_INPUTS'(random_bits(NUM_INPUTS, percent));
+    ecf_error = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
+    fence_drop = NUM_INPUTS'(random_bits(NUM_INPUTS, percent));
+    accepted = NUM_INPUTS'(random_bits(NUM_INPUTS, 50));
+    departure = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, 50));
+    egress_overflow = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
+    ram_single = random_bits(Banks, percent);
+    for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
+      violation[i] = $urandom();
+      violation[i].valid = ($urandom_range(0, 99) < percent);
+    end
+    for (int unsigned b = 0; b < Banks; b++) begin
+      ram_double[b] = $urandom();
+      ram_double[b].valid = ($urandom_range(0, 99) < percent / 4);
+    end
+    xch_single = ($urandom_range(0, 99) < percent) ? XCH_ERROR_W'($urandom_range(1, 7)) : '0;
+    xch_double = ($urandom_range(0, 99) < percent) ? XCH_ERROR_W'($urandom_range(1, 3)) : '0;
+    slot_phase_error = ($urandom_range(0, 99) < percent);
+    cells_lost = ($urandom_range(0, 99) < percent) ? CELLS_LOST_W'($urandom_range(1, 300)) : '0;
+    drain_done = ($urandom_range(0, 99) < percent);
+    drain_abort = ($urandom_range(0, 99) < percent);
+
+    m_counter[0] = saturate(m_counter[0], $countones(crc_error));
+    m_counter[1] = saturate(m_counter[1], $countones(disabled_input));
+    m_counter[2] = saturate(m_counter[2], $countones(disabled_output));
+    m_counter[3] = saturate(m_counter[3], $countones(malformed));
+    first = NUM_INPUTS;
+    for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
+      if (violation[i].valid) begin
+        m_counter[4] = saturate(m_counter[4], 1);
+        if (first == NUM_INPUTS) first = i;
+      end
+    end
+    m_counter[5] = saturate(m_counter[5], $countones(fence_drop));
+    m_counter[6] = saturate(m_counter[6], $countones(ecf_error));
+    m_counter[7] = saturate(m_counter[7], $countones(egress_overflow));
+    m_counter[8] = saturate(m_counter[8], $countones(ram_single));
+    ram_first = Banks;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      if (ram_double[b].valid) begin
+        m_counter[9] = saturate(m_counter[9], 1);
+        if (ram_first == Banks) ram_first = b;
+      end
+    end
+    m_counter[10] = saturate(m_counter[10], xch_single);
+    m_counter[11] = saturate(m_counter[11], xch_double);
+    m_counter[12] = saturate(m_counter[12], slot_phase_error);
+    m_counter[13] = saturate(m_counter[13], $countones(mc_empty));
+    m_counter[14] = saturate(m_counter[14], cells_lost);
+    m_counter[15] = saturate(m_counter[15], drain_abort);
+    m_counter[16] = saturate(m_counter[16], $countones(accepted));
+    m_counter[17] = saturate(m_counter[17], $countones(departure));
+    for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
+      m_crc_counter[i] = saturate(m_crc_counter[i], crc_error[i]);
+    end
+
+    if (crc_error != 0) m_irq_status[0] = 1;
+    if (ecf_error != 0) m_irq_status[1] = 1;
+    if (first != NUM_INPUTS) m_irq_status[2] = 1;
+    if (egress_overflow != 0) m_irq_status[3] = 1;
+    if (ram_first != Banks) m_irq_status[4] = 1;
+    if (xch_double != 0) m_irq_status[5] = 1;
+    if (slot_phase_error) m_irq_status[6] = 1;
+    if (drain_done) m_irq_status[7] = 1;
+    if (drain_abort) m_irq_status[8] = 1;
+
+    if (first != NUM_INPUTS && !m_violation_capture[31]) begin
+      m_violation_capture = {1'b1, 9'd0, 6'(violation[first].row), 4'd0,
+                             4'(violation[first].output_index), 5'd0, violation[first].area};
+    end
+    if (ram_first != Banks && !m_ram_capture[31]) begin
+      m_ram_capture = {1'b1, ram_double[ram_first].pointer_ram, 8'd0, 6'(ram_double[ram_first].row),
+                       4'd0, 4'(ram_double[ram_first].output_index), 8'(ram_double[ram_first].word)};
+    end
+  endtask
+
+  // Let the event pipeline drain
+  task automatic settle();
+    @(negedge clk);
+    clear_events();
+    repeat (4) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Output checks against the model's live values
+
+  task automatic check_outputs(string where);
+    for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
+      if (input_enable[i] !== (init_done && m_port_en[i])) fail($sformatf("%s: input_enable[%0d]", where, i));
+      if (mc_area[i] !== COUNT_W'(m_mc_area[i])) fail($sformatf("%s: mc_area[%0d]", where, i));
+      if (mc_limit[i] !== m_mc_limit[i]) fail($sformatf("%s: mc_limit[%0d]", where, i));
+    end
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      if (output_enable[o] !== (init_done && m_port_en[Group*NUM_OUTPUTS+o])) begin
+        fail($sformatf("%s: output_enable[%0d]", where, o));
+      end
+      if (subport_mode[o] !== m_subport[o]) fail($sformatf("%s: subport_mode[%0d]", where, o));
+      if (uc_limit[o] !== m_uc_limit[o]) fail($sformatf("%s: uc_limit[%0d]", where, o));
+      for (int unsigned a = 0; a < 5; a++) begin
+        if (eg_limit[o][a] !== m_eg_limit[o][a]) fail($sformatf("%s: eg_limit[%0d][%0d]", where, o, a));
+      end
+      if (class_mode[o] !== m_mode_live[o]) fail($sformatf("%s: class_mode[%0d]", where, o));
+      for (int unsigned c = 0; c < 8; c++) begin
+        if (class_min_bw[o][c] !== m_min_bw_live[o][c]) fail($sformatf("%s: class_min_bw[%0d][%0d]", where, o, c));
+      end
+      for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
+        if (wrr_weight[o][i] !== m_weight_live[o*NUM_INPUTS+i]) begin
+          fail($sformatf("%s: wrr_weight[%0d][%0d] %0d, expected %0d", where, o, i, wrr_weight[o][i],
+                         m_weight_live[o*NUM_INPUTS+i]));
+        end
+      end
+    end
+    if (refresh_period !== m_refresh[15:0]) fail($sformatf("%s: refresh_period", where));
+    if (drain_time !== m_drain_time[19:0]) fail($sformatf("%s: drain_time", where));
+    if (drain_timeout !== m_drain_timeout[23:0]) fail($sformatf("%s: drain_timeout", where));
+    if (scrub_enable !== m_scrub[0]) fail($sformatf("%s: scrub_enable", where));
+    if (err_inject.arm !== m_err_inject[0] || err_inject.pointer_ram !== m_err_inject[1] ||
+        err_inject.double_error !== m_err_inject[2] || err_inject.bank !== m_err_inject[15:8] ||
+        err_inject.bit_index !== m_err_inject[23:16]) fail($sformatf("%s: err_inject", where));
+  endtask
+
+  // Every word of the map, and a stretch above it
+  task automatic check_all(string where);
+    for (int unsigned a = 0; a < 32'h1800; a += 4) check_reg(16'(a));
+    for (int unsigned n = 0; n < 64; n++) check_reg(16'($urandom_range(32'h1800, 32'hFFFF)));
+    check_outputs(where);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Sequences
+
+  function automatic logic [15:0] random_mapped_rw();
+    logic [15:0] a;
+    forever begin
+      case ($urandom_range(0, 9))
+        0: a = 16'($urandom_range(4, 13) * 4);
+        1: a = 16'h044;
+        2: a = 16'(32'h300 + 4 * $urandom_range(0, NUM_INPUTS - 1));
+        3: a = 16'(32'h400 + 4 * $urandom_range(0, NUM_INPUTS - 1));
+        4: a = 16'(32'h500 + 4 * $urandom_range(0, NUM_OUTPUTS - 1));
+        5: a = 16'(32'h580 + 4 * $urandom_range(0, 2 * NUM_OUTPUTS - 1));
+        6: a = 16'(32'h600 + 16 * $urandom_range(0, NUM_OUTPUTS - 1) + 4 * $urandom_range(0, 2));
+        default: a = 16'(32'h1000 + 4 * $urandom_range(0, NUM_OUTPUTS * NUM_INPUTS / 4 - 1));
+      endcase
+      if (a != 16'h00C && a != 16'h02C) return a;
+    end
+  endfunction
+
+  function automatic logic [31:0] random_data();
+    case ($urandom_range(0, 3))
+      0: return 0;
+      1: return 32'hFFFF_FFFF;
+      default: return $urandom();
+    endcase
+  endfunction
+
+  task automatic reset_dut(bit apb_first_clock);
+    logic [31:0] value;
+    logic error;
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    clear_events();
+    model_reset();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    if (apb_first_clock) begin
+      // A read and then a write, each starting in the first clock after a reset
+      apb_access(REG_ID, 0, 0, 0, value, error, 1);
+      if (value !== 32'h5244_4701 || error !== 1'b0) fail($sformatf("first read after reset: %h", value));
+    end
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    logic error;
+    logic [15:0] address;
+
+    rst_n = 1'b0;
+    aligned = 1'b0;
+    init_done = 1'b0;
+    grant_busy = 1'b0;
+    fence = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    clear_events();
+    model_reset();
+    repeat (4) @(negedge clk);
+
+    // Reset values, with a read in the first clock after reset
+    reset_dut(1);
+    check_all("reset");
+
+    // A write in the first clock after reset takes effect
+    @(negedge clk);
+    rst_n = 1'b0;
+    model_reset();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    apb_access(REG_UC_LIMIT, 1, 32'h0000_0021, 4'hF, value, error, 1);
+    model_write(REG_UC_LIMIT, 32'h21, 4'hF);
+    check_reg(REG_UC_LIMIT);
+    check_outputs("first write");
+
+    // Status inputs and fences
+    init_done = 1'b1;
+    aligned = 1'b1;
+    grant_busy = 1'b1;
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) fence[o] = {2{$urandom()}};
+    for (int unsigned a = 32'h800; a < 32'h800 + 8 * NUM_OUTPUTS; a += 4) check_reg(16'(a));
+    check_reg(REG_STATUS);
+    grant_busy = 1'b0;
+    init_done = 1'b0;
+    check_reg(REG_STATUS);
+
+    // Random writes and read-back, with port enables gated by the init sweep
+    for (int unsigned n = 0; n < 3000; n++) begin
+      address = random_mapped_rw();
+      write_reg(address, random_data(), 4'($urandom_range(0, 15)));
+      if (n % 7 == 0) check_reg(address);
+      if (n % 500 == 0) check_outputs("random writes");
+      if (n == 1500) init_done = 1'b1;
+    end
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      write_reg(16'(32'h580 + 8 * o), 32'h0000_0000, 4'hF);
+      write_reg(16'(32'h584 + 8 * o), 32'h0000_0000, 4'h1);
+      write_reg(16'(32'h500 + 4 * o), 32'h0000_0000, 4'hF);
+    end
+    write_reg(16'h300, 32'h7F, 4'h1);
+    write_reg(16'h01C, 32'h0, 4'h3);
+    init_done = 1'b1;
+    #0.1;
+    check_all("read-back");
+
+    // Unmapped holes, reads and writes
+    begin
+      automatic logic [15:0] holes [10] = '{16'h038, 16'h03C, 16'h04C, 16'h058, 16'h0FC, 16'h148, 16'h60C,
+                                 16'h7FC, 16'h2000, 16'hFFFC};
+      foreach (holes[k]) begin
+        write_reg(holes[k], 32'hFFFF_FFFF);
+        check_reg(holes[k]);
+      end
+    end
+    check_all("holes");
+
+    // Shadow commit at the slot boundary
+    for (int unsigned n = 0; n < 200; n++) begin
+      write_reg(16'(32'h600 + 16 * $urandom_range(0, NUM_OUTPUTS - 1) + 4 * $urandom_range(0, 2)),
+                $urandom(), 4'($urandom_range(1, 15)));
+      write_reg(16'(32'h1000 + 4 * $urandom_range(0, NUM_OUTPUTS * NUM_INPUTS / 4 - 1)),
+                random_data(), 4'($urandom_range(1, 15)));
+    end
+    check_outputs("before commit");
+    aligned = 1'b0;
+    write_reg(REG_COMMIT, 1);
+    check_reg(REG_COMMIT);
+    repeat (20) @(negedge clk);
+    check_outputs("commit while unaligned");
+    check_reg(REG_COMMIT);
+    aligned = 1'b1;
+    // Commit moves the shadows at the edge that ends phase 7
+    while (!phase[SLOT_CYCLES-1]) begin
+      @(negedge clk);
+      check_outputs("commit before the boundary");
+    end
+    @(negedge clk);
+    if (!phase[0]) fail("phase tracking");
+    m_commit = 0;
+    foreach (m_mode[o]) begin
+      m_mode_live[o] = m_mode[o];
+      for (int unsigned c = 0; c < 8; c++) m_min_bw_live[o][c] = m_min_bw[o][c];
+    end
+    foreach (m_weight[n]) m_weight_live[n] = m_weight[n];
+    check_outputs("after commit");
+    check_reg(REG_COMMIT);
+    check_all("commit");
+
+    // Counters, interrupts and captures under random events
+    write_reg(REG_IRQ_ENABLE, 32'h1FF);
+    for (int unsigned round = 0; round < 20; round++) begin
+      int unsigned clocks;
+      clocks = $urandom_range(1, 40);
+      for (int unsigned c = 0; c < clocks; c++) event_clock((round % 4 == 0) ? 30 : 3);
+      settle();
+      for (int unsigned a = 32'h100; a <= 32'h144; a += 4) check_reg(16'(a));
+      for (int unsigned i = 0; i < NUM_INPUTS; i++) check_reg(16'(32'h200 + 4 * i));
+      check_reg(REG_IRQ_STATUS);
+      check_reg(REG_VIOLATION_CAPTURE);
+      check_reg(REG_RAM_ERROR_CAPTURE);
+      if (irq !== (|(m_irq_status & m_irq_enable))) fail("irq_o");
+      // Clear some
+      write_reg(REG_IRQ_STATUS, $urandom(), 4'($urandom_range(0, 15)));
+      write_reg(16'(32'h100 + 4 * $urandom_range(0, 17)), $urandom(), 4'($urandom_range(0, 15)));
+      write_reg(16'(32'h200 + 4 * $urandom_range(0, NUM_INPUTS - 1)), 0, 4'h0);
+      if (round % 3 == 0) write_reg(REG_VIOLATION_CAPTURE, 0);
+      if (round % 5 == 0) write_reg(REG_RAM_ERROR_CAPTURE, 0);
+      write_reg(REG_IRQ_ENABLE, $urandom());
+      repeat (2) @(negedge clk);
+      if (irq !== (|(m_irq_status & m_irq_enable))) fail("irq_o after enable change");
+      check_reg(REG_IRQ_STATUS);
+    end
+
+    // Test register sets status bits
+    write_reg(REG_IRQ_STATUS, 32'h1FF);
+    write_reg(REG_IRQ_TEST, 32'h0000_0125);
+    check_reg(REG_IRQ_STATUS);
+    check_reg(REG_IRQ_TEST);
+    write_reg(REG_IRQ_STATUS, 32'h0000_0101, 4'h1);
+    check_reg(REG_IRQ_STATUS);
+
+    // Error injection clears when done
+    write_reg(REG_ERR_INJECT, 32'h0012_3407);
+    check_outputs("err_inject armed");
+    @(negedge clk);
+    err_inject_done = 1'b1;
+    @(negedge clk);
+    err_inject_done = 1'b0;
+    m_err_inject = 0;
+    check_reg(REG_ERR_INJECT);
+    check_outputs("err_inject done");
+
+    // Counter saturation, preloaded just under the top
+    force dut.u_counters.g_counter[8].u_counter.count_o = 32'hFFFF_FFF8;
+    force dut.u_counters.g_counter[16].u_counter.count_o = 32'hFFFF_FFF0;
+    force dut.u_counters.g_crc_input[0].u_counter.count_o = 32'hFFFF_FFFE;
+    force dut.u_counters.g_counter[17].u_counter.count_o = 32'h0001_FFFC;
+    #0.1;
+    release dut.u_counters.g_counter[8].u_counter.count_o;
+    release dut.u_counters.g_counter[16].u_counter.count_o;
+    release dut.u_counters.g_crc_input[0].u_counter.count_o;
+    release dut.u_counters.g_counter[17].u_counter.count_o;
+    m_counter[8] = 32'hFFFF_FFF8;
+    m_counter[16] = 32'hFFFF_FFF0;
+    m_crc_counter[0] = 32'hFFFF_FFFE;
+    m_counter[17] = 32'h0001_FFFC;
+    for (int unsigned c = 0; c < 10; c++) begin
+      event_clock(60);
+      if (!crc_error[0]) begin
+        crc_error[0] = 1'b1;
+        m_counter[0] = saturate(m_counter[0], 1);
+        m_crc_counter[0] = saturate(m_crc_counter[0], 1);
+        m_irq_status[0] = 1;
+      end
+    end
+    settle();
+    if (m_counter[8] != 32'hFFFF_FFFF || m_counter[16] != 32'hFFFF_FFFF) fail("saturation not reached");
+    if (m_counter[17] < 32'h0002_0000 || m_counter[17] == 32'hFFFF_FFFF) fail("no carry into the high half");
+    for (int unsigned a = 32'h100; a <= 32'h144; a += 4) check_reg(16'(a));
+    check_reg(16'h200);
+    write_reg(16'h120, 0, 4'h0);
+    write_reg(16'h140, 0);
+    write_reg(16'h200, 0);
+    check_reg(16'h120);
+    check_reg(16'h140);
+    check_reg(16'h200);
+
+    // Reset in mid-traffic, then an access in the first clock
+    for (int unsigned c = 0; c < 5; c++) event_clock(30);
+    reset_dut(1);
+    init_done = 1'b0;
+    check_all("second reset");
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,998 @@
+// Ingress credit manager testbench
+//
+// A coalescer model written from the specification predicts every credit update. The first
+// part drives random records from all four sources. The second part runs a small credit
+// flow: interface models spend credits, the cells depart on the right lanes, the grant
+// walker and three peer walkers grant the live domains, peers resync some domains, and the
+// credit invariant is checked for every settled domain in every slot.
+
+`timescale 1ns / 1ps
+
+module tb_rdg_icrd;
+
+  import rdg_pkg::*;
+  import rdg_icrd_pkg::*;
+
+  localparam int unsigned MaxCycles = 3_000_000;
+  localparam int unsigned ND = NUM_DOMAINS;
+  localparam int unsigned NO = NUM_OUTPUTS;
+  localparam int unsigned NI = NUM_INPUTS;
+
+  // DUT
+  logic                                          clk;
+  logic                                          rst_n;
+  logic           [GROUP_W-1:0]                  group;
+  logic           [SLOT_CYCLES-1:0]              phase;
+  logic                                          aligned;
+  logic                                          init_done;
+  logic           [NI-1:0]                       input_enable;
+  logic           [NO-1:0]                       output_enable;
+  logic           [NO-1:0]                       subport_mode;
+  logic           [NI-1:0][COUNT_W-1:0]          mc_area;
+  logic           [NO-1:0][LIMIT_W-1:0]          uc_limit;
+  logic           [NI-1:0][LIMIT_W-1:0]          mc_limit;
+  logic           [DRAIN_TIME_W-1:0]             drain_time;
+  logic           [REFRESH_PERIOD_W-1:0]         refresh_period;
+  decision_t      [NO-1:0]                       decision;
+  mc_record_t     [NO-1:0]                       mc_release;
+  logic           [NI-1:0]                       immediate;
+  xch_records_t                                  records_out;
+  xch_records_t   [NUM_GROUPS-1:0]               records_in;
+  credit_update_t [NO-1:0]                       credit_update;
+  logic           [NI-1:0][NO*NUM_SUBPORTS:0]    granted;
+  logic                                          grant_busy;
+
+  rdg_icrd dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .group_id_i      (group),
+    .phase_i         (phase),
+    .aligned_i       (aligned),
+    .init_done_i     (init_done),
+    .input_enable_i  (input_enable),
+    .output_enable_i (output_enable),
+    .subport_mode_i  (subport_mode),
+    .mc_area_i       (mc_area),
+    .uc_limit_i      (uc_limit),
+    .mc_limit_i      (mc_limit),
+    .drain_time_i    (drain_time),
+    .refresh_period_i(refresh_period),
+    .decision_i      (decision),
+    .mc_release_i    (mc_release),
+    .immediate_i     (immediate),
+    .records_o       (records_out),
+    .records_i       (records_in),
+    .credit_update_o (credit_update),
+    .granted_o       (granted),
+    .grant_busy_o    (grant_busy)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int unsigned errors = 0;
+  int unsigned cycles = 0;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > MaxCycles) begin
+      $error("watchdog: %0d cycles", cycles);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  task automatic fail(string message);
+    errors++;
+    $error("%s", message);
+    if (errors > 20) begin
+      $display("TEST FAILED");
+      $finish;
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase <= 8'd1;
+    else phase <= {phase[SLOT_CYCLES-2:0], phase[SLOT_CYCLES-1]};
+  end
+
+  task automatic wait_phase(int unsigned k);
+    do @(negedge clk); while (!phase[k]);
+  endtask
+
+  function automatic int unsigned local_input_row(int unsigned l);
+    return int'(group) * NO + l;
+  endfunction
+
+  function automatic int unsigned uc_domain_of(int unsigned k, int unsigned o, int unsigned s);
+    return (k * NO + o) * NUM_SUBPORTS + s;
+  endfunction
+
+  function automatic int unsigned mc_domain_of(int unsigned k);
+    return MC_DOMAIN_BASE + k;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Coalescer model
+
+  int unsigned m_total [NO][ND];
+  bit          m_frozen [NO][ND];
+  int unsigned m_repeats [NO][ND];
+  bit          m_changed [NO][ND];
+  int unsigned m_revoke_pointer [NO];
+  int unsigned m_changed_pointer [NO];
+  int unsigned m_refresh_pointer [NO];
+  int unsigned m_refresh_count;
+  credit_update_t m_expect [NO];
+  bit          m_expect_valid;
+
+  // Coverage of the cases that matter
+  int unsigned cover_turn_over_revoke;
+  int unsigned cover_revoke_over_changed;
+  int unsigned cover_wrap;
+  int unsigned cover_four_sources;
+  int unsigned cover_absorbed;
+  int unsigned cover_grant_after_revoke;
+  int unsigned cover_refresh_of_frozen;
+
+  task automatic model_reset();
+    for (int unsigned l = 0; l < NO; l++) begin
+      for (int unsigned d = 0; d < ND; d++) begin
+        m_total[l][d] = 0;
+        m_frozen[l][d] = 1;
+        m_repeats[l][d] = REVOKE_REPEATS;
+        m_changed[l][d] = 0;
+      end
+      m_revoke_pointer[l] = 0;
+      m_changed_pointer[l] = 0;
+      m_refresh_pointer[l] = 0;
+    end
+    m_refresh_count = 0;
+    m_expect_valid = 0;
+  endtask
+
+  // Toy flow bookkeeping, indexed like the model
+  bit          flow_on;
+  bit          sending;
+  bit          align_next;
+  int          period_next;
+  int          queued [NO][ND];
+
+  task automatic model_count(int unsigned l, int unsigned d, ref int unsigned landed);
+    if (flow_on) queued[l][d]--;
+    if (m_frozen[l][d]) begin
+      cover_absorbed++;
+      return;
+    end
+    if (m_total[l][d] == 255) cover_wrap++;
+    m_total[l][d] = (m_total[l][d] + 1) % 256;
+    m_changed[l][d] = 1;
+    landed++;
+  endtask
+
+  task automatic model_revoke(int unsigned l, int unsigned d);
+    m_frozen[l][d] = 1;
+    m_repeats[l][d] = REVOKE_REPEATS;
+  endtask
+
+  // All records of a slot, in instance order: the credit records, then the control records
+  task automatic model_land(xch_records_t by_instance[NUM_GROUPS]);
+    int unsigned landed;
+    bit source_hit [NUM_GROUPS];
+    for (int unsigned k = 0; k < NUM_GROUPS; k++) source_hit[k] = 0;
+    for (int unsigned l = 0; l < NO; l++) begin
+      int unsigned row;
+      row = local_input_row(l);
+      for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
+        landed = 0;
+        for (int unsigned o = 0; o < NO; o++) begin
+          if (by_instance[k].uc[o].valid && by_instance[k].uc[o].row == row) begin
+            model_count(l, uc_domain_of(k, o, by_instance[k].uc[o].subport), landed);
+            source_hit[k] = 1;
+          end
+          if (by_instance[k].mc[o].valid && by_instance[k].mc[o].row == row) begin
+            model_count(l, mc_domain_of(k), landed);
+            source_hit[k] = 1;
+          end
+        end
+        if (row < NI && by_instance[k].immediate[row]) begin
+          model_count(l, mc_domain_of(k), landed);
+          source_hit[k] = 1;
+        end
+      end
+      for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
+        ctrl_record_t c;
+        c = by_instance[k].ctrl;
+        if (c.kind == CTRL_REVOKE) begin
+          if (c.scope == SCOPE_DOMAIN && c.row == row) begin
+            model_revoke(l, c.mc ? mc_domain_of(k) : uc_domain_of(k, c.output_index, c.subport));
+          end else if (c.scope == SCOPE_OUTPUT && !c.mc) begin
+            for (int unsigned s = 0; s < NUM_SUBPORTS; s++) model_revoke(l, uc_domain_of(k, c.output_index, s));
+          end else if (c.scope == SCOPE_INPUT && c.row == row) begin
+            for (int unsigned o = 0; o < NO; o++) begin
+              for (int unsigned s = 0; s < NUM_SUBPORTS; s++) model_revoke(l, uc_domain_of(k, o, s));
+            end
+            model_revoke(l, mc_domain_of(k));
+          end
+        end else if (c.kind == CTRL_GRANT && c.scope == SCOPE_DOMAIN && c.row == row) begin
+          int unsigned d;
+          d = c.mc ? mc_domain_of(k) : uc_domain_of(k, c.output_index, c.subport);
+          if (m_frozen[l][d]) cover_grant_after_revoke++;
+          m_total[l][d] = (m_total[l][d] + c.amount) % 256;
+          m_frozen[l][d] = 0;
+          m_repeats[l][d] = 0;
+          m_changed[l][d] = 1;
+          grant_landed(l, d, c.amount);
+        end
+      end
+    end
+    if (source_hit[0] && source_hit[1] && source_hit[2] && source_hit[3]) cover_four_sources++;
+  endtask
+
+  // The pick of phase 0, from the state after the landing
+  task automatic model_pick();
+    bit turn;
+    int unsigned last;
+    // A turn in the first slot after reset and then every period
+    last = (refresh_period == 0) ? 0 : refresh_period - 1;
+    turn = m_refresh_count == 0;
+    m_refresh_count = (m_refresh_count >= last) ? 0 : m_refresh_count + 1;
+    for (int unsigned l = 0; l < NO; l++) begin
+      int unsigned d;
+      int unsigned source;  // 0 refresh, 1 revoke, 2 changed
+      int revoke_hit;
+      int changed_hit;
+      revoke_hit = -1;
+      changed_hit = -1;
+      for (int unsigned i = 0; i < ND; i++) begin
+        int unsigned c;
+        c = (m_revoke_pointer[l] + i) % ND;
+        if (revoke_hit < 0 && m_frozen[l][c] && m_repeats[l][c] > 0) revoke_hit = c;
+        c = (m_changed_pointer[l] + i) % ND;
+        if (changed_hit < 0 && m_changed[l][c] && !m_frozen[l][c]) changed_hit = c;
+      end
+      if (turn) begin
+        d = m_refresh_pointer[l];
+        source = 0;
+        if (revoke_hit >= 0) cover_turn_over_revoke++;
+      end else if (revoke_hit >= 0) begin
+        d = revoke_hit;
+        source = 1;
+        if (changed_hit >= 0) cover_revoke_over_changed++;
+      end else if (changed_hit >= 0) begin
+        d = changed_hit;
+        source = 2;
+      end else begin
+        d = m_refresh_pointer[l];
+        source = 0;
+      end
+      if (source == 0 && m_frozen[l][d]) cover_refresh_of_frozen++;
+      m_expect[l].revoke = m_frozen[l][d];
+      m_expect[l].domain = DOMAIN_FIELD_W'(d);
+      m_expect[l].total = TOTAL_W'(m_total[l][d]);
+      m_changed[l][d] = 0;
+      // Only a revoke repeat uses a repeat; a refresh of a frozen domain does not.
+      if (source == 1) m_repeats[l][d]--;
+      case (source)
+        1: m_revoke_pointer[l] = (d + 1) % ND;
+        2: m_changed_pointer[l] = (d + 1) % ND;
+        default: m_refresh_pointer[l] = (m_refresh_pointer[l] + 1) % ND;
+      endcase
+    end
+    m_expect_valid = 1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Interface models and the credit invariant
+
+  int unsigned if_credit [NO][ND];
+  int unsigned if_last [NO][ND];
+  int unsigned limit_of [NO][ND];
+  bit          settled [NO][ND];
+  int unsigned invariant_checks;
+
+  task automatic grant_landed(int unsigned l, int unsigned d, int unsigned amount);
+    if (!flow_on) return;
+    settled[l][d] = 1;
+  endtask
+
+  task automatic interface_apply();
+    for (int unsigned l = 0; l < NO; l++) begin
+      int unsigned d;
+      d = credit_update[l].domain;
+      if (d >= ND) begin
+        fail($sformatf("update names domain %0d", d));
+        continue;
+      end
+      if (credit_update[l].revoke) begin
+        if_credit[l][d] = 0;
+      end else begin
+        if_credit[l][d] += (credit_update[l].total - if_last[l][d]) % 256;
+      end
+      if_last[l][d] = credit_update[l].total;
+    end
+  endtask
+
+  task automatic check_invariant();
+    for (int unsigned l = 0; l < NO; l++) begin
+      for (int unsigned d = 0; d < ND; d++) begin
+        if (settled[l][d]) begin
+          int unsigned in_flight_back;
+          in_flight_back = (m_total[l][d] - if_last[l][d]) % 256;
+          invariant_checks++;
+          if (if_credit[l][d] + queued[l][d] + in_flight_back != limit_of[l][d]) begin
+            fail($sformatf("input %0d domain %0d: credits %0d + queued %0d + returning %0d != limit %0d",
+                           l, d, if_credit[l][d], queued[l][d], in_flight_back, limit_of[l][d]));
+          end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Slot engine
+
+  typedef struct {
+    int unsigned local_index;
+    int unsigned subport;
+  } cell_t;
+
+  cell_t       uc_lane [NUM_GROUPS][NO][$];
+  int unsigned mc_lane [NUM_GROUPS][$];
+
+  xch_records_t own_records;
+  xch_records_t peer_records [NUM_GROUPS];
+  logic [NI-1:0] immediate_sent;
+  bit          immediate_aligned;
+  bit          random_mode;
+
+  // Walkers
+  ctrl_record_t peer_queue [NUM_GROUPS][$];
+  bit          own_granted [NI][NO * NUM_SUBPORTS + 1];
+  int          last_event_slot;
+  int unsigned slot_index;
+  int unsigned own_grants;
+  int          first_grant_slot;
+
+  function automatic logic [NI-1:0] random_rows(int unsigned percent);
+    logic [NI-1:0] value;
+    for (int unsigned i = 0; i < NI; i++) value[i] = ($urandom_range(0, 99) < percent);
+    return value;
+  endfunction
+
+  function automatic logic [INPUT_W-1:0] random_row();
+    if ($urandom_range(0, 1)) return INPUT_W'(local_input_row($urandom_range(0, NO - 1)));
+    return INPUT_W'($urandom_range(0, NI - 1));
+  endfunction
+
+  function automatic ctrl_record_t random_ctrl();
+    ctrl_record_t c;
+    c = $urandom();
+    case ($urandom_range(0, 9))
+      0, 1, 2, 3, 4: c.kind = CTRL_NONE;
+      5, 6: c.kind = CTRL_REVOKE;
+      default: c.kind = CTRL_GRANT;
+    endcase
+    c.scope = ($urandom_range(0, 3) == 0) ? ctrl_scope_e'($urandom_range(1, 2)) : SCOPE_DOMAIN;
+    c.row = random_row();
+    c.mc = ($urandom_range(0, 4) == 0);
+    c.amount = $urandom();
+    return c;
+  endfunction
+
+  // Expected limit of a domain of this instance, from the specification's formulas
+  function automatic int unsigned own_limit(int unsigned row, int unsigned d);
+    int unsigned area;
+    int unsigned cap;
+    if (d == NO * NUM_SUBPORTS) begin
+      cap = mc_limit[row];
+      return (cap < mc_area[row]) ? cap : mc_area[row];
+    end
+    area = XP_DEPTH - mc_area[row];
+    if (subport_mode[d/NUM_SUBPORTS]) area = area / 4;
+    cap = uc_limit[d/NUM_SUBPORTS];
+    return (cap < area) ? cap : area;
+  endfunction
+
+  function automatic bit own_live(int unsigned row, int unsigned d);
+    if (!init_done || !input_enable[row]) return 0;
+    if (d == NO * NUM_SUBPORTS) return mc_area[row] != 0;
+    return output_enable[d/NUM_SUBPORTS] && (d % NUM_SUBPORTS == 0 || subport_mode[d/NUM_SUBPORTS]);
+  endfunction
+
+  // Peer configuration of the flow
+  bit          peer_port_enable [NUM_GROUPS][NO];
+  bit          peer_subport_mode [NUM_GROUPS][NO];
+  int unsigned peer_mc_area [NUM_GROUPS];
+
+  task automatic check_own_ctrl(ctrl_record_t c);
+    int unsigned d;
+    if (c.kind == CTRL_NONE) return;
+    if (c.kind != CTRL_GRANT || c.scope != SCOPE_DOMAIN) begin
+      fail($sformatf("walker sent kind %0d scope %0d", c.kind, c.scope));
+      return;
+    end
+    d = c.mc ? NO * NUM_SUBPORTS : c.output_index * NUM_SUBPORTS + c.subport;
+    if (c.row >= NI) fail("walker row out of range");
+    if (!own_live(c.row, d)) fail($sformatf("walker granted a dead domain row %0d index %0d", c.row, d));
+    if (own_granted[c.row][d]) fail($sformatf("walker granted row %0d index %0d twice", c.row, d));
+    if (c.amount != own_limit(c.row, d)) begin
+      fail($sformatf("walker amount %0d for row %0d index %0d, expected %0d", c.amount, c.row, d,
+                     own_limit(c.row, d)));
+    end
+    if (int'(slot_index) <= last_event_slot + int'(drain_time)) begin
+      fail($sformatf("grant in slot %0d, before the wait from slot %0d ended", slot_index,
+                     last_event_slot));
+    end
+    if (first_grant_slot < 0) first_grant_slot = slot_index;
+    own_granted[c.row][d] = 1;
+    own_grants++;
+  endtask
+
+  // Grants of the peers' domains for our local rows, each after its wait
+  task automatic queue_peer_grants();
+    for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
+      if (k == group) continue;
+      for (int unsigned l = 0; l < NO; l++) begin
+        int unsigned row;
+        row = local_input_row(l);
+        if (!input_enable[row]) continue;
+        for (int unsigned o = 0; o < NO; o++) begin
+          for (int unsigned s = 0; s < NUM_SUBPORTS; s++) begin
+            int unsigned d;
+            ctrl_record_t c;
+            d = uc_domain_of(k, o, s);
+            if (!peer_port_enable[k][o] || (s > 0 && !peer_subport_mode[k][o])) continue;
+            if (settled[l][d] || limit_of[l][d] != 0) continue;
+            c = '0;
+            c.kind = CTRL_GRANT;
+            c.scope = SCOPE_DOMAIN;
+            c.row = INPUT_W'(row);
+            c.output_index = OUTPUT_W'(o);
+            c.subport = SUBPORT_W'(s);
+            c.amount = LIMIT_W'($urandom_range(1, 40));
+            limit_of[l][d] = c.amount;
+            peer_queue[k].push_back(c);
+          end
+        end
+        if (peer_mc_area[k] != 0 && limit_of[l][mc_domain_of(k)] == 0) begin
+          ctrl_record_t c;
+          c = '0;
+          c.kind = CTRL_GRANT;
+          c.scope = SCOPE_DOMAIN;
+          c.mc = 1;
+          c.row = INPUT_W'(row);
+          c.amount = LIMIT_W'($urandom_range(1, peer_mc_area[k]));
+          limit_of[l][mc_domain_of(k)] = c.amount;
+          peer_queue[k].push_back(c);
+        end
+      end
+    end
+  endtask
+
+  // A peer revokes a set of its domains and grants each again later as a resync
+  ctrl_record_t resync_queue [NUM_GROUPS][$];
+
+  task automatic peer_revoke(int unsigned k, ctrl_scope_e scope, int unsigned l, int unsigned o,
+                             int unsigned s, bit mc);
+    ctrl_record_t c;
+    c = '0;
+    c.kind = CTRL_REVOKE;
+    c.scope = scope;
+    c.row = INPUT_W'(local_input_row(l));
+    c.output_index = OUTPUT_W'(o);
+    c.subport = SUBPORT_W'(s);
+    c.mc = mc;
+    peer_queue[k].push_back(c);
+  endtask
+
+  // Regrants are built when they are sent, from the occupancy of that slot
+  typedef struct {
+    int unsigned k;
+    int unsigned l;
+    int unsigned d;
+    int unsigned ready_slot;
+  } regrant_t;
+
+  regrant_t regrants [$];
+
+  // Departures in this slot's records of peer k that free a location of domain d of input l
+  function automatic int unsigned peer_departures(int unsigned k, int unsigned l, int unsigned d);
+    int unsigned count;
+    int unsigned row;
+    count = 0;
+    row = local_input_row(l);
+    for (int unsigned o = 0; o < NO; o++) begin
+      if (d < MC_DOMAIN_BASE) begin
+        if (peer_records[k].uc[o].valid && peer_records[k].uc[o].row == row &&
+            uc_domain_of(k, o, peer_records[k].uc[o].subport) == d) count++;
+      end else if (d == mc_domain_of(k)) begin
+        if (peer_records[k].mc[o].valid && peer_records[k].mc[o].row == row) count++;
+      end
+    end
+    if (d == mc_domain_of(k) && peer_records[k].immediate[row]) count++;
+    return count;
+  endfunction
+
+  task automatic schedule_regrants(int unsigned k, ctrl_scope_e scope, int unsigned l,
+                                   int unsigned o, int unsigned s, bit mc);
+    regrant_t r;
+    r.k = k;
+    // Wider revokes take longer to reach the interface, one domain a slot and each repeated.
+    r.ready_slot = slot_index + ((scope == SCOPE_DOMAIN) ? 6 :
+        REVOKE_REPEATS * ND + ND / int'(refresh_period) + 10);
+    for (int unsigned ll = 0; ll < NO; ll++) begin
+      for (int unsigned d = 0; d < ND; d++) begin
+        bit hit;
+        bit own_group;
+        own_group = (d >= MC_DOMAIN_BASE) ? (d - MC_DOMAIN_BASE == k)
+                                          : (d / (NO * NUM_SUBPORTS) == k);
+        hit = 0;
+        if (scope == SCOPE_DOMAIN) hit = (ll == l) && (mc ? d == mc_domain_of(k) : d == uc_domain_of(k, o, s));
+        if (scope == SCOPE_OUTPUT) hit = d < MC_DOMAIN_BASE && own_group && ((d / NUM_SUBPORTS) % NO == o);
+        if (scope == SCOPE_INPUT) hit = (ll == l) && own_group;
+        if (hit && limit_of[ll][d] != 0) begin
+          settled[ll][d] = 0;
+          r.l = ll;
+          r.d = d;
+          regrants.push_back(r);
+        end
+      end
+    end
+  endtask
+
+  // One slot. The flow part spends credits and moves cells; the random part sends noise.
+  task automatic run_slot();
+    xch_records_t by_instance [NUM_GROUPS];
+    logic [NI-1:0] immediate_next;
+    xch_records_t expected;
+
+    // Phase 2: the updates of this slot
+    wait_phase(2);
+    if (aligned && m_expect_valid) begin
+      for (int unsigned l = 0; l < NO; l++) begin
+        if (credit_update[l] !== m_expect[l]) begin
+          fail($sformatf("slot %0d input %0d: update %p, expected %p", slot_index, l,
+                         credit_update[l], m_expect[l]));
+        end
+      end
+    end
+
+    // Phase 3: the interfaces take the updates and send cells
+    wait_phase(3);
+    if (flow_on && aligned) begin
+      interface_apply();
+      check_invariant();
+      for (int unsigned l = 0; l < NO; l++) begin
+        int unsigned choices [$];
+        if (!sending || $urandom_range(0, 99) >= 80) continue;
+        for (int unsigned d = 0; d < ND; d++) if (if_credit[l][d] > 0) choices.push_back(d);
+        if (choices.size() == 0) continue;
+        begin
+          int unsigned d;
+          d = choices[$urandom_range(0, choices.size() - 1)];
+          if_credit[l][d]--;
+          queued[l][d]++;
+          if (d >= MC_DOMAIN_BASE) begin
+            mc_lane[d-MC_DOMAIN_BASE].push_back(l);
+          end else begin
+            cell_t entry;
+            entry.local_index = l;
+            entry.subport = d % NUM_SUBPORTS;
+            uc_lane[d/(NO*NUM_SUBPORTS)][(d/NUM_SUBPORTS)%NO].push_back(entry);
+          end
+        end
+      end
+    end
+
+    // Phase 4: departures of this instance and the source-side records
+    wait_phase(PH_DECISION);
+    for (int unsigned k = 0; k < NUM_GROUPS; k++) peer_records[k] = '0;
+    for (int unsigned o = 0; o < NO; o++) begin
+      decision[o] = '0;
+      mc_release[o] = '0;
+    end
+    if (random_mode) begin
+      for (int unsigned o = 0; o < NO; o++) begin
+        decision[o] = $urandom();
+        decision[o].valid = $urandom_range(0, 1);
+        decision[o].row = random_row();
+        mc_release[o].valid = $urandom_range(0, 1);
+        mc_release[o].row = random_row();
+      end
+    end else if (flow_on) begin
+      for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
+        for (int unsigned o = 0; o < NO; o++) begin
+          if (uc_lane[k][o].size() > 0 && $urandom_range(0, 99) < 70) begin
+            cell_t entry;
+            uc_record_t r;
+            entry = uc_lane[k][o].pop_front();
+            r.valid = 1;
+            r.row = INPUT_W'(local_input_row(entry.local_index));
+            r.subport = SUBPORT_W'(entry.subport);
+            if (k == group) begin
+              decision[o].valid = 1;
+              decision[o].cell_type = CELL_UNICAST;
+              decision[o].row = r.row;
+              decision[o].subport = r.subport;
+              decision[o].cls = CLASS_W'($urandom());
+            end else begin
+              peer_records[k].uc[o] = r;
+            end
+          end else if (k == group && $urandom_range(0, 3) == 0) begin
+            // A multicast departure or a cell of a row owned elsewhere: no local credit
+            decision[o] = $urandom();
+            decision[o].valid = 1;
+            if (decision[o].cell_type == CELL_UNICAST) begin
+              decision[o].row = INPUT_W'(((group + 1) % NUM_GROUPS) * NO + $urandom_range(0, NO - 1));
+            end
+          end
+          if (mc_lane[k].size() > 0 && $urandom_range(0, 99) < 50) begin
+            mc_record_t m;
+            m.valid = 1;
+            m.row = INPUT_W'(local_input_row(mc_lane[k].pop_front()));
+            if (k == group) mc_release[o] = m;
+            else peer_records[k].mc[o] = m;
+          end
+        end
+      end
+    end
+    #0.2;
+    expected.ctrl = records_out.ctrl;
+    for (int unsigned o = 0; o < NO; o++) begin
+      expected.uc[o].valid = decision[o].valid && decision[o].cell_type == CELL_UNICAST;
+      expected.uc[o].row = decision[o].row;
+      expected.uc[o].subport = subport_mode[o] ? decision[o].subport : '0;
+    end
+    expected.mc = mc_release;
+    expected.immediate = immediate_aligned ? immediate_sent : '0;
+    if (aligned && records_out !== expected) begin
+      fail($sformatf("slot %0d: source records %h, expected %h", slot_index, records_out, expected));
+    end
+    own_records = records_out;
+    if (aligned) check_own_ctrl(records_out.ctrl);
+    for (int unsigned i = 0; i < NI; i++) begin
+      for (int unsigned d = 0; d <= NO * NUM_SUBPORTS; d++) begin
+        if (granted[i][d] !== own_granted[i][d]) begin
+          fail($sformatf("slot %0d: granted flag of row %0d index %0d is %b", slot_index, i, d,
+                         granted[i][d]));
+        end
+      end
+    end
+
+    // Outside their phase the inputs carry noise
+    wait_phase(PH_DECISION + 1);
+    decision = {NO{$urandom()}};
+    mc_release = {NO{$urandom()}};
+
+    // Phase 7: every record of the slot lands
+    wait_phase(PH_RECORD);
+    if (align_next) begin
+      aligned = 1'b1;
+      align_next = 0;
+    end
+    // The period changes where the model picks, ahead of phase 0
+    if (period_next >= 0) begin
+      refresh_period = REFRESH_PERIOD_W'(period_next);
+      period_next = -1;
+    end
+    immediate_next = '0;
+    if (random_mode) begin
+      for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
+        if (k == group) continue;
+        for (int unsigned o = 0; o < NO; o++) begin
+          peer_records[k].uc[o] = $urandom();
+          peer_records[k].uc[o].valid = ($urandom_range(0, 2) == 0);
+          peer_records[k].uc[o].row = random_row();
+          peer_records[k].mc[o] = $urandom();
+          peer_records[k].mc[o].valid = ($urandom_range(0, 3) == 0);
+          peer_records[k].mc[o].row = random_row();
+        end
+        peer_records[k].immediate = random_rows(10);
+        peer_records[k].ctrl = random_ctrl();
+        if ($urandom_range(0, 49) == 0) peer_records[k].ctrl.amount = 8'd255;
+      end
+      immediate_next = random_rows(10);
+    end else if (flow_on) begin
+      for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
+        // Immediate releases: one bit per row
+        logic [NI-1:0] bits;
+        int unsigned kept [$];
+        bits = '0;
+        while (mc_lane[k].size() > 0) begin
+          int unsigned l;
+          l = mc_lane[k].pop_front();
+          if (!bits[local_input_row(l)] && $urandom_range(0, 99) < 30) bits[local_input_row(l)] = 1;
+          else kept.push_back(l);
+        end
+        mc_lane[k] = kept;
+        if (k == group) immediate_next = bits;
+        else peer_records[k].immediate = bits;
+      end
+      // Peer control records: queued grants and revokes, then regrants
+      for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
+        if (k == group) continue;
+        if (peer_queue[k].size() > 0 && int'(slot_index) >= last_event_slot + int'(drain_time)) begin
+          peer_records[k].ctrl = peer_queue[k].pop_front();
+        end else begin
+          foreach (regrants[n]) begin
+            if (regrants[n].k == k && regrants[n].ready_slot <= slot_index) begin
+              ctrl_record_t c;
+              int unsigned d;
+              int unsigned amount;
+              d = regrants[n].d;
+              // The limit minus the occupancy after this slot's departures
+              amount = limit_of[regrants[n].l][d] - queued[regrants[n].l][d] +
+                  peer_departures(k, regrants[n].l, d);
+              c = '0;
+              c.kind = CTRL_GRANT;
+              c.scope = SCOPE_DOMAIN;
+              c.row = INPUT_W'(local_input_row(regrants[n].l));
+              c.mc = d >= MC_DOMAIN_BASE;
+              c.output_index = c.mc ? '0 : OUTPUT_W'((d / NUM_SUBPORTS) % NO);
+              c.subport = c.mc ? '0 : SUBPORT_W'(d % NUM_SUBPORTS);
+              c.amount = LIMIT_W'(amount);
+              regrants.delete(n);
+              peer_records[k].ctrl = c;
+              break;
+            end
+          end
+        end
+      end
+    end
+    immediate = immediate_next;
+    records_in[0] = own_records;
+    for (int unsigned j = 0; j < XCH_PEERS; j++) records_in[j+1] = peer_records[(group+1+j)%NUM_GROUPS];
+    for (int unsigned k = 0; k < NUM_GROUPS; k++) by_instance[k] = (k == group) ? own_records : peer_records[k];
+    if (aligned) begin
+      model_land(by_instance);
+      model_pick();
+    end
+    immediate_sent = immediate_next;
+    immediate_aligned = aligned;
+    slot_index++;
+
+    // Noise outside phase 7
+    @(negedge clk);
+    immediate = random_rows(50);
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) records_in[g] = {($bits(xch_records_t) / 32 + 1){$urandom()}};
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Configuration helpers
+
+  task automatic set_own_config(bit randomize_all);
+    for (int unsigned i = 0; i < NI; i++) begin
+      mc_area[i] = COUNT_W'($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, MC_AREA_MAX));
+      mc_limit[i] = LIMIT_W'($urandom_range(1, 80));
+    end
+    for (int unsigned o = 0; o < NO; o++) begin
+      uc_limit[o] = LIMIT_W'($urandom_range(1, 255));
+      subport_mode[o] = $urandom_range(0, 1);
+    end
+  endtask
+
+  task automatic note_event();
+    last_event_slot = slot_index;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+
+  initial begin
+    int unsigned slots;
+    int unsigned group_arg;
+
+    if (!$value$plusargs("group=%d", group_arg)) group_arg = 1;
+    group = GROUP_W'(group_arg);
+    rst_n = 1'b0;
+    aligned = 1'b0;
+    align_next = 0;
+    period_next = -1;
+    init_done = 1'b0;
+    input_enable = '0;
+    output_enable = '0;
+    subport_mode = '0;
+    mc_area = '0;
+    uc_limit = '1;
+    mc_limit = '1;
+    drain_time = DRAIN_TIME_W'(20);
+    refresh_period = REFRESH_PERIOD_W'(5);
+    decision = '0;
+    mc_release = '0;
+    immediate = '0;
+    records_in = '0;
+    flow_on = 0;
+    sending = 0;
+    random_mode = 1;
+    slot_index = 0;
+    last_event_slot = 0;
+    own_grants = 0;
+    first_grant_slot = -1;
+    immediate_sent = '0;
+    immediate_aligned = 0;
+    foreach (own_granted[i, d]) own_granted[i][d] = 0;
+    foreach (queued[l, d]) begin
+      queued[l][d] = 0;
+      if_credit[l][d] = 0;
+      if_last[l][d] = 0;
+      limit_of[l][d] = 0;
+      settled[l][d] = 0;
+    end
+    model_reset();
+    cover_turn_over_revoke = 0;
+    cover_revoke_over_changed = 0;
+    cover_wrap = 0;
+    cover_four_sources = 0;
+    cover_absorbed = 0;
+    cover_grant_after_revoke = 0;
+    cover_refresh_of_frozen = 0;
+    invariant_checks = 0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Unaligned slots: nothing lands and nothing is picked
+    repeat (3) run_slot();
+    align_next = 1;
+
+    // Part 1: random records from all four sources, at several refresh periods
+    begin
+      automatic int unsigned periods [5] = '{5, 1, 3, 2, 7};
+      foreach (periods[p]) begin
+        period_next = periods[p];
+        slots = (NUM_DOMAINS > 100) ? 400 : 250;
+        repeat (slots) run_slot();
+      end
+    end
+    period_next = 0;
+    repeat (50) run_slot();
+    $display("random part: turn over revoke %0d, revoke over changed %0d, wraps %0d, four sources %0d, absorbed %0d, grant after revoke %0d, refresh of frozen %0d",
+             cover_turn_over_revoke, cover_revoke_over_changed, cover_wrap, cover_four_sources,
+             cover_absorbed, cover_grant_after_revoke, cover_refresh_of_frozen);
+    if (cover_turn_over_revoke == 0 || cover_revoke_over_changed == 0 || cover_wrap == 0 ||
+        cover_four_sources == 0 || cover_absorbed == 0 || cover_grant_after_revoke == 0 ||
+        cover_refresh_of_frozen == 0) begin
+      fail("the random part missed a case");
+    end
+
+    // Part 2: reset in mid-traffic, then the credit flow
+    @(negedge clk);
+    rst_n = 1'b0;
+    aligned = 1'b0;
+    random_mode = 0;
+    model_reset();
+    immediate_sent = '0;
+    immediate_aligned = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    refresh_period = REFRESH_PERIOD_W'(9);
+    drain_time = DRAIN_TIME_W'(12);
+    flow_on = 1;
+    sending = 1;
+    set_own_config(1);
+    for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
+      peer_mc_area[k] = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 20);
+      for (int unsigned o = 0; o < NO; o++) begin
+        peer_port_enable[k][o] = $urandom_range(0, 3) != 0;
+        peer_subport_mode[k][o] = $urandom_range(0, 1);
+      end
+    end
+    // Every local input, some other rows and about three quarters of the outputs
+    input_enable = random_rows(60);
+    for (int unsigned l = 0; l < NO; l++) input_enable[local_input_row(l)] = 1'b1;
+    for (int unsigned o = 0; o < NO; o++) output_enable[o] = $urandom_range(0, 3) != 0;
+    repeat (2) run_slot();
+    align_next = 1;
+    repeat (2) run_slot();
+    if (own_grants != 0) fail("grant before the init sweep ended");
+    init_done = 1'b1;
+    note_event();
+    for (int unsigned l = 0; l < NO; l++) begin
+      for (int unsigned d = 0; d <= NO * NUM_SUBPORTS; d++) begin
+        int unsigned dom;
+        dom = (d == NO * NUM_SUBPORTS) ? mc_domain_of(group) : uc_domain_of(group, d / NUM_SUBPORTS, d % NUM_SUBPORTS);
+        if (own_live(local_input_row(l), d)) limit_of[l][dom] = own_limit(local_input_row(l), d);
+      end
+    end
+    queue_peer_grants();
+    run_slot();
+    if (!grant_busy) fail("grant_busy low during the wait");
+    repeat (drain_time + 2) run_slot();
+    if (first_grant_slot != last_event_slot + int'(drain_time) + 1) begin
+      fail($sformatf("first grant in slot %0d after an enable in slot %0d", first_grant_slot,
+                     last_event_slot));
+    end
+
+    // Traffic while the grants go out
+    slots = 0;
+    while ((grant_busy || slots < 200) && slots < 20000) begin
+      run_slot();
+      slots++;
+    end
+    if (grant_busy) fail("grant walker never finished");
+    for (int unsigned i = 0; i < NI; i++) begin
+      for (int unsigned d = 0; d <= NO * NUM_SUBPORTS; d++) begin
+        if (own_live(i, d) && !own_granted[i][d]) fail($sformatf("row %0d index %0d never granted", i, d));
+      end
+    end
+
+    // A new output port, or a sub-port mode change, makes more domains live
+    begin
+      int unsigned pick;
+      bit mode_change;
+      pick = NO;
+      mode_change = 0;
+      for (int unsigned o = 0; o < NO; o++) if (!output_enable[o] && pick == NO) pick = o;
+      if (pick == NO) begin
+        for (int unsigned o = 0; o < NO; o++) if (!subport_mode[o] && pick == NO) pick = o;
+        mode_change = 1;
+      end
+      if (pick < NO) begin
+        if (mode_change) subport_mode[pick] = 1'b1;
+        for (int unsigned l = 0; l < NO; l++) begin
+          for (int unsigned s = 0; s < NUM_SUBPORTS; s++) begin
+            int unsigned dom;
+            dom = uc_domain_of(group, pick, s);
+            if (limit_of[l][dom] == 0 && (s == 0 || subport_mode[pick])) begin
+              limit_of[l][dom] = own_limit(local_input_row(l), pick * NUM_SUBPORTS + s);
+            end
+          end
+        end
+        output_enable[pick] = 1'b1;
+        note_event();
+        repeat (drain_time + 3) run_slot();
+        slots = 0;
+        while ((grant_busy || slots < 100) && slots < 20000) begin
+          run_slot();
+          slots++;
+        end
+        if (grant_busy) fail("grant walker never finished after the new port");
+        for (int unsigned i = 0; i < NI; i++) begin
+          for (int unsigned d = 0; d <= NO * NUM_SUBPORTS; d++) begin
+            if (own_live(i, d) && !own_granted[i][d]) fail($sformatf("row %0d index %0d not granted after the change", i, d));
+          end
+        end
+      end
+    end
+
+    // Peer resyncs under traffic: one domain, one output and one input
+    for (int unsigned round = 0; round < 6; round++) begin
+      int unsigned k;
+      int unsigned l;
+      int unsigned o;
+      ctrl_scope_e scope;
+      k = (group + 1 + round % 3) % NUM_GROUPS;
+      l = $urandom_range(0, NO - 1);
+      o = $urandom_range(0, NO - 1);
+      scope = ctrl_scope_e'(round % 3);
+      peer_revoke(k, scope, l, o, 0, round == 3);
+      schedule_regrants(k, scope, l, o, 0, round == 3);
+      slots = 0;
+      while ((regrants.size() > 0 || slots < 30) && slots < 20000) begin
+        run_slot();
+        slots++;
+      end
+      if (regrants.size() > 0) fail("regrants left over");
+    end
+
+    // Drain: no new cells, every cell departs and every settled domain is back at its limit
+    sending = 0;
+    repeat (ND + 200) run_slot();
+    for (int unsigned l = 0; l < NO; l++) begin
+      for (int unsigned d = 0; d < ND; d++) begin
+        if (settled[l][d] && (queued[l][d] != 0 || if_credit[l][d] != limit_of[l][d])) begin
+          fail($sformatf("input %0d domain %0d ends with %0d credits and %0d queued, limit %0d", l,
+                         d, if_credit[l][d], queued[l][d], limit_of[l][d]));
+        end
+        if (limit_of[l][d] != 0 && !settled[l][d]) fail($sformatf("input %0d domain %0d never settled", l, d));
+      end
+    end
+
+    $display("flow part: %0d own grants, %0d invariant checks, first grant in slot %0d",
+             own_grants, invariant_checks, first_grant_slot);
+    if (invariant_checks == 0) fail("no invariant was checked");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,207 @@
+// Ingress credit manager
+//
+// On the source side we turn this slot's unicast decisions, multicast releases, immediate
+// releases and the grant walker's control record into the records of the exchange. On the
+// coalescer side the records of all four instances land on the domain totals of our local
+// inputs, and every slot each local input gets one credit update for the egress header of
+// the output with its port number.
+
+`include "rdg_assert.svh"
+
+module rdg_icrd
+  import rdg_pkg::*;
+  import rdg_icrd_pkg::*;
+(
+  input  logic                                          clk_i,
+  input  logic                                          rst_ni,
+  input  logic           [GROUP_W-1:0]                  group_id_i,
+  input  logic           [SLOT_CYCLES-1:0]              phase_i,
+  input  logic                                          aligned_i,
+  input  logic                                          init_done_i,
+  input  logic           [ NUM_INPUTS-1:0]              input_enable_i,
+  input  logic           [NUM_OUTPUTS-1:0]              output_enable_i,
+  input  logic           [NUM_OUTPUTS-1:0]              subport_mode_i,
+  input  logic           [ NUM_INPUTS-1:0][COUNT_W-1:0] mc_area_i,
+  input  logic           [NUM_OUTPUTS-1:0][LIMIT_W-1:0] uc_limit_i,
+  input  logic           [ NUM_INPUTS-1:0][LIMIT_W-1:0] mc_limit_i,
+  input  logic           [DRAIN_TIME_W-1:0]             drain_time_i,
+  input  logic           [REFRESH_PERIOD_W-1:0]         refresh_period_i,
+  input  decision_t      [NUM_OUTPUTS-1:0]              decision_i,
+  input  mc_record_t     [NUM_OUTPUTS-1:0]              mc_release_i,
+  input  logic           [ NUM_INPUTS-1:0]              immediate_i,
+  output xch_records_t                                  records_o,
+  input  xch_records_t   [ NUM_GROUPS-1:0]              records_i,
+  output credit_update_t [NUM_OUTPUTS-1:0]              credit_update_o,
+  output logic           [ NUM_INPUTS-1:0][NUM_OUTPUTS*NUM_SUBPORTS:0] granted_o,
+  output logic                                          grant_busy_o
+);
+
+  // Source side
+  logic [NUM_INPUTS-1:0] immediate_q;
+  ctrl_record_t          ctrl;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      immediate_q <= '0;
+    end else if (phase_i[PH_ARRIVAL]) begin
+      immediate_q <= aligned_i ? immediate_i : '0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      records_o.uc[o].valid = decision_i[o].valid && decision_i[o].cell_type == CELL_UNICAST;
+      records_o.uc[o].row = decision_i[o].row;
+      records_o.uc[o].subport = subport_mode_i[o] ? decision_i[o].subport : '0;
+    end
+    records_o.mc = mc_release_i;
+    records_o.immediate = immediate_q;
+    records_o.ctrl = ctrl;
+  end
+
+  rdg_icrd_grant u_grant (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .phase_i        (phase_i),
+    .aligned_i      (aligned_i),
+    .init_done_i    (init_done_i),
+    .input_enable_i (input_enable_i),
+    .output_enable_i(output_enable_i),
+    .subport_mode_i (subport_mode_i),
+    .mc_area_i      (mc_area_i),
+    .uc_limit_i     (uc_limit_i),
+    .mc_limit_i     (mc_limit_i),
+    .drain_time_i   (drain_time_i),
+    .ctrl_o         (ctrl),
+    .granted_o      (granted_o),
+    .grant_busy_o   (grant_busy_o)
+  );
+
+  // Records in instance order
+  // Source 0 is our own bus and source j + 1 is instance (group + 1 + j) mod 4.
+  xch_records_t [NUM_GROUPS-1:0] by_instance;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
+      logic [GROUP_W-1:0] distance;
+      distance = GROUP_W'(k) - group_id_i;
+      by_instance[k] = (distance == '0) ? records_i[0] : records_i[32'(distance)];
+    end
+  end
+
+  // Slot control
+  logic                        land;
+  logic                        land_q;
+  logic                        pick;
+  logic                        read;
+  logic                        refresh_turn;
+  logic [REFRESH_PERIOD_W-1:0] refresh_count_q;
+  logic [REFRESH_PERIOD_W-1:0] refresh_last;
+
+  assign land = aligned_i && phase_i[PH_RECORD];
+  assign pick = aligned_i && phase_i[0];
+  assign read = aligned_i && phase_i[1];
+
+  // The first slot after reset is a refresh turn. A period of 0 acts as 1, and a count
+  // left above a shortened period wraps at once.
+  assign refresh_last = (refresh_period_i == '0) ? '0 : refresh_period_i - 1'b1;
+  assign refresh_turn = pick && refresh_count_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refresh_count_q <= '0;
+    end else if (pick) begin
+      refresh_count_q <= (refresh_count_q >= refresh_last) ? '0 : refresh_count_q + 1'b1;
+    end
+  end
+
+  // The totals add the records one clock after they land.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_q <= 1'b0;
+    end else begin
+      land_q <= land;
+    end
+  end
+
+  // Coalescers of the local inputs
+  // The control records are held for the totals, which add their grants a clock later.
+  logic [NUM_GROUPS-1:0][NUM_OUTPUTS-1:0][SUBPORT_W-1:0] uc_subport;
+  ctrl_record_t [NUM_GROUPS-1:0]                         ctrl_by_instance;
+  ctrl_record_t [NUM_GROUPS-1:0]                         ctrl_by_instance_q;
+
+  for (genvar k = 0; k < NUM_GROUPS; k++) begin : g_instance
+    assign ctrl_by_instance[k] = by_instance[k].ctrl;
+    for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_lane
+      assign uc_subport[k][o] = by_instance[k].uc[o].subport;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_by_instance_q <= '0;
+    end else if (land) begin
+      ctrl_by_instance_q <= ctrl_by_instance;
+    end
+  end
+
+  for (genvar l = 0; l < NUM_OUTPUTS; l++) begin : g_local
+    logic [ ROW_CMP_W-1:0]                  row;
+    logic                                   row_exists;
+    logic [NUM_GROUPS-1:0][NUM_OUTPUTS-1:0] uc_hit;
+    logic [NUM_GROUPS-1:0][MC_COUNT_W-1:0]  mc_count;
+    logic [NUM_GROUPS-1:0]                  ctrl_row_hit;
+    logic [NUM_GROUPS-1:0]                  ctrl_row_hit_q;
+
+    assign row = local_row(group_id_i, OUTPUT_W'(l));
+    assign row_exists = 32'(row) < NUM_INPUTS;
+
+    always_comb begin
+      for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
+        mc_count[k] = (row_exists && by_instance[k].immediate[INPUT_W'(row)]) ? 1 : 0;
+        for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+          uc_hit[k][o] = by_instance[k].uc[o].valid &&
+              ROW_CMP_W'(by_instance[k].uc[o].row) == row;
+          if (by_instance[k].mc[o].valid && ROW_CMP_W'(by_instance[k].mc[o].row) == row) begin
+            mc_count[k] = mc_count[k] + 1'b1;
+          end
+        end
+        ctrl_row_hit[k] = ROW_CMP_W'(by_instance[k].ctrl.row) == row;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctrl_row_hit_q <= '0;
+      end else if (land) begin
+        ctrl_row_hit_q <= ctrl_row_hit;
+      end
+    end
+
+    rdg_icrd_input u_input (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .land_i             (land),
+      .add_i              (land_q),
+      .pick_i             (pick),
+      .read_i             (read),
+      .refresh_turn_i     (refresh_turn),
+      .uc_hit_i           (uc_hit),
+      .uc_subport_i       (uc_subport),
+      .mc_count_i         (mc_count),
+      .ctrl_i             (ctrl_by_instance),
+      .ctrl_row_hit_i     (ctrl_row_hit),
+      .ctrl_held_i        (ctrl_by_instance_q),
+      .ctrl_row_hit_held_i(ctrl_row_hit_q),
+      .credit_update_o    (credit_update_o[l])
+    );
+  end
+
+  // Assertions
+  `RDG_ASSERT_KNOWN(a_group_known, group_id_i, clk_i, rst_ni)
+  `RDG_ASSERT(a_group_static, $stable(group_id_i), clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN_IF(a_decision_known, decision_i, aligned_i && phase_i[PH_DECISION],
+                       clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN_IF(a_records_known, records_i, land, clk_i, rst_ni)
+
+endmodule

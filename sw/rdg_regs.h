@@ -1,0 +1,158 @@
+/* Roding-CICQ register map of one instance */
+
+#ifndef RDG_REGS_H
+#define RDG_REGS_H
+
+/* Global registers */
+#define RDG_ID                        0x000u
+#define RDG_CONFIG                    0x004u
+#define RDG_STATUS                    0x008u
+#define RDG_COMMIT                    0x00Cu
+#define RDG_PORT_EN_LO                0x010u
+#define RDG_PORT_EN_HI                0x014u
+#define RDG_SUBPORT_MODE              0x018u
+#define RDG_REFRESH_PERIOD            0x01Cu
+#define RDG_DRAIN_TIME                0x020u
+#define RDG_DRAIN_TIMEOUT             0x024u
+#define RDG_DRAIN_REQ                 0x028u
+#define RDG_DRAIN_STATUS              0x02Cu
+#define RDG_SCRUB_CTRL                0x030u
+#define RDG_ERR_INJECT                0x034u
+#define RDG_IRQ_STATUS                0x040u
+#define RDG_IRQ_ENABLE                0x044u
+#define RDG_IRQ_TEST                  0x048u
+#define RDG_VIOLATION_CAPTURE         0x050u
+#define RDG_RAM_ERROR_CAPTURE         0x054u
+
+#define RDG_ID_VALUE                  0x52444701u
+
+/* CONFIG */
+#define RDG_CONFIG_NUM_INPUTS_SHIFT   0
+#define RDG_CONFIG_NUM_INPUTS_MASK    0x000000FFu
+#define RDG_CONFIG_NUM_OUTPUTS_SHIFT  8
+#define RDG_CONFIG_NUM_OUTPUTS_MASK   0x0000FF00u
+#define RDG_CONFIG_XP_DEPTH_M1_SHIFT  16
+#define RDG_CONFIG_XP_DEPTH_M1_MASK   0x00FF0000u
+#define RDG_CONFIG_GROUP_SHIFT        24
+#define RDG_CONFIG_GROUP_MASK         0x03000000u
+
+/* STATUS */
+#define RDG_STATUS_INIT_DONE          0x00000001u
+#define RDG_STATUS_ALIGNED            0x00000002u
+#define RDG_STATUS_DRAIN_BUSY         0x00000004u
+#define RDG_STATUS_GRANT_BUSY         0x00000008u
+
+/* COMMIT */
+#define RDG_COMMIT_GO                 0x00000001u
+
+/* REFRESH_PERIOD, DRAIN_TIME, DRAIN_TIMEOUT */
+#define RDG_REFRESH_PERIOD_MASK       0x0000FFFFu
+#define RDG_DRAIN_TIME_MASK           0x000FFFFFu
+#define RDG_DRAIN_TIMEOUT_MASK        0x00FFFFFFu
+
+/* DRAIN_REQ */
+#define RDG_DRAIN_REQ_OP_SHIFT        0
+#define RDG_DRAIN_REQ_OP_MASK         0x00000007u
+#define RDG_DRAIN_REQ_PORT_SHIFT      8
+#define RDG_DRAIN_REQ_PORT_MASK       0x00003F00u
+#define RDG_DRAIN_REQ_VALUE_SHIFT     16
+#define RDG_DRAIN_REQ_VALUE_MASK      0x00FF0000u
+#define RDG_DRAIN_OP_MODE_CHANGE      1u
+#define RDG_DRAIN_OP_MC_RESIZE        2u
+#define RDG_DRAIN_OP_ENABLE_CHANGE    3u
+#define RDG_DRAIN_OP_RESYNC           4u
+
+/* DRAIN_STATUS */
+#define RDG_DRAIN_STATUS_BUSY         0x00000001u
+#define RDG_DRAIN_STATUS_ABORTED      0x00000002u
+#define RDG_DRAIN_STATUS_QUEUED_SHIFT 8
+#define RDG_DRAIN_STATUS_QUEUED_MASK  0x0000FF00u
+
+/* SCRUB_CTRL */
+#define RDG_SCRUB_CTRL_ENABLE         0x00000001u
+
+/* ERR_INJECT */
+#define RDG_ERR_INJECT_ARM            0x00000001u
+#define RDG_ERR_INJECT_POINTER_RAM    0x00000002u
+#define RDG_ERR_INJECT_DOUBLE         0x00000004u
+#define RDG_ERR_INJECT_BANK_SHIFT     8
+#define RDG_ERR_INJECT_BANK_MASK      0x0000FF00u
+#define RDG_ERR_INJECT_BIT_SHIFT      16
+#define RDG_ERR_INJECT_BIT_MASK       0x00FF0000u
+
+/* IRQ_STATUS, IRQ_ENABLE, IRQ_TEST */
+#define RDG_IRQ_CRC_ERROR             0x00000001u
+#define RDG_IRQ_ECF_ERROR             0x00000002u
+#define RDG_IRQ_VIOLATION             0x00000004u
+#define RDG_IRQ_EGRESS_OVERFLOW       0x00000008u
+#define RDG_IRQ_RAM_DOUBLE            0x00000010u
+#define RDG_IRQ_XCH_DOUBLE            0x00000020u
+#define RDG_IRQ_SLOT_PHASE            0x00000040u
+#define RDG_IRQ_DRAIN_DONE            0x00000080u
+#define RDG_IRQ_DRAIN_ABORT           0x00000100u
+#define RDG_IRQ_ALL                   0x000001FFu
+
+/* VIOLATION_CAPTURE */
+#define RDG_VIOLATION_VALID           0x80000000u
+#define RDG_VIOLATION_ROW_SHIFT       16
+#define RDG_VIOLATION_ROW_MASK        0x003F0000u
+#define RDG_VIOLATION_OUTPUT_SHIFT    8
+#define RDG_VIOLATION_OUTPUT_MASK     0x00000F00u
+#define RDG_VIOLATION_AREA_SHIFT      0
+#define RDG_VIOLATION_AREA_MASK       0x00000007u
+
+/* RAM_ERROR_CAPTURE */
+#define RDG_RAM_ERROR_VALID           0x80000000u
+#define RDG_RAM_ERROR_POINTER_RAM     0x40000000u
+#define RDG_RAM_ERROR_ROW_SHIFT       16
+#define RDG_RAM_ERROR_ROW_MASK        0x003F0000u
+#define RDG_RAM_ERROR_OUTPUT_SHIFT    8
+#define RDG_RAM_ERROR_OUTPUT_MASK     0x00000F00u
+#define RDG_RAM_ERROR_WORD_SHIFT      0
+#define RDG_RAM_ERROR_WORD_MASK       0x000000FFu
+
+/* Counters, 32-bit and saturating; a write clears one */
+#define RDG_CNT_CRC_ERROR             0x100u
+#define RDG_CNT_DISABLED_INPUT        0x104u
+#define RDG_CNT_DISABLED_OUTPUT       0x108u
+#define RDG_CNT_MALFORMED             0x10Cu
+#define RDG_CNT_VIOLATION             0x110u
+#define RDG_CNT_FENCE_DROP            0x114u
+#define RDG_CNT_ECF_ERROR             0x118u
+#define RDG_CNT_EGRESS_OVERFLOW       0x11Cu
+#define RDG_CNT_RAM_SINGLE            0x120u
+#define RDG_CNT_RAM_DOUBLE            0x124u
+#define RDG_CNT_XCH_SINGLE            0x128u
+#define RDG_CNT_XCH_DOUBLE            0x12Cu
+#define RDG_CNT_SLOT_PHASE            0x130u
+#define RDG_CNT_MC_EMPTY              0x134u
+#define RDG_CNT_CELLS_LOST            0x138u
+#define RDG_CNT_DRAIN_ABORT           0x13Cu
+#define RDG_CNT_ARRIVALS              0x140u
+#define RDG_CNT_DEPARTURES            0x144u
+#define RDG_CNT_CRC_INPUT(i)          (0x200u + 4u * (unsigned)(i))
+
+/* Tables */
+#define RDG_MC_AREA(i)                (0x300u + 4u * (unsigned)(i))
+#define RDG_MC_AREA_MASK              0x0000007Fu
+#define RDG_MC_LIMIT(i)               (0x400u + 4u * (unsigned)(i))
+#define RDG_UC_LIMIT(o)               (0x500u + 4u * (unsigned)(o))
+#define RDG_LIMIT_MASK                0x000000FFu
+#define RDG_EG_LIMIT(o)               (0x580u + 8u * (unsigned)(o))
+#define RDG_EG_LIMIT_AREA_SHIFT(a)    (8u * (unsigned)(a))
+#define RDG_EG_LIMIT_MC(o)            (0x584u + 8u * (unsigned)(o))
+
+/* Shadowed: written and read at the shadow, live after COMMIT */
+#define RDG_CLASS_MODE(o)             (0x600u + 16u * (unsigned)(o))
+#define RDG_CLASS_MIN_BW_LO(o)        (0x604u + 16u * (unsigned)(o))
+#define RDG_CLASS_MIN_BW_HI(o)        (0x608u + 16u * (unsigned)(o))
+#define RDG_CLASS_MIN_BW_SHIFT(c)     (8u * ((unsigned)(c) % 4u))
+#define RDG_WRR_WEIGHT_BASE           0x1000u
+#define RDG_WRR_WEIGHT_BYTE(o, i, inputs) \
+  (RDG_WRR_WEIGHT_BASE + (unsigned)(o) * (unsigned)(inputs) + (unsigned)(i))
+
+/* Fenced crosspoints of output o, read only */
+#define RDG_FENCE_LO(o)               (0x800u + 8u * (unsigned)(o))
+#define RDG_FENCE_HI(o)               (0x804u + 8u * (unsigned)(o))
+
+#endif
