@@ -401,12 +401,16 @@ check decides:
    bit counts once in ``CNT_DISABLED_OUTPUT``. A draining output is still enabled. A unicast
    left with no bit is dropped. A multicast left with no bit counts as an
    immediate release of its row and ``CNT_MC_EMPTY``.
-7. Unicast: crosspoint fenced: dropped, ``CNT_FENCE_DROP``. Area full
+7. A cell whose domain has not been granted since its port was enabled
+   (unicast domain (i, p, s), or the multicast domain of this group) is
+   dropped and counted in ``CNT_DISABLED_INPUT``. It can only come from
+   credits that were revoked.
+8. Unicast: crosspoint fenced: dropped, ``CNT_FENCE_DROP``. Area full
    (occupancy of its area equal to the area size): credit violation.
    Multicast: no free address in the row's pool: credit violation. A fenced
    crosspoint is removed from a multicast fan-out and counted in
    ``CNT_FENCE_DROP``.
-8. Otherwise the cell is accepted: a location is allocated, the cell is
+9. Otherwise the cell is accepted: a location is allocated, the cell is
    queued, and the store command follows.
 
 A credit violation drops the cell, counts in ``CNT_VIOLATION``, captures the

@@ -15,6 +15,7 @@ module rdg_hdr_check
     input  logic                           input_enable_i,
     input  logic         [NUM_OUTPUTS-1:0] output_enable_i,
     input  logic         [NUM_OUTPUTS-1:0] subport_mode_i,
+    input  logic         [NUM_OUTPUTS*NUM_SUBPORTS:0] granted_i,
     output arrival_t                       arrival_o,
     output logic                           immediate_o,
     output logic                           crc_error_o,
@@ -40,6 +41,8 @@ module rdg_hdr_check
   logic                   well_formed;
   logic                   fanout_empty;
   logic                   subport_mode;
+  logic [NUM_OUTPUTS-1:0] unicast_granted;
+  logic                   granted;
 
   // Header CRC
   rdg_crc8 #(
@@ -71,9 +74,23 @@ module rdg_hdr_check
 
   assign single_bit = (local_bits != '0) && ((local_bits & below) == '0);
 
+  // Domain granted
+  // Until its domain is granted after an enable, a header can only come from credits
+  // that were revoked, so it is dropped like one from a disabled input.
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_granted
+    logic [SUBPORT_W-1:0] subport;
+
+    assign subport = subport_mode_i[o] ? hdr_i.subport : '0;
+    assign unicast_granted[o] = granted_i[o*NUM_SUBPORTS+int'(subport)];
+  end
+
+  assign granted = unicast ? ((fanout & unicast_granted) != '0)
+                           : granted_i[NUM_OUTPUTS*NUM_SUBPORTS];
+
   // Checks in order
   assign enabled = valid_i && input_enable_i;
-  assign disabled_input_o = valid_i && !input_enable_i;
+  assign disabled_input_o = (valid_i && !input_enable_i)
+                         || (well_formed && !fanout_empty && !granted);
   assign crc_error_o = enabled && !crc_ok;
   assign ours = enabled && crc_ok && (hdr_i.group == group_id_i);
   assign malformed = upper_bits || (unicast && !single_bit);
@@ -94,7 +111,7 @@ module rdg_hdr_check
 
   always_comb begin
     arrival_o = '0;
-    if (well_formed && !fanout_empty) begin
+    if (well_formed && !fanout_empty && granted) begin
       arrival_o.valid = 1'b1;
       arrival_o.cell_type = hdr_i.cell_type;
       arrival_o.fanout = fanout;

@@ -92,6 +92,7 @@ module tb_hdr_rx;
       .input_enable_i   (input_enable),
       .output_enable_i  (output_enable),
       .subport_mode_i   (subport_mode),
+      .granted_i        ('1),
       .arrival_o        (arrival),
       .immediate_o      (immediate),
       .egress_report_o  (egress_report),

@@ -1,0 +1,2 @@
+-f rtl/rdg_cicq.f
+rtl/top/rdg_chip.sv
