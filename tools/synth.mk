@@ -1,0 +1,118 @@
+# Synthesis with gatesyn at the slow corner: make synth, synth_layout, synth_units, synth_unit UNIT=name
+# synth_units runs the units of SYNTH_UNITS one after another; SYNTH_LARGE_UNITS run only by name.
+
+SHELL := bash
+BUILD_DIR ?= build
+PYTHON ?= python3
+
+SYNTH_DIR ?= $(BUILD_DIR)/syn
+SYNTH_SDC ?= syn/rdg_cicq.sdc
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_UNIT_TIMEOUT ?= 1200
+SYNTH_TOP_TIMEOUT ?= 5400
+SYNTH_RESETS ?= rst_ni
+
+# Slow corner of the ASAP7 platform, RVT cells, as the flow's config.mk picks them
+SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS ?= $(addprefix $(SYNTH_LIB_DIR)/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS ?= $(addprefix $(SYNTH_LIB_DIR)/, \
+  fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib)
+SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Runs: top module, sources in reading order, size defines
+SYNTH_UNIT_PREFIX := rtl/common/rdg_pkg.sv -f rtl/common.f
+
+syn.qm_bank.top := rdg_qm_bank
+syn.qm_bank.files := $(SYNTH_UNIT_PREFIX) -f rtl/qm.f
+syn.oarb.top := rdg_oarb
+syn.oarb.files := $(SYNTH_UNIT_PREFIX) -f rtl/departure_units.f
+syn.ecrd.top := rdg_ecrd
+syn.ecrd.files := $(SYNTH_UNIT_PREFIX) -f rtl/departure_units.f
+syn.hdr_rx.top := rdg_hdr_rx
+syn.hdr_rx.files := $(SYNTH_UNIT_PREFIX) -f rtl/arrival_units.f
+syn.dsc.top := rdg_dsc
+syn.dsc.files := $(SYNTH_UNIT_PREFIX) -f rtl/arrival_units.f
+syn.ehb.top := rdg_ehb
+syn.ehb.files := $(SYNTH_UNIT_PREFIX) -f rtl/arrival_units.f
+syn.icrd.top := rdg_icrd
+syn.icrd.files := $(SYNTH_UNIT_PREFIX) -f rtl/credit_units.f
+syn.fcx.top := rdg_fcx
+syn.fcx.files := $(SYNTH_UNIT_PREFIX) -f rtl/credit_units.f
+syn.csr.top := rdg_csr
+syn.csr.files := $(SYNTH_UNIT_PREFIX) -f rtl/credit_units.f
+syn.mcam.top := rdg_mcam
+syn.mcam.files := $(SYNTH_UNIT_PREFIX) -f rtl/mcam.f
+
+# The whole queue manager holds 256 banks, about 1.8 million cells.
+syn.qm.top := rdg_qm
+syn.qm.files := $(SYNTH_UNIT_PREFIX) -f rtl/qm.f
+syn.qm.timeout := $(SYNTH_TOP_TIMEOUT)
+
+syn.cicq.top := rdg_cicq
+syn.cicq.files := -f rtl/rdg_cicq.f
+syn.cicq.timeout := $(SYNTH_TOP_TIMEOUT)
+syn.cicq_layout.top := rdg_cicq
+syn.cicq_layout.files := -f rtl/rdg_cicq.f
+syn.cicq_layout.defines := RDG_SIZE_LAYOUT
+syn.cicq_layout.timeout := $(SYNTH_TOP_TIMEOUT)
+
+SYNTH_UNITS ?= qm_bank oarb ecrd hdr_rx icrd fcx csr dsc ehb mcam
+SYNTH_LARGE_UNITS ?= qm
+
+# One run
+# The folder is cleared first, so a report of an earlier run never stands in
+# for one that failed. gatesyn's run record tells a finished run from a cut one.
+define synth_run
+run=$(SYNTH_DIR)/$(1); \
+rm -rf $$run && mkdir -p $$run && \
+echo "synthesis of $(1) ($(syn.$(1).top)$(if $(syn.$(1).defines), $(syn.$(1).defines)))" && \
+timeout --kill-after=30 $(or $(syn.$(1).timeout),$(SYNTH_UNIT_TIMEOUT)) \
+  gatesyn --run-record $$run/run.json tools/synth.tcl \
+  top=$(syn.$(1).top) \
+  'files=$(syn.$(1).files)' \
+  'defines=$(syn.$(1).defines)' \
+  'libs=$(SYNTH_LIBS)' \
+  'macro_libs=$(SYNTH_MACRO_LIBS)' \
+  'dont_use=$(SYNTH_DONT_USE)' \
+  'resets=$(SYNTH_RESETS)' \
+  sdc=$(SYNTH_SDC) \
+  out=$$run \
+  threads=$(SYNTH_THREADS) \
+  >$$run/synth.log 2>&1; \
+status=$$?; echo $$status >$$run/exit_code; \
+[ $$status -eq 124 ] && echo "error: synthesis of $(1) timed out after $(or $(syn.$(1).timeout),$(SYNTH_UNIT_TIMEOUT)) s" >>$$run/synth.log; \
+[ $$status -eq 0 ] || { echo "error: synthesis of $(1) ended with exit code $$status, see $$run/synth.log"; grep -m 5 -E '^ERROR|error:' $$run/synth.log; }
+endef
+
+synth_table = $(PYTHON) tools/synth_summary.py --table $(SYNTH_DIR)/$(2).tsv \
+  $(foreach run,$(1),--run $(run):$(syn.$(run).top):$(or $(syn.$(run).defines),full):$(SYNTH_DIR)/$(run))
+
+define synth_check_tools
+command -v gatesyn >/dev/null || { echo "error: gatesyn is not on PATH"; exit 1; }; \
+test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set, so the ASAP7 Liberty files cannot be found"; exit 1; }
+endef
+
+.PHONY: synth synth_layout synth_units synth_unit
+
+synth:
+	@$(synth_check_tools)
+	@$(call synth_run,cicq); $(call synth_table,cicq,top)
+
+synth_layout:
+	@$(synth_check_tools)
+	@$(call synth_run,cicq_layout); $(call synth_table,cicq_layout,top_layout)
+
+synth_units:
+	@$(synth_check_tools)
+	@$(foreach unit,$(SYNTH_UNITS),$(call synth_run,$(unit));) \
+	$(call synth_table,$(SYNTH_UNITS),units)
+
+synth_unit:
+	@$(if $(filter $(UNIT),$(SYNTH_UNITS) $(SYNTH_LARGE_UNITS)),,echo "error: UNIT must be one of: $(SYNTH_UNITS) $(SYNTH_LARGE_UNITS)"; exit 1)
+	@$(synth_check_tools)
+	@$(call synth_run,$(UNIT)); $(call synth_table,$(UNIT),unit_$(UNIT))
