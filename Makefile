@@ -1,0 +1,144 @@
+# Roding-CICQ checks: lint, test, elab, model and mutants
+
+include tools/tools.mk
+include tools/synth.mk
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := ci
+
+BUILD_DIR ?= build
+PYTHON ?= python3
+JOBS ?= $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),$(shell nproc))
+TESTS ?=
+TEST_LIST ?= dv/tests.list
+KNOWN_FAILURES ?= dv/known_failures.txt
+TEST_TIMEOUT ?= 300
+CHECK_TIMEOUT ?= 900
+LOG_LIMIT_MB ?= 200
+
+# Shipped builds
+# Each size is chosen by a define that rdg_pkg reads. Full size needs none.
+BUILDS ?= cicq_full cicq_layout chip_test
+
+cicq_full.top := rdg_cicq
+cicq_full.files := rtl/rdg_cicq.f
+cicq_full.defines :=
+
+cicq_layout.top := rdg_cicq
+cicq_layout.files := rtl/rdg_cicq.f
+cicq_layout.defines := RDG_SIZE_LAYOUT
+
+chip_test.top := rdg_chip
+chip_test.files := rtl/rdg_chip.f
+chip_test.defines := RDG_SIZE_CHIPTEST
+
+PACKAGE := rtl/common/rdg_pkg.sv
+MACRO_FILES := rtl/macros.f
+MACRO_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Simulator settings for the runner
+export BUILD_DIR SIM_CMD SIM_BUILD_CMD SIM_DEFINE_FORMAT SIM_PARAM_FORMAT
+export SIM_RANDOM_INIT_FORMAT SIM_ERROR_PATTERN
+
+# Error lines of the linters, synthesis and the model checker
+CHECK_ERROR_PATTERN := ^%(Error|Warning)|: error:|^ERROR|^Error
+export CHECK_ERROR_PATTERN
+
+RUNNER = $(PYTHON) scripts/run_tests.py --build $(BUILD_DIR) -j $(JOBS) \
+	--known $(KNOWN_FAILURES) --timeout $(TEST_TIMEOUT) --check-timeout $(CHECK_TIMEOUT) \
+	--log-limit-mb $(LOG_LIMIT_MB)
+TEST_ARGS = --list $(TEST_LIST) $(if $(TESTS),--tests '$(TESTS)')
+
+# Inputs that a build needs
+# A size define that rdg_pkg does not read would quietly give the full size.
+define need_build
+for file in $(PACKAGE) $(MACRO_FILES) $($(1).files); do \
+  test -f $$file || { echo "error: $$file is missing, so build $(1) cannot be read"; exit 1; }; \
+done; \
+for define in $($(1).defines); do \
+  grep -qw $$define $(PACKAGE) || { echo "error: $(PACKAGE) does not read $$define"; exit 1; }; \
+done
+endef
+
+# Lint
+# Both linters run, so that one report does not hide the other. Verilator's
+# lint-only run still schedules the design, and -O0 halves its time at full
+# size and gives the same warnings.
+define lint_cmd
+$(call need_build,$(1)); \
+mkdir -p $(BUILD_DIR)/lint/$(1).obj; status=0; \
+verilator --lint-only -Wall -O0 --Mdir $(BUILD_DIR)/lint/$(1).obj --top-module $($(1).top) \
+  $(addprefix -D,$($(1).defines)) lint/verilator.vlt -f $(MACRO_FILES) -f $($(1).files) || status=1; \
+slang -f lint/slang.f --top $($(1).top) $(addprefix -D,$($(1).defines)) \
+  -f $(MACRO_FILES) -f $($(1).files) || status=1; \
+exit $$status
+endef
+
+# Elaboration
+# The macros are black boxes with the pins of their Liberty views.
+define elab_cmd
+$(call need_build,$(1)); \
+$(PYTHON) scripts/liberty_boxes.py --macros $(MACRO_FILES) --lib-dir $(MACRO_LIB_DIR) \
+  -o $(BUILD_DIR)/elab/$(1).macros.sv && \
+$(call ELAB_CMD,$($(1).top),$($(1).defines),$($(1).files),$(BUILD_DIR)/elab/$(1).macros.sv,$(BUILD_DIR)/elab/$(1).record.json)
+endef
+
+LINT_CHECKS = $(foreach build,$(BUILDS),--check lint/$(build) '$(call lint_cmd,$(build))')
+ELAB_CHECKS = $(foreach build,$(BUILDS),--check elab/$(build) '$(call elab_cmd,$(build))')
+
+.PHONY: ci lint test elab model mutants mutant-draw check-tools clean
+
+ci:
+	@rm -rf $(BUILD_DIR)/mutants/base
+	@$(RUNNER) --results $(BUILD_DIR)/ci/results.json \
+	  $(LINT_CHECKS) $(TEST_ARGS) $(ELAB_CHECKS) $(call mutant_checks,$(CI_MUTANT_UNITS))
+
+lint:
+	@$(RUNNER) $(LINT_CHECKS)
+
+test:
+	@$(RUNNER) $(TEST_ARGS)
+
+elab:
+	@$(RUNNER) $(ELAB_CHECKS)
+
+# Murphi models
+# The models and their configurations are listed in model/run.sh.
+model:
+	@test -f model/run.sh || { echo "error: model/run.sh is missing"; exit 1; }
+	@MODEL_BUILD=$(abspath $(BUILD_DIR))/model sh model/run.sh
+
+# Mutants
+# A unit joins CI_MUTANT_UNITS once its own tests pass.
+MUTANT_TABLE ?= dv/mutants.tsv
+export MUTANT_TABLE
+CI_MUTANT_UNITS :=
+UNITS ?=
+COUNT ?=
+mutant_ids = $(shell awk -F'\t' -v units=',$(1),' \
+  '!/^\#/ && $$1 != "id" && index(units, "," $$2 ",") { print $$1 }' $(MUTANT_TABLE) 2>/dev/null)
+mutant_checks = $(foreach id,$(call mutant_ids,$(1)),--check mutant/$(id) 'scripts/mutant_run.sh $(id)')
+
+mutants:
+	@$(if $(UNITS),,echo "error: name the units, for example make mutants UNITS=common"; exit 1)
+	@test -f $(MUTANT_TABLE) || { echo "error: $(MUTANT_TABLE) is missing"; exit 1; }
+	@rm -rf $(BUILD_DIR)/mutants/base
+	@$(RUNNER) --show-last-line $(call mutant_checks,$(UNITS))
+
+mutant-draw:
+	@$(if $(and $(UNITS),$(COUNT)),,echo "error: give UNITS and COUNT, for example make mutant-draw UNITS=common COUNT=4"; exit 1)
+	@$(PYTHON) scripts/mutant_draw.py --table $(MUTANT_TABLE) --tests $(TEST_LIST) \
+	  --units $(UNITS) --count $(COUNT)
+
+check-tools:
+	@status=0; \
+	for program in $(TOOL_PROGRAMS) verilator slang $(PYTHON) shuf flock; do \
+	  command -v $$program >/dev/null || { echo "error: $$program is not on PATH"; status=1; }; \
+	done; \
+	verilator --version 2>/dev/null | grep -Eq '^Verilator ([5-9]|[1-9][0-9])\.' \
+	  || { echo "error: the verilator on PATH is older than 5.0"; status=1; }; \
+	exit $$status
+
+clean:
+	rm -rf $(addprefix $(BUILD_DIR)/,ci test lint elab model mutant mutants)

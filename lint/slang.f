@@ -1,0 +1,3 @@
+# Options of slang for every shipped build
+-Werror
+--error-limit 0
