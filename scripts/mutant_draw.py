@@ -26,7 +26,20 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 # Catching test by unit or by file, where the test list does not give the right one.
 # Otherwise a row takes the first unit test whose name holds the module's name,
 # else the first whose file list reads the file.
-TEST_OF_UNIT = {}
+TEST_OF_UNIT = {
+    "hdr_rx": "hdr_rx_chiptest",
+    "dsc": "dsc_full",
+    "ehb": "ehb_full",
+    "mcam": "mcam_chiptest",
+    "qm": "qm_bank_random",
+    "rtl/qm/rdg_qm.sv": "qm_random",
+    "oarb": "oarb_random_subport_full",
+    "ecrd": "ecrd_random_full",
+    "icrd": "icrd_chiptest_group0",
+    "fcx": "fcx_full",
+    "csr": "csr_full",
+    "rtl/common/rdg_ram_1r1w.sv": "common_ram_40x60",
+}
 
 SKIP_START = re.compile(
     r"^(?:(?:module|endmodule|package|endpackage|interface|endinterface|function|endfunction|task|endtask|"
