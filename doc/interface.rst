@@ -122,8 +122,9 @@ unicast path: the header of slot t departs in slot t + 1 and its credit
 leaves in slot t + 2. The header and credit delay lines outside the core add
 the rest, so a round trip of R slots is two delay lines of total length
 R - 2. A round trip of 2 is two delay lines of zero. With a credit limit
-equal to the round trip a single unicast flow keeps its output busy every
-slot. Multicast domains have a core share of three slots.
+equal to the round trip a single unicast flow keeps its output busy in every
+slot except that a refresh turn (one slot in ``REFRESH_PERIOD``) can hold its
+credit back by one slot. Multicast domains have a core share of three slots.
 
 Formats
 -------

@@ -1,0 +1,274 @@
+// Testbench environment: the outside models on the chip pins, cycle by cycle
+
+class rdg_env;
+  virtual rdg_chip_if vif;
+  rdg_cfg cfg;
+  rdg_data_slice_model slices;
+  rdg_ingress_model ingress[NUM_INPUTS];
+  rdg_egress_model egress[NUM_PORTS];
+  rdg_ref_model model;
+  rdg_apb apb;
+  rdg_regs regs;
+
+  int cycle = -1;
+  int slot;
+  int phase;
+  int phase_offset;
+  int strobe_error_cycle = -1;
+  bit sources_on;
+  int watchdog_slots = 3000;
+  int max_slots = 200000;
+  int last_departure_slot;
+  int last_delivered;
+
+  // reset requests, in cycles
+  int reset_assert_cycle = -1;
+  int reset_release_cycle = -1;
+
+  longint unsigned seed;
+
+  function new(virtual rdg_chip_if vif, longint unsigned seed);
+    this.vif = vif;
+    this.seed = seed;
+    cfg = new();
+    slices = new();
+    model = new(cfg, slices);
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      ingress[row] = new(row, cfg, seed * 1000 + row);
+      model.ingress[row] = ingress[row];
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      egress[port] = new(port, cfg, seed * 1000 + 500 + port);
+      model.egress[port] = egress[port];
+    end
+    apb = new(vif, seed * 1000 + 999);
+    regs = new(apb, cfg);
+    if ($test$plusargs("no_exact_schedule")) model.check_scheduling = 0;
+  endfunction
+
+  function void drive_idle();
+    vif.rst_n = 1'b0;
+    vif.slot_sync = 1'b0;
+    vif.hdr_valid = '0;
+    vif.hdr = '0;
+    vif.egress_field = '0;
+    apb.idle();
+  endfunction
+
+  // Valid outputs are high only in their own phase, and never in reset or
+  // before the instance is aligned
+  function void check_valid(logic valid, bit allowed, string what, int index, bit live);
+    if (valid === 1'b0 || (allowed && valid === 1'b1)) return;
+    tb_error($sformatf("%s %0d valid is %b in phase %0d%s", what, index, valid, phase, live ? "" : " (reset or unaligned)"));
+  endfunction
+
+  function void check_quiet();
+    bit live = vif.rst_n === 1'b1 && model.aligned_slot >= 0 && model.aligned_slot <= slot;
+    // the first clocks of the run go by before any reset edge
+    if (cycle < 2) return;
+    for (int index = 0; index < NUM_GROUPS * NUM_INPUTS; index++)
+      check_valid(vif.store_cmd[index].valid, live && phase == PH_STORE, "store command", index, live);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      check_valid(vif.retrieve_cmd[port].valid, live && phase == PH_EGRESS, "retrieve command", port, live);
+      check_valid(vif.egress_valid[port], live && phase == PH_EGRESS, "egress", port, live);
+    end
+  endfunction
+
+  task run();
+    forever begin
+      @(negedge vif.clk);
+      cycle++;
+      phase = (cycle - phase_offset) % SLOT_CYCLES;
+      slot = (cycle - phase_offset) / SLOT_CYCLES;
+      current_slot = slot;
+
+      // outputs of this clock first, then the reset request and the inputs
+      check_quiet();
+      case (phase)
+        PH_STORE: begin
+          store_cmd_t commands[NUM_GROUPS * NUM_INPUTS];
+          for (int index = 0; index < NUM_GROUPS * NUM_INPUTS; index++) commands[index] = vif.store_cmd[index];
+          model.observe_store(slot, commands);
+        end
+        PH_EGRESS: slot_outputs();
+        7: begin
+          for (int row = 0; row < NUM_INPUTS; row++) ingress[row].take_snapshot();
+          watchdog();
+        end
+        default: ;
+      endcase
+
+      if (cycle == reset_assert_cycle) begin
+        vif.rst_n = 1'b0;
+        model.note_reset_assert();
+      end
+      if (cycle == reset_release_cycle) begin
+        vif.rst_n = 1'b1;
+        model.note_reset_release(cycle);
+      end
+
+      vif.slot_sync = 1'b0;
+      vif.hdr_valid = '0;
+      vif.hdr = '0;
+      vif.egress_field = '0;
+
+      // A strobe out of phase cuts the slot short, and the next slot starts
+      // here, for the chip and for us.
+      if (cycle == strobe_error_cycle && phase != 0) begin
+        phase_offset = cycle - (slot + 1) * SLOT_CYCLES;
+        phase = 0;
+        slot++;
+        current_slot = slot;
+        model.coverage.event_cg.sample(1);
+        for (int group = 0; group < NUM_GROUPS; group++) begin
+          model.counter[group][CNT_SLOT_PHASE]++;
+          model.irq[group][IRQ_SLOT_PHASE] = 1'b1;
+        end
+      end
+
+      case (phase)
+        0: begin
+          if (slot % cfg.sync_every == 0 || cycle == strobe_error_cycle) begin
+            vif.slot_sync = 1'b1;
+            if (vif.rst_n === 1'b1) model.note_sync(slot);
+          end
+        end
+        PH_HEADER: slot_inputs();
+        default: ;
+      endcase
+    end
+  endtask
+
+  function void slot_outputs();
+    retrieve_cmd_t retrieves[NUM_PORTS];
+    bit egress_valid[NUM_PORTS];
+    logic [31:0] words[NUM_PORTS];
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      retrieves[port] = vif.retrieve_cmd[port];
+      egress_valid[port] = vif.egress_valid[port];
+      words[port] = vif.egress_hdr[port];
+    end
+    model.process_slot(slot, retrieves, egress_valid, words);
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      if (model.aligned_before(slot)) ingress[row].receive_update(slot, words[row]);
+      ingress[row].apply_due_updates(slot);
+    end
+    for (int port = 0; port < NUM_PORTS; port++) egress[port].step(slot);
+  endfunction
+
+  function void slot_inputs();
+    rdg_cell cells[NUM_INPUTS];
+    logic [31:0] words[NUM_INPUTS];
+    bit valids[NUM_INPUTS];
+    logic [15:0] fields[NUM_PORTS];
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      if (sources_on) ingress[row].generate_cells(slot);
+      ingress[row].send(slot);
+      cells[row] = ingress[row].arriving(slot);
+      valids[row] = cells[row] != null;
+      words[row] = valids[row] ? cells[row].header : '0;
+      vif.hdr_valid[row] = valids[row];
+      vif.hdr[row] = words[row];
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      egress[port].make_field(slot);
+      fields[port] = egress[port].field_at(slot);
+      vif.egress_field[port] = fields[port];
+    end
+    model.record_arrivals(slot, cells, words, valids, fields);
+  endfunction
+
+  function void watchdog();
+    if (model.delivered != last_delivered) begin
+      last_delivered = model.delivered;
+      last_departure_slot = slot;
+    end
+    if (model.queued_total() > 0 && slot - last_departure_slot > watchdog_slots)
+      $fatal(1, "watchdog: %0d cells queued and no departure for %0d slots", model.queued_total(), watchdog_slots);
+    if (slot > max_slots) $fatal(1, "watchdog: test passed %0d slots", max_slots);
+  endfunction
+
+  // Helpers for the tests
+  task wait_slots(int count);
+    int target = slot + count;
+    while (slot < target) @(negedge vif.clk);
+  endtask
+
+  task wait_phase(int wanted);
+    do @(negedge vif.clk); while (phase != wanted);
+  endtask
+
+  task reset_chip(int length_cycles = 5);
+    @(negedge vif.clk);
+    reset_assert_cycle = cycle + 1;
+    reset_release_cycle = cycle + 1 + length_cycles;
+    while (cycle < reset_release_cycle) @(negedge vif.clk);
+  endtask
+
+  task wait_granted(int timeout_slots);
+    int start = slot;
+    while (!model.all_granted() && slot - start < timeout_slots) wait_slots(1);
+    if (!model.all_granted()) tb_error($sformatf("live domains still not granted after %0d slots", timeout_slots));
+    else tb_info($sformatf("all live domains granted after %0d slots", slot - start));
+  endtask
+
+  task wait_drained(int timeout_slots);
+    int start = slot;
+    while (!model.drained() && slot - start < timeout_slots) wait_slots(1);
+    if (!model.drained()) tb_error($sformatf("traffic did not drain in %0d slots", timeout_slots));
+    wait_slots(4);
+  endtask
+
+  // Counters, interrupt status and capture against the model
+  task check_counters();
+    logic [31:0] data;
+    bit irq_expected = 0;
+    string names[NUM_COUNTERS];
+    for (int index = 0; index < NUM_COUNTERS; index++) names[index] = counter_name(index);
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        apb.read(group, REG_COUNTERS + 4 * index, data);
+        if (model.counter_max[group][index] >= 0) begin
+          if (data < model.counter_min[group][index] || data > model.counter_max[group][index])
+            tb_error($sformatf("instance %0d %s reads %0d, expected %0d to %0d", group, names[index], data,
+                               model.counter_min[group][index], model.counter_max[group][index]));
+        end else if (data !== 32'(model.counter[group][index]))
+          tb_error($sformatf("instance %0d %s reads %0d, expected %0d", group, names[index], data, model.counter[group][index]));
+      end
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        apb.read(group, REG_CNT_CRC_INPUT + 4 * row, data);
+        if (data !== 32'(model.crc_input[group][row]))
+          tb_error($sformatf("instance %0d CNT_CRC_INPUT[%0d] reads %0d, expected %0d", group, row, data, model.crc_input[group][row]));
+      end
+      // drain done and abort are not modelled, so they are taken as read
+      apb.read(group, REG_IRQ_STATUS, data);
+      if (data[6:0] !== model.irq[group][6:0])
+        tb_error($sformatf("instance %0d IRQ_STATUS[6:0] reads %b, expected %b", group, data[6:0], model.irq[group][6:0]));
+      if (model.irq[group][6:0] != 0 || data[8:7] != 0) irq_expected = 1;
+      apb.read(group, REG_VIOLATION_CAPTURE, data);
+      if (data[31] !== model.violation_capture[group][31] ||
+          (data[31] && {data[21:16], data[11:8], data[2:0]} !==
+           {model.violation_capture[group][21:16], model.violation_capture[group][11:8], model.violation_capture[group][2:0]}))
+        tb_error($sformatf("instance %0d VIOLATION_CAPTURE reads %h, expected %h", group, data, model.violation_capture[group]));
+    end
+    if ((vif.irq === 1'b1) != irq_expected)
+      tb_error($sformatf("irq_o is %b with the interrupt status expected %b %b %b %b", vif.irq,
+                         model.irq[3], model.irq[2], model.irq[1], model.irq[0]));
+  endtask
+
+  function void report();
+    int total_busy = 0;
+    tb_info($sformatf("cells accepted %0d, delivered %0d, lost to reset %0d, model mismatches %0d",
+                      model.accepted, model.delivered, model.lost, model.mismatches));
+    if (model.all_latency_count > 0)
+      tb_info($sformatf("latency header to retrieve: mean %.2f, max %0d slots over %0d cells",
+                        real'(model.all_latency_sum) / model.all_latency_count, model.all_latency_max, model.all_latency_count));
+    if (model.latency_count > 0)
+      tb_info($sformatf("latency at an empty crosspoint with credit: min %0d, max %0d slots over %0d cells (target 3)",
+                        model.latency_min, model.latency_max, model.latency_count));
+    tb_info($sformatf("largest WRR current value %0d (saturation read as %0d)", model.wrr_peak, 2 * NUM_INPUTS * 255));
+    if (model.share_count > 0)
+      tb_info($sformatf("core share of the credit loop: min %0d, max %0d slots over %0d credits (specified 2)",
+                        model.share_min, model.share_max, model.share_count));
+  endfunction
+endclass

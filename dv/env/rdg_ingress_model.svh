@@ -1,0 +1,334 @@
+// Ingress fabric interface of one input port
+
+typedef enum int {
+  SOURCE_NONE,
+  SOURCE_DIRECTED,
+  SOURCE_UNIFORM,
+  SOURCE_PERMUTATION,
+  SOURCE_BURSTY,
+  SOURCE_SATURATE
+} source_kind_e;
+
+typedef struct {
+  int due;
+  logic [31:0] word;
+} credit_entry_t;
+
+class rdg_ingress_model;
+  int index;
+  rdg_cfg cfg;
+  rdg_rand rng;
+
+  // credits per domain
+  int credit[NUM_DOMAINS];
+  int last_total[NUM_DOMAINS];
+  int inflight[NUM_DOMAINS];
+  int excess[NUM_DOMAINS];
+  int credit_snap[NUM_DOMAINS];
+  int last_snap[NUM_DOMAINS];
+  int inflight_snap[NUM_DOMAINS];
+  int excess_snap[NUM_DOMAINS];
+
+  // VOQs per (domain, class), and the domains with cells per class in service order
+  rdg_cell voq[NUM_DOMAINS * NUM_CLASSES][$];
+  int active[NUM_CLASSES][$];
+  int queued;
+
+  // delay lines
+  credit_entry_t credit_line[$];
+  rdg_cell header_line[$];
+  rdg_cell fault_queue[$];
+
+  // source
+  source_kind_e source = SOURCE_NONE;
+  int load_ppm;
+  int queue_cap = 32;
+  int dest_port;
+  int dest_subport;
+  int class_low;
+  int class_high;
+  int multicast_ppm;
+  int broadcast_ppm;
+  bit [NUM_PORTS-1:0] dest_mask;
+  int burst_left;
+  int burst_port;
+  int burst_subport;
+  int burst_class;
+  bit in_burst;
+  int mean_burst = 30;
+
+  // statistics
+  int unsigned generated;
+  int unsigned sent;
+  int unsigned bad_updates;
+
+  function new(int index, rdg_cfg cfg, longint unsigned seed);
+    this.index = index;
+    this.cfg = cfg;
+    rng = new(seed);
+    class_low = 0;
+    class_high = 0;
+    dest_mask = '1;
+    clear_credits();
+  endfunction
+
+  function void clear_credits();
+    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+      credit[domain] = 0;
+      last_total[domain] = 0;
+      inflight[domain] = 0;
+      excess[domain] = 0;
+    end
+    take_snapshot();
+  endfunction
+
+  // Cell creation
+  function rdg_cell make_unicast(int port, int subport, int cls);
+    rdg_cell item = new();
+    item.input_port = index;
+    item.multicast = 0;
+    item.port = port;
+    item.group = port / NUM_OUTPUTS;
+    item.bitmap = '0;
+    item.bitmap[port % NUM_OUTPUTS] = 1'b1;
+    item.cls = cls;
+    item.subport = cfg.subport_mode[port] ? subport : 0;
+    // In port mode the field is ignored, so we send any value there.
+    item.subport_field = cfg.subport_mode[port] ? subport : rng.below(NUM_SUBPORTS);
+    item.domain = port * NUM_SUBPORTS + item.subport;
+    return item;
+  endfunction
+
+  function rdg_cell make_multicast(int group, logic [BITMAP_W-1:0] bitmap, int cls);
+    rdg_cell item = new();
+    item.input_port = index;
+    item.multicast = 1;
+    item.group = group;
+    item.bitmap = bitmap;
+    item.cls = cls;
+    item.subport = 0;
+    item.subport_field = 0;
+    item.domain = MC_DOMAIN_BASE + group;
+    return item;
+  endfunction
+
+  function void enqueue(rdg_cell item);
+    int slot_index = item.domain * NUM_CLASSES + item.cls;
+    if (voq[slot_index].size() == 0) active[item.cls].push_back(item.domain);
+    voq[slot_index].push_back(item);
+    queued++;
+    generated++;
+  endfunction
+
+  function void enqueue_unicast(int port, int subport, int cls, int count = 1);
+    repeat (count) enqueue(make_unicast(port, subport, cls));
+  endfunction
+
+  // Faulty headers go out ahead of the queues and spend no credit
+  function void inject(string fault, int port, int subport = 0, int cls = 0);
+    rdg_cell item = make_unicast(port, subport, cls);
+    item.fault = fault;
+    item.credited = 0;
+    // Only a item sent beyond credit belongs to a domain
+    if (fault != "no_credit") item.domain = -1;
+    if (fault == "malformed_two_bits") item.bitmap[(port + 1) % NUM_OUTPUTS] = 1'b1;
+    if (fault == "malformed_high_bit") item.bitmap[NUM_OUTPUTS + rng.below(BITMAP_W - NUM_OUTPUTS)] = 1'b1;
+    fault_queue.push_back(item);
+  endfunction
+
+  // A multicast cell beyond the domain's credit
+  function void inject_multicast(int group, logic [BITMAP_W-1:0] bitmap, int cls);
+    rdg_cell item = make_multicast(group, bitmap, cls);
+    item.fault = "no_credit";
+    item.credited = 0;
+    fault_queue.push_back(item);
+  endfunction
+
+  // Sources
+  function int pick_dest_port();
+    int candidates[$];
+    for (int port = 0; port < NUM_PORTS; port++)
+      if (cfg.port_enable[port] && dest_mask[port]) candidates.push_back(port);
+    if (candidates.size() == 0) return -1;
+    return candidates[rng.below(candidates.size())];
+  endfunction
+
+  function void generate_cells(int slot);
+    if (!cfg.port_enable[index]) return;
+    case (source)
+      SOURCE_UNIFORM: begin
+        if (queued < queue_cap && rng.chance(load_ppm)) begin
+          int group = rng.below(NUM_GROUPS);
+          if (rng.chance(multicast_ppm) && cfg.domain_live(index, MC_DOMAIN_BASE + group)) begin
+            logic [BITMAP_W-1:0] bitmap = '0;
+            bitmap[NUM_OUTPUTS-1:0] = NUM_OUTPUTS'(rng.range(1, (1 << NUM_OUTPUTS) - 1));
+            if (rng.chance(broadcast_ppm)) bitmap[NUM_OUTPUTS-1:0] = '1;
+            enqueue(make_multicast(group, bitmap, rng.range(class_low, class_high)));
+          end else begin
+            int port = pick_dest_port();
+            if (port >= 0)
+              enqueue_unicast(port, rng.below(NUM_SUBPORTS), rng.range(class_low, class_high));
+          end
+        end
+      end
+      SOURCE_PERMUTATION: begin
+        if (queued < queue_cap && rng.chance(load_ppm))
+          enqueue_unicast(dest_port, dest_subport, rng.range(class_low, class_high));
+      end
+      SOURCE_BURSTY: begin
+        // On and off periods with geometric lengths: bursts of mean 30 cells
+        // and gaps sized to the load.
+        if (!in_burst) begin
+          int gap_ppm;
+          if (load_ppm >= 1000000) gap_ppm = 1000000;
+          else gap_ppm = int'(longint'(load_ppm) * 1000000 /
+                             (longint'(mean_burst) * (1000000 - load_ppm)));
+          if (gap_ppm > 1000000) gap_ppm = 1000000;
+          if (rng.chance(gap_ppm)) begin
+            burst_port = pick_dest_port();
+            burst_subport = rng.below(NUM_SUBPORTS);
+            burst_class = rng.range(class_low, class_high);
+            in_burst = burst_port >= 0;
+          end
+        end
+        if (in_burst) begin
+          if (queued < queue_cap * 8)
+            enqueue_unicast(burst_port, burst_subport, burst_class);
+          if (rng.chance(1000000 / mean_burst)) in_burst = 0;
+        end
+      end
+      // every VOQ of the destination set kept non-empty
+      SOURCE_SATURATE: begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          int domain = cfg.uc_domain_of(port, dest_subport);
+          if (!cfg.port_enable[port] || !dest_mask[port]) continue;
+          if (voq[domain * NUM_CLASSES + class_low].size() < 4) enqueue_unicast(port, dest_subport, class_low);
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Credit path: an egress header of output port index, after the delay line
+  function void receive_update(int slot, logic [31:0] word);
+    credit_entry_t entry;
+    entry.due = slot + cfg.credit_delay[index];
+    entry.word = word;
+    credit_line.push_back(entry);
+  endfunction
+
+  function void apply_update(logic [31:0] word);
+    egress_header_t header = word;
+    int domain = header.update.domain;
+    int total = header.update.total;
+    if (!header_crc_good(word)) begin
+      bad_updates++;
+      return;
+    end
+    if (domain >= NUM_DOMAINS) return;
+    // A revoke starts the accounting of the domain afresh, so the cells still
+    // on the link no longer count against it
+    if (header.update.revoke) begin
+      credit[domain] = 0;
+      excess[domain] = 0;
+      inflight[domain] = 0;
+      foreach (header_line[position])
+        if (header_line[position].domain == domain) header_line[position].counted = 0;
+    end else begin
+      credit[domain] += mod256(total - last_total[domain]);
+    end
+    last_total[domain] = total;
+  endfunction
+
+  function void apply_due_updates(int slot);
+    while (credit_line.size() > 0 && credit_line[0].due <= slot) begin
+      apply_update(credit_line[0].word);
+      void'(credit_line.pop_front());
+    end
+  endfunction
+
+  // Header path: pick one item with credit, strict class priority and round
+  // robin over the domains of a class
+  function rdg_cell pick(int slot);
+    if (fault_queue.size() > 0) return fault_queue.pop_front();
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      for (int position = 0; position < active[cls].size(); position++) begin
+        int domain = active[cls][position];
+        if (credit[domain] > 0) begin
+          int slot_index = domain * NUM_CLASSES + cls;
+          rdg_cell item = voq[slot_index].pop_front();
+          credit[domain]--;
+          queued--;
+          active[cls].delete(position);
+          if (voq[slot_index].size() > 0) active[cls].push_back(domain);
+          return item;
+        end
+      end
+    end
+    return null;
+  endfunction
+
+  function void send(int slot);
+    rdg_cell item = pick(slot);
+    cell_header_t header;
+    if (item == null) return;
+    header.cell_type = item.multicast ? CELL_MULTICAST : CELL_UNICAST;
+    header.group = GROUP_W'(item.group);
+    header.bitmap = item.bitmap;
+    header.cls = CLASS_W'(item.cls);
+    header.subport = SUBPORT_W'(item.subport_field);
+    header.crc = '0;
+    header = seal_header(header);
+    if (item.fault == "bad_crc") header.crc ^= 8'h01 << rng.below(8);
+    item.header = header;
+    item.send_slot = slot;
+    item.core_slot = slot + cfg.header_delay[index];
+    if (item.domain >= 0) begin
+      item.counted = 1;
+      inflight[item.domain]++;
+      if (!item.credited) excess[item.domain]++;
+    end
+    header_line.push_back(item);
+    sent++;
+  endfunction
+
+  // The header that reaches the core in this slot, if any
+  function rdg_cell arriving(int slot);
+    if (header_line.size() > 0 && header_line[0].core_slot <= slot) begin
+      rdg_cell item = header_line.pop_front();
+      if (item.counted) inflight[item.domain]--;
+      return item;
+    end
+    return null;
+  endfunction
+
+  // A dropped item loses its credit, so it no longer counts against the limit
+  // The drop belongs to the slot of the last snapshot, so the snapshot moves too
+  function void cell_dropped(rdg_cell item);
+    if (item.counted) begin
+      excess[item.domain]--;
+      excess_snap[item.domain]--;
+    end
+  endfunction
+
+  function void take_snapshot();
+    credit_snap = credit;
+    last_snap = last_total;
+    inflight_snap = inflight;
+    excess_snap = excess;
+  endfunction
+
+  // After a reset of the core the revokes restart the accounting, so the
+  // cells still on the link no longer count
+  function void forget_inflight();
+    foreach (header_line[position]) header_line[position].counted = 0;
+    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+      inflight[domain] = 0;
+      excess[domain] = 0;
+    end
+  endfunction
+
+  function bit idle();
+    return queued == 0 && header_line.size() == 0 && fault_queue.size() == 0;
+  endfunction
+endclass

@@ -1,0 +1,1018 @@
+// Reference model of the four instances, scoreboards and measurements
+
+typedef enum int {
+  CNT_CRC_ERROR,
+  CNT_DISABLED_INPUT,
+  CNT_DISABLED_OUTPUT,
+  CNT_MALFORMED,
+  CNT_VIOLATION,
+  CNT_FENCE_DROP,
+  CNT_ECF_ERROR,
+  CNT_EGRESS_OVERFLOW,
+  CNT_RAM_SINGLE,
+  CNT_RAM_DOUBLE,
+  CNT_XCH_SINGLE,
+  CNT_XCH_DOUBLE,
+  CNT_SLOT_PHASE,
+  CNT_MC_EMPTY,
+  CNT_CELLS_LOST,
+  CNT_DRAIN_ABORT,
+  CNT_ARRIVALS,
+  CNT_DEPARTURES,
+  NUM_COUNTERS
+} counter_e;
+
+typedef enum int {
+  IRQ_CRC_ERROR = 0,
+  IRQ_ECF_ERROR = 1,
+  IRQ_VIOLATION = 2,
+  IRQ_EGRESS_OVERFLOW = 3,
+  IRQ_SLOT_PHASE = 6
+} irq_bit_e;
+
+typedef enum int {
+  FATE_NONE,
+  FATE_DROP,
+  FATE_VIOLATION,
+  FATE_MC_EMPTY,
+  FATE_ACCEPT,
+  FATE_UNKNOWN
+} fate_e;
+
+typedef struct {
+  bit valid;
+  int dest;
+  int cls;
+  int row;
+} choice_t;
+
+typedef struct {
+  int land_slot;
+  int row;
+  int domain;
+} record_t;
+
+typedef struct {
+  int total;
+  int core_slot;
+} share_wait_t;
+
+function automatic string counter_name(int index);
+  counter_e value = counter_e'(index);
+  return value.name();
+endfunction
+
+localparam int NUM_XP = NUM_PORTS * NUM_INPUTS;
+localparam int RING = 4;
+
+class rdg_ref_model;
+  rdg_cfg cfg;
+  rdg_data_slice_model slices;
+  rdg_coverage coverage;
+  arrival_reason_e reason;
+  rdg_ingress_model ingress[NUM_INPUTS];
+  rdg_egress_model egress[NUM_PORTS];
+
+  // timeline
+  bit in_reset;
+  int release_cycle;
+  int aligned_slot = -1;
+  bit check_scheduling = 1;
+
+  // pins recorded per slot
+  rdg_cell arrival_cell[RING][NUM_INPUTS];
+  logic [31:0] arrival_word[RING][NUM_INPUTS];
+  bit arrival_valid[RING][NUM_INPUTS];
+  int arrival_slot[RING];
+  int arrival_class[RING];   // 0 ignored, 1 normal, 2 not predictable
+  logic [15:0] field_word[RING][NUM_PORTS];
+  store_cmd_t store_seen[RING][NUM_GROUPS * NUM_INPUTS];
+
+  // queues and pools
+  rdg_cell xq[NUM_XP * XP_QUEUES][$];
+  int dest_count[NUM_PORTS][NUM_AREAS][NUM_CLASSES];
+  int port_queued[NUM_PORTS];
+  int uc_occ[NUM_XP][NUM_SUBPORTS];
+  int fresh[NUM_XP];
+  bit addr_free[NUM_XP][XP_DEPTH];
+  logic [NUM_OUTPUTS-1:0] mc_fanout[NUM_GROUPS][NUM_INPUTS][XP_DEPTH];
+  int mc_live[NUM_GROUPS][NUM_INPUTS];
+  rdg_cell cell_by_id[int unsigned];
+
+  // egress credit tracker
+  int eg_sent[NUM_PORTS][NUM_AREAS];
+  int eg_reported[NUM_PORTS][NUM_AREAS];
+  bit eg_waiting[NUM_PORTS];
+  bit [NUM_AREAS-1:0] eg_empty_seen[NUM_PORTS];
+
+  // arbiter
+  int turn[NUM_PORTS];
+  longint wrr_current[NUM_PORTS][NUM_AREAS][NUM_INPUTS];
+
+  // coalescer, per input and domain
+  int total[NUM_INPUTS][NUM_DOMAINS];
+  int frozen_total[NUM_INPUTS][NUM_DOMAINS];
+  bit frozen[NUM_INPUTS][NUM_DOMAINS];
+  bit granted[NUM_INPUTS][NUM_DOMAINS];
+  int resync_pending[NUM_INPUTS][NUM_DOMAINS];
+  int resync_low[NUM_INPUTS][NUM_DOMAINS];
+  int resync_deadline[NUM_INPUTS][NUM_DOMAINS];
+  int reported[NUM_INPUTS][NUM_DOMAINS];
+  int dirty_since[NUM_INPUTS][NUM_DOMAINS];
+  record_t mc_records[$];
+  share_wait_t share_wait[NUM_INPUTS][NUM_DOMAINS][$];
+
+  // counters and interrupts per instance; a counter with a range instead of
+  // an exact value has its bounds here
+  int counter[NUM_GROUPS][NUM_COUNTERS];
+  int counter_min[NUM_GROUPS][NUM_COUNTERS];
+  int counter_max[NUM_GROUPS][NUM_COUNTERS];
+  int crc_input[NUM_GROUPS][NUM_INPUTS];
+  bit [8:0] irq[NUM_GROUPS];
+  logic [31:0] violation_capture[NUM_GROUPS];
+
+  // weights committed in mid-traffic, live from a given slot
+  int weight_change_slot[NUM_GROUPS] = '{default: -1};
+  int next_weight[NUM_PORTS][NUM_INPUTS];
+
+  // measurements
+  int busy_start = -1;
+  int busy_end = -1;
+  int busy_slots[NUM_PORTS];
+  int window_departures[NUM_PORTS][NUM_INPUTS];
+  int latency_count;
+  int latency_min = 1 << 30;
+  int latency_max;
+  longint latency_sum;
+  longint all_latency_sum;
+  int all_latency_count;
+  int all_latency_max;
+  int share_count;
+  int share_min = 1 << 30;
+  int share_max;
+  int delivered;
+  int delivered_port[NUM_PORTS];
+  int accepted;
+  int lost;
+  int mismatches;
+  int dirty_limit;
+  longint wrr_peak;
+
+  function new(rdg_cfg cfg, rdg_data_slice_model slices);
+    this.cfg = cfg;
+    this.slices = slices;
+    coverage = new();
+    dirty_limit = 2 * NUM_DOMAINS + 8;
+    reset_core();
+  endfunction
+
+  // Indices
+  function int xp_index(int port, int row);
+    return port * NUM_INPUTS + row;
+  endfunction
+
+  function int queue_index(int port, int row, int dest, int cls);
+    int queue_number = (dest == MC_AREA_INDEX) ? UC_QUEUES + cls : dest * NUM_CLASSES + cls;
+    return xp_index(port, row) * XP_QUEUES + queue_number;
+  endfunction
+
+  function int dest_of(rdg_cell item);
+    return item.multicast ? MC_AREA_INDEX : item.subport;
+  endfunction
+
+  // Reset of the whole chip
+  function void reset_core();
+    foreach (cell_by_id[id]) begin
+      rdg_cell item = cell_by_id[id];
+      if (item.pending != 0 && !item.lost) begin
+        item.lost = 1;
+        lost++;
+      end
+    end
+    cell_by_id.delete();
+    for (int index = 0; index < NUM_XP * XP_QUEUES; index++) xq[index].delete();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_queued[port] = 0;
+      turn[port] = 0;
+      eg_waiting[port] = 1;
+      eg_empty_seen[port] = '0;
+      for (int area = 0; area < NUM_AREAS; area++) begin
+        eg_sent[port][area] = 0;
+        eg_reported[port][area] = 0;
+        for (int cls = 0; cls < NUM_CLASSES; cls++) dest_count[port][area][cls] = 0;
+        for (int row = 0; row < NUM_INPUTS; row++) wrr_current[port][area][row] = 0;
+      end
+    end
+    cfg.reset_registers();
+    for (int xp = 0; xp < NUM_XP; xp++) begin
+      fresh[xp] = -1;
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) uc_occ[xp][subport] = 0;
+      for (int addr = 0; addr < XP_DEPTH; addr++) addr_free[xp][addr] = 0;
+    end
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        mc_live[group][row] = 0;
+        crc_input[group][row] = 0;
+        for (int addr = 0; addr < XP_DEPTH; addr++) mc_fanout[group][row][addr] = '0;
+      end
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        counter[group][index] = 0;
+        counter_min[group][index] = -1;
+        counter_max[group][index] = -1;
+      end
+      irq[group] = '0;
+      violation_capture[group] = '0;
+    end
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+        total[row][domain] = 0;
+        frozen_total[row][domain] = 0;
+        frozen[row][domain] = 1;
+        granted[row][domain] = 0;
+        resync_pending[row][domain] = 0;
+        reported[row][domain] = 0;
+        dirty_since[row][domain] = -1;
+        share_wait[row][domain].delete();
+      end
+    end
+    mc_records.delete();
+    for (int index = 0; index < RING; index++) begin
+      arrival_slot[index] = -1;
+      arrival_class[index] = 0;
+    end
+    aligned_slot = -1;
+  endfunction
+
+  // Timeline
+  function void note_reset_assert();
+    if (queued_total() > 0) coverage.event_cg.sample(0);
+    in_reset = 1;
+    reset_core();
+    slices.tag.delete();
+    for (int row = 0; row < NUM_INPUTS; row++) if (ingress[row] != null) ingress[row].forget_inflight();
+  endfunction
+
+  function void note_reset_release(int cycle);
+    in_reset = 0;
+    release_cycle = cycle;
+  endfunction
+
+  function void note_sync(int slot);
+    if (!in_reset && aligned_slot < 0) aligned_slot = slot;
+  endfunction
+
+  function bit aligned_before(int slot);
+    return !in_reset && aligned_slot >= 0 && aligned_slot < slot;
+  endfunction
+
+  // Pins, recorded in the slot they were sampled
+  function void record_arrivals(int slot, rdg_cell cells[NUM_INPUTS], logic [31:0] words[NUM_INPUTS],
+                                bit valids[NUM_INPUTS], logic [15:0] fields[NUM_PORTS]);
+    int ring = slot % RING;
+    int sample_cycle = slot * SLOT_CYCLES + PH_HEADER;
+    arrival_slot[ring] = slot;
+    if (in_reset || aligned_slot < 0 || aligned_slot > slot) arrival_class[ring] = 0;
+    else if (sample_cycle < release_cycle + XP_DEPTH + 8) arrival_class[ring] = 2;
+    else arrival_class[ring] = 1;
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      arrival_cell[ring][row] = cells[row];
+      arrival_word[ring][row] = words[row];
+      arrival_valid[ring][row] = valids[row];
+    end
+    for (int port = 0; port < NUM_PORTS; port++) field_word[ring][port] = fields[port];
+  endfunction
+
+  // Store commands of slot s belong to the headers of slot s - 1; the data
+  // slices take the payload that came with those headers.
+  function void observe_store(int slot, store_cmd_t commands[NUM_GROUPS * NUM_INPUTS]);
+    int ring = (slot - 1) % RING;
+    for (int index = 0; index < NUM_GROUPS * NUM_INPUTS; index++) begin
+      int group = index / NUM_INPUTS;
+      int row = index % NUM_INPUTS;
+      store_seen[slot % RING][index] = commands[index];
+      if (commands[index].valid !== 1'b1) continue;
+      if (arrival_slot[ring] != slot - 1 || !arrival_valid[ring][row] || arrival_cell[ring][row] == null) begin
+        tb_error($sformatf("store command of instance %0d row %0d with no header in the slot before", group, row));
+        continue;
+      end
+      slices.store(group, row, commands[index].fanout, commands[index].addr, arrival_cell[ring][row].id);
+    end
+  endfunction
+
+  // Egress credit
+  function bit area_has_credit(int port, int area);
+    if (eg_waiting[port]) return 0;
+    return mod256(eg_sent[port][area] - eg_reported[port][area]) < cfg.eg_limit[port][area];
+  endfunction
+
+  function void apply_field(int port, logic [15:0] word);
+    egress_field_t field = word;
+    int group = port / NUM_OUTPUTS;
+    int area = field.area;
+    if (!cfg.port_enable[port]) return;
+    if (!field_check_good(word) || area >= NUM_AREAS) begin
+      coverage.event_cg.sample(4);
+      counter[group][CNT_ECF_ERROR]++;
+      irq[group][IRQ_ECF_ERROR] = 1;
+      return;
+    end
+    if (eg_waiting[port]) begin
+      eg_reported[port][area] = field.total;
+      if (field.empty) eg_empty_seen[port][area] = 1'b1;
+      if (eg_empty_seen[port] == '1) begin
+        eg_waiting[port] = 0;
+        for (int index = 0; index < NUM_AREAS; index++) eg_sent[port][index] = eg_reported[port][index];
+      end
+      return;
+    end
+    if (mod256(field.total - eg_reported[port][area]) > mod256(eg_sent[port][area] - eg_reported[port][area])) begin
+      tb_info($sformatf("egress overflow expected: port %0d area %0d reports %0d, sent %0d, last report %0d",
+                        port, area, field.total, eg_sent[port][area], eg_reported[port][area]));
+      counter[group][CNT_EGRESS_OVERFLOW]++;
+      irq[group][IRQ_EGRESS_OVERFLOW] = 1;
+      eg_reported[port][area] = eg_sent[port][area];
+      return;
+    end
+    eg_reported[port][area] = field.total;
+  endfunction
+
+  // Arbiter of one output: destination turn, strict class, smooth WRR
+  function bit dest_ready(int port, int dest);
+    if (!area_has_credit(port, dest)) return 0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) if (dest_count[port][dest][cls] > 0) return 1;
+    return 0;
+  endfunction
+
+  // One pointer of eight turns in both modes; in port mode its parity picks
+  // SP0 or MC
+  function int turn_positions(int port);
+    return 2 * NUM_SUBPORTS;
+  endfunction
+
+  function int dest_at(int port, int position);
+    if (position % 2) return MC_AREA_INDEX;
+    return cfg.subport_mode[port] ? position / 2 : 0;
+  endfunction
+
+  function void eligible_rows(int port, int dest, int cls, ref int rows[$]);
+    rows.delete();
+    for (int row = 0; row < NUM_INPUTS; row++)
+      if (xq[queue_index(port, row, dest, cls)].size() > 0) rows.push_back(row);
+  endfunction
+
+  function choice_t decide(int port);
+    choice_t choice;
+    int positions = turn_positions(port);
+    int rows[$];
+    longint best;
+    choice.valid = 0;
+    if (port_queued[port] == 0) return choice;
+    for (int step_index = 0; step_index < positions; step_index++) begin
+      int dest = dest_at(port, (turn[port] + step_index) % positions);
+      if (dest_ready(port, dest)) begin
+        choice.valid = 1;
+        choice.dest = dest;
+        break;
+      end
+    end
+    if (!choice.valid) begin
+      coverage.event_cg.sample(2);
+      return choice;
+    end
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (dest_count[port][choice.dest][cls] > 0) begin
+        choice.cls = cls;
+        break;
+      end
+    end
+    eligible_rows(port, choice.dest, choice.cls, rows);
+    choice.row = -1;
+    foreach (rows[position]) begin
+      longint value = wrr_current[port][choice.dest][rows[position]] + cfg.weight[port][rows[position]];
+      if (choice.row < 0 || value > best) begin
+        best = value;
+        choice.row = rows[position];
+      end
+    end
+    return choice;
+  endfunction
+
+  // The current values saturate at twice the largest weight sum, read here
+  // as NUM_INPUTS weights of 255
+  function longint saturate(longint value);
+    longint bound = 2 * NUM_INPUTS * 255;
+    if (value > wrr_peak) wrr_peak = value;
+    if (-value > wrr_peak) wrr_peak = -value;
+    if (value > bound) return bound;
+    if (value < -bound) return -bound;
+    return value;
+  endfunction
+
+  // Move the arbiter state past a departure, whether or not we predicted it
+  function void advance_arbiter(int port, int dest, int cls, int row);
+    int positions = turn_positions(port);
+    int rows[$];
+    longint weight_sum = 0;
+    eligible_rows(port, dest, cls, rows);
+    foreach (rows[position]) begin
+      wrr_current[port][dest][rows[position]] = saturate(wrr_current[port][dest][rows[position]] +
+                                                         cfg.weight[port][rows[position]]);
+      weight_sum += cfg.weight[port][rows[position]];
+    end
+    wrr_current[port][dest][row] = saturate(wrr_current[port][dest][row] - weight_sum);
+    turn[port] = turn[port] % positions;
+    for (int step_index = 0; step_index < positions; step_index++) begin
+      int position = (turn[port] + step_index) % positions;
+      if (dest_at(port, position) == dest) begin
+        turn[port] = (position + 1) % positions;
+        break;
+      end
+    end
+  endfunction
+
+  // Arrival checks in the order of the specification
+  function fate_e evaluate(int group, int row, logic [31:0] word, output logic [NUM_OUTPUTS-1:0] fanout);
+    cell_header_t header = word;
+    logic [NUM_OUTPUTS-1:0] filtered;
+    fanout = '0;
+    reason = REASON_ACCEPT;
+    if (!cfg.port_enable[row]) begin
+      counter[group][CNT_DISABLED_INPUT]++;
+      reason = REASON_DISABLED_INPUT;
+      return FATE_DROP;
+    end
+    if (!header_crc_good(word)) begin
+      counter[group][CNT_CRC_ERROR]++;
+      crc_input[group][row]++;
+      irq[group][IRQ_CRC_ERROR] = 1;
+      start_resync(group, row);
+      reason = REASON_CRC;
+      return FATE_DROP;
+    end
+    if (int'(header.group) != group) return FATE_NONE;
+    if ((header.bitmap >> NUM_OUTPUTS) != 0 ||
+        (header.cell_type == CELL_UNICAST && popcount16(header.bitmap) != 1)) begin
+      counter[group][CNT_MALFORMED]++;
+      reason = REASON_MALFORMED;
+      return FATE_DROP;
+    end
+    for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++)
+      filtered[output_index] = header.bitmap[output_index] && cfg.port_enable[group * NUM_OUTPUTS + output_index];
+    if (filtered != header.bitmap[NUM_OUTPUTS-1:0]) begin
+      counter[group][CNT_DISABLED_OUTPUT]++;
+      reason = REASON_DISABLED_OUTPUT;
+    end
+    if (filtered == '0) begin
+      if (header.cell_type == CELL_UNICAST) return FATE_DROP;
+      counter[group][CNT_MC_EMPTY]++;
+      reason = REASON_MC_EMPTY;
+      return FATE_MC_EMPTY;
+    end
+    fanout = filtered;
+    if (header.cell_type == CELL_UNICAST) begin
+      int output_index = 0;
+      int port, xp, subport;
+      for (int index = 0; index < NUM_OUTPUTS; index++) if (filtered[index]) output_index = index;
+      port = group * NUM_OUTPUTS + output_index;
+      xp = xp_index(port, row);
+      subport = cfg.subport_mode[port] ? int'(header.subport) : 0;
+      // Our grant flag is set when the grant shows in an egress header, which
+      // is later than in the chip; no credited cell can come in between.
+      if (!granted[row][port * NUM_SUBPORTS + subport]) begin
+        counter[group][CNT_DISABLED_INPUT]++;
+        reason = REASON_NOT_GRANTED;
+        fanout = '0;
+        return FATE_DROP;
+      end
+      if (uc_occ[xp][subport] >= cfg.uc_area(port, row)) begin
+        note_violation(group, row, output_index, subport);
+        return FATE_VIOLATION;
+      end
+    end else begin
+      if (!granted[row][MC_DOMAIN_BASE + group]) begin
+        counter[group][CNT_DISABLED_INPUT]++;
+        reason = REASON_NOT_GRANTED;
+        fanout = '0;
+        return FATE_DROP;
+      end
+      if (mc_live[group][row] >= cfg.mc_area[group][row]) begin
+        note_violation(group, row, 0, MC_AREA_INDEX);
+        return FATE_VIOLATION;
+      end
+    end
+    counter[group][CNT_ARRIVALS]++;
+    return FATE_ACCEPT;
+  endfunction
+
+  function void note_violation(int group, int row, int output_index, int area);
+    tb_info($sformatf("credit violation expected: instance %0d row %0d output %0d area %0d", group, row, output_index, area));
+    counter[group][CNT_VIOLATION]++;
+    reason = REASON_VIOLATION;
+    irq[group][IRQ_VIOLATION] = 1;
+    if (!violation_capture[group][31]) begin
+      violation_capture[group] = '0;
+      violation_capture[group][31] = 1'b1;
+      violation_capture[group][21:16] = 6'(row);
+      violation_capture[group][11:8] = 4'(output_index);
+      violation_capture[group][2:0] = 3'(area);
+    end
+  endfunction
+
+  // A header CRC error resyncs the input's domains in the group
+  function void start_resync(int group, int row);
+    int domains[$];
+    for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++)
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
+        domains.push_back((group * NUM_OUTPUTS + output_index) * NUM_SUBPORTS + subport);
+    domains.push_back(MC_DOMAIN_BASE + group);
+    foreach (domains[position]) begin
+      int domain = domains[position];
+      if (!granted[row][domain] || cfg.domain_unused(domain)) continue;
+      // a resync already queued or running covers this error too
+      if (resync_pending[row][domain] != 0) continue;
+      resync_low[row][domain] = total[row][domain];
+      resync_pending[row][domain] = 1;
+      resync_deadline[row][domain] = current_slot + cfg.drain_time[group] + 8 * NUM_DOMAINS + 64;
+    end
+  endfunction
+
+  // Allocation check of one accepted item
+  function void check_store(int group, int row, rdg_cell item, logic [NUM_OUTPUTS-1:0] fanout, store_cmd_t command);
+    if (command.valid !== 1'b1) begin
+      tb_error($sformatf("instance %0d accepted %s but gave no store command", group, item.describe()));
+      return;
+    end
+    if (command.cell_type != (item.multicast ? CELL_MULTICAST : CELL_UNICAST) || command.fanout !== fanout)
+      tb_error($sformatf("store command of instance %0d row %0d: type %0d fan-out %b, expected type %0d fan-out %b",
+                         group, row, command.cell_type, command.fanout, item.multicast, fanout));
+    item.addr = command.addr;
+    if (!item.multicast) begin
+      int port = item.port;
+      int xp = xp_index(port, row);
+      if (fresh[xp] < 0) fresh[xp] = cfg.mc_area[group][row];
+      if (fresh[xp] < XP_DEPTH) begin
+        if (int'(command.addr) != fresh[xp])
+          tb_error($sformatf("instance %0d row %0d output %0d: address %0d, expected fresh address %0d",
+                             group, row, port % NUM_OUTPUTS, command.addr, fresh[xp]));
+        fresh[xp]++;
+      end else if (!addr_free[xp][command.addr]) begin
+        tb_error($sformatf("instance %0d row %0d output %0d: address %0d is not free",
+                           group, row, port % NUM_OUTPUTS, command.addr));
+      end
+      addr_free[xp][command.addr] = 0;
+    end else begin
+      if (int'(command.addr) >= cfg.mc_area[group][row] || mc_fanout[group][row][command.addr] != '0)
+        tb_error($sformatf("instance %0d row %0d: multicast address %0d not free in an area of %0d",
+                           group, row, command.addr, cfg.mc_area[group][row]));
+      mc_fanout[group][row][command.addr] = fanout;
+      mc_live[group][row]++;
+    end
+  endfunction
+
+  function void enqueue_cell(int group, rdg_cell item, logic [NUM_OUTPUTS-1:0] fanout);
+    for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++) begin
+      int port = group * NUM_OUTPUTS + output_index;
+      int dest = dest_of(item);
+      if (!fanout[output_index]) continue;
+      xq[queue_index(port, item.input_port, dest, item.cls)].push_back(item);
+      dest_count[port][dest][item.cls]++;
+      port_queued[port]++;
+      item.pending[port] = 1'b1;
+      if (!item.multicast) uc_occ[xp_index(port, item.input_port)][item.subport]++;
+    end
+    item.accepted = 1;
+    cell_by_id[item.id] = item;
+    accepted++;
+  endfunction
+
+  // Coalescer records
+  function void credit_record(int row, int domain, int count);
+    if (frozen[row][domain]) return;
+    total[row][domain] = mod256(total[row][domain] + count);
+    if (dirty_since[row][domain] < 0) dirty_since[row][domain] = current_slot;
+  endfunction
+
+  // Multicast releases whose record has not landed yet
+  function int releases_pending(int row, int domain);
+    int count = 0;
+    foreach (mc_records[position])
+      if (mc_records[position].row == row && mc_records[position].domain == domain) count++;
+    return count;
+  endfunction
+
+  function int domain_occupancy(int row, int domain);
+    if (domain >= MC_DOMAIN_BASE) return mc_live[domain - MC_DOMAIN_BASE][row];
+    return uc_occ[xp_index(domain / NUM_SUBPORTS, row)][domain % NUM_SUBPORTS];
+  endfunction
+
+  // Core slot u. We run one slot behind the pins, because the store commands
+  // and the retrieve commands of slot u + 1 are what show the arrivals and
+  // decisions of slot u; those are predicted, compared and applied here.
+  function void process_slot(int slot, retrieve_cmd_t retrieves[NUM_PORTS], bit egress_valid[NUM_PORTS],
+                             logic [31:0] egress_words[NUM_PORTS]);
+    int core_slot = slot - 1;
+    int ring = core_slot % RING;
+    choice_t predicted[NUM_PORTS];
+    rdg_cell departing[NUM_PORTS];
+    int dest_seen[NUM_PORTS];
+    fate_e fates[NUM_GROUPS][NUM_INPUTS];
+    logic [NUM_OUTPUTS-1:0] fanouts[NUM_GROUPS][NUM_INPUTS];
+    bit decisions_live = aligned_before(core_slot);
+
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      if (weight_change_slot[group] < 0 || core_slot < weight_change_slot[group]) continue;
+      for (int port = group * NUM_OUTPUTS; port < (group + 1) * NUM_OUTPUTS; port++)
+        for (int row = 0; row < NUM_INPUTS; row++) cfg.weight[port][row] = next_weight[port][row];
+      weight_change_slot[group] = -1;
+    end
+
+    // Decisions of slot u
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      int group = port / NUM_OUTPUTS;
+      departing[port] = null;
+      predicted[port].valid = 0;
+      if (decisions_live) begin
+        predicted[port] = decide(port);
+        mark_immediate(port, core_slot);
+      end
+      if (retrieves[port].valid !== 1'b1) begin
+        if (egress_valid[port] === 1'b1)
+          tb_error($sformatf("port %0d: egress header has item valid without a retrieve command", port));
+        if (predicted[port].valid && check_scheduling) begin
+          tb_error($sformatf("port %0d idle in slot %0d while destination %0d class %0d row %0d is eligible",
+                             port, core_slot, predicted[port].dest, predicted[port].cls, predicted[port].row));
+          mismatches++;
+        end
+        continue;
+      end
+      departing[port] = take_departure(port, retrieves[port], egress_valid[port], egress_words[port]);
+      if (departing[port] == null) continue;
+      dest_seen[port] = dest_of(departing[port]);
+      if (!predicted[port].valid) begin
+        tb_error($sformatf("port %0d departed %s in slot %0d when the model saw nothing eligible",
+                           port, departing[port].describe(), core_slot));
+        mismatches++;
+      end else if (check_scheduling && (predicted[port].dest != dest_seen[port] ||
+                   predicted[port].cls != departing[port].cls || predicted[port].row != departing[port].input_port)) begin
+        tb_error($sformatf("port %0d slot %0d: departed destination %0d class %0d row %0d, model picked destination %0d class %0d row %0d",
+                           port, core_slot, dest_seen[port], departing[port].cls, departing[port].input_port,
+                           predicted[port].dest, predicted[port].cls, predicted[port].row));
+        mismatches++;
+      end
+    end
+
+    // Arrivals of slot u, against the occupancy before the departures of u
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        store_cmd_t command = store_seen[slot % RING][group * NUM_INPUTS + row];
+        fates[group][row] = FATE_NONE;
+        fanouts[group][row] = '0;
+        if (arrival_slot[ring] != core_slot || !arrival_valid[ring][row]) begin
+          if (command.valid === 1'b1 && arrival_slot[ring] == core_slot)
+            tb_error($sformatf("instance %0d row %0d: store command with no header", group, row));
+          continue;
+        end
+        if (arrival_class[ring] == 0) fates[group][row] = FATE_NONE;
+        else if (arrival_class[ring] == 2) fates[group][row] = FATE_UNKNOWN;
+        else begin
+          cell_header_t header = arrival_word[ring][row];
+          fates[group][row] = evaluate(group, row, arrival_word[ring][row], fanouts[group][row]);
+          if (fates[group][row] != FATE_NONE) coverage.arrival_cg.sample(reason, header.cell_type == CELL_MULTICAST);
+        end
+        if (fates[group][row] == FATE_ACCEPT) begin
+          check_store(group, row, arrival_cell[ring][row], fanouts[group][row], command);
+        end else if (fates[group][row] != FATE_UNKNOWN && command.valid === 1'b1) begin
+          tb_error($sformatf("instance %0d row %0d: store command for a header that must be dropped (fate %s, word %h)",
+                             group, row, fates[group][row].name(), arrival_word[ring][row]));
+        end
+      end
+    end
+
+    // Apply departures
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      rdg_cell item = departing[port];
+      int group = port / NUM_OUTPUTS;
+      int dest;
+      if (item == null) continue;
+      dest = dest_seen[port];
+      advance_arbiter(port, dest, item.cls, item.input_port);
+      remove_from_queue(port, item);
+      eg_sent[port][dest] = mod256(eg_sent[port][dest] + 1);
+      counter[group][CNT_DEPARTURES]++;
+      if (item.multicast) begin
+        mc_fanout[group][item.input_port][item.addr][port % NUM_OUTPUTS] = 1'b0;
+        if (mc_fanout[group][item.input_port][item.addr] == '0) begin
+          mc_live[group][item.input_port]--;
+          mc_records.push_back('{core_slot + 1, item.input_port, MC_DOMAIN_BASE + group});
+        end
+      end else begin
+        int xp = xp_index(port, item.input_port);
+        uc_occ[xp][item.subport]--;
+        addr_free[xp][item.addr] = 1;
+        credit_record(item.input_port, item.domain, 1);
+        if (item.immediate) share_wait[item.input_port][item.domain].push_back('{total[item.input_port][item.domain], item.core_slot});
+      end
+      deliver(port, item, core_slot);
+    end
+
+    // Apply arrivals
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      rdg_cell item = arrival_cell[ring][row];
+      bit any_accept = 0;
+      bit any_unknown = 0;
+      if (arrival_slot[ring] != core_slot || !arrival_valid[ring][row] || item == null) continue;
+      if (item.fault != "")
+        tb_info($sformatf("header %h (%s) from input %0d sampled in slot %0d", arrival_word[ring][row],
+                          item.fault, row, core_slot));
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (fates[group][row] == FATE_ACCEPT) begin
+          enqueue_cell(group, item, fanouts[group][row]);
+          any_accept = 1;
+        end
+        if (fates[group][row] == FATE_MC_EMPTY) begin
+          mc_records.push_back('{core_slot + 1, row, MC_DOMAIN_BASE + group});
+          any_accept = 1;
+        end
+        if (fates[group][row] == FATE_UNKNOWN) any_unknown = 1;
+      end
+      if (any_unknown) begin
+        item.lost = 1;
+        lost++;
+      end else if (!any_accept) begin
+        ingress[row].cell_dropped(item);
+      end
+    end
+
+    // Multicast releases that land in this slot
+    for (int position = mc_records.size() - 1; position >= 0; position--) begin
+      if (mc_records[position].land_slot <= core_slot) begin
+        credit_record(mc_records[position].row, mc_records[position].domain, 1);
+        mc_records.delete(position);
+      end
+    end
+
+    // Egress credit fields of slot u serve the decisions of u + 1
+    if (arrival_slot[ring] == core_slot && arrival_class[ring] != 0)
+      for (int port = 0; port < NUM_PORTS; port++) apply_field(port, field_word[ring][port]);
+
+    // Ingress credit updates of slot u + 1
+    if (aligned_before(slot))
+      for (int row = 0; row < NUM_INPUTS; row++) check_update(slot, row, egress_words[row]);
+    check_invariant(slot);
+  endfunction
+
+  // A item that meets an empty output with credit is timed
+  function void mark_immediate(int port, int core_slot);
+    if (port_queued[port] != 1) return;
+    for (int dest = 0; dest < NUM_AREAS; dest++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (dest_count[port][dest][cls] == 0) continue;
+        for (int row = 0; row < NUM_INPUTS; row++) begin
+          int index = queue_index(port, row, dest, cls);
+          if (xq[index].size() == 1 && !xq[index][0].multicast && xq[index][0].core_slot == core_slot - 1 &&
+              area_has_credit(port, dest))
+            xq[index][0].immediate = 1;
+        end
+      end
+    end
+  endfunction
+
+  function rdg_cell take_departure(int port, retrieve_cmd_t command, bit egress_valid, logic [31:0] word);
+    egress_header_t header = word;
+    int group = port / NUM_OUTPUTS;
+    int output_index = port % NUM_OUTPUTS;
+    int unsigned cell_id;
+    rdg_cell item;
+    if (egress_valid !== 1'b1)
+      tb_error($sformatf("port %0d: retrieve command without item valid on the egress header", port));
+    cell_id = slices.retrieve(group, command.row, output_index, command.addr);
+    if (cell_id == 0 || !cell_by_id.exists(cell_id)) begin
+      if (cell_id != 0) tb_error($sformatf("port %0d: retrieved item %0d is not queued", port, cell_id));
+      return null;
+    end
+    item = cell_by_id[cell_id];
+    if (!item.pending[port])
+      tb_error($sformatf("port %0d: %s delivered twice", port, item.describe()));
+    if (command.cell_type != (item.multicast ? CELL_MULTICAST : CELL_UNICAST) || header.cell_type != command.cell_type)
+      tb_error($sformatf("port %0d: type of retrieve %0d or egress header %0d differs from %s",
+                         port, command.cell_type, header.cell_type, item.describe()));
+    if (int'(header.cls) != item.cls || int'(header.subport) != (item.multicast ? 0 : item.subport))
+      tb_error($sformatf("port %0d: egress header class %0d sub-port %0d for %s", port, header.cls,
+                         header.subport, item.describe()));
+    if (int'(command.row) != item.input_port)
+      tb_error($sformatf("port %0d: retrieve row %0d for %s", port, command.row, item.describe()));
+    return item;
+  endfunction
+
+  // Queue order is flow order: the item must be the head of its queue
+  function void remove_from_queue(int port, rdg_cell item);
+    int dest = dest_of(item);
+    int index = queue_index(port, item.input_port, dest, item.cls);
+    if (xq[index].size() > 0 && xq[index][0] == item) begin
+      void'(xq[index].pop_front());
+    end else begin
+      bit found = 0;
+      for (int position = 0; position < xq[index].size(); position++) begin
+        if (xq[index][position] == item) begin
+          tb_error($sformatf("port %0d: %s left out of order, %0d cells of its flow were ahead",
+                             port, item.describe(), position));
+          xq[index].delete(position);
+          found = 1;
+          break;
+        end
+      end
+      if (!found) begin
+        tb_error($sformatf("port %0d: %s is not in its queue", port, item.describe()));
+        return;
+      end
+    end
+    dest_count[port][dest][item.cls]--;
+    port_queued[port]--;
+  endfunction
+
+  function void deliver(int port, rdg_cell item, int core_slot);
+    int latency = core_slot + 1 - item.core_slot;
+    item.pending[port] = 1'b0;
+    delivered++;
+    delivered_port[port]++;
+    if (item.pending == '0) cell_by_id.delete(item.id);
+    all_latency_sum += latency;
+    all_latency_count++;
+    if (latency > all_latency_max) all_latency_max = latency;
+    coverage.departure_cg.sample(dest_of(item), item.cls, latency, cfg.subport_mode[port]);
+    if (item.immediate) begin
+      latency_count++;
+      latency_sum += latency;
+      if (latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+    end
+    if (busy_start >= 0 && core_slot >= busy_start && (busy_end < 0 || core_slot < busy_end)) begin
+      busy_slots[port]++;
+      window_departures[port][item.input_port]++;
+    end
+    egress[port].receive_cell(core_slot + 1, item, dest_of(item));
+  endfunction
+
+  // Updates carried by the egress headers of slot s, state of the end of s - 1
+  function void check_update(int slot, int row, logic [31:0] word);
+    egress_header_t header = word;
+    int domain = header.update.domain;
+    int value = header.update.total;
+    bit revoke = header.update.revoke;
+    int limit;
+    if (!header_crc_good(word)) begin
+      tb_error($sformatf("egress header of port %0d has a bad CRC (%h)", row, word));
+      return;
+    end
+    if (domain >= NUM_DOMAINS) begin
+      tb_error($sformatf("egress header of port %0d names domain %0d", row, domain));
+      return;
+    end
+    limit = cfg.domain_limit(row, domain);
+
+
+    if (frozen[row][domain]) begin
+      if (revoke) begin
+        if (value != total[row][domain])
+          tb_error($sformatf("input %0d domain %0d: revoke carries total %0d, expected %0d", row, domain, value, total[row][domain]));
+      end else begin
+        int expected = mod256(frozen_total[row][domain] + limit - domain_occupancy(row, domain));
+        if (!cfg.domain_live(row, domain)) begin
+          tb_error($sformatf("input %0d domain %0d granted while not live", row, domain));
+        end else if (value != expected) begin
+          tb_error($sformatf("input %0d domain %0d: grant brings total %0d, expected %0d (limit %0d, occupancy %0d)",
+                             row, domain, value, expected, limit, domain_occupancy(row, domain)));
+        end
+        coverage.grant_cg.sample(cfg.round_trip(row), limit, cfg.subport_mode[domain / NUM_SUBPORTS],
+                                 resync_pending[row][domain] > 0);
+        frozen[row][domain] = 0;
+        granted[row][domain] = 1;
+        if (resync_pending[row][domain] > 0) resync_pending[row][domain]--;
+        total[row][domain] = value;
+      end
+    end else begin
+      if (revoke) begin
+        if (resync_pending[row][domain] == 0) begin
+          tb_error($sformatf("input %0d domain %0d revoked with no cause", row, domain));
+        end else if (mod256(value - resync_low[row][domain]) > mod256(total[row][domain] - resync_low[row][domain])) begin
+          tb_error($sformatf("input %0d domain %0d: revoke total %0d outside %0d to %0d", row, domain, value,
+                             resync_low[row][domain], total[row][domain]));
+        end
+        frozen[row][domain] = 1;
+        total[row][domain] = value;
+        frozen_total[row][domain] = value;
+        share_wait[row][domain].delete();
+        coverage.event_cg.sample(3);
+      end else if (value != total[row][domain]) begin
+        tb_error($sformatf("input %0d domain %0d: update total %0d, expected %0d", row, domain, value, total[row][domain]));
+        total[row][domain] = value;
+      end
+    end
+    reported[row][domain] = total[row][domain];
+    dirty_since[row][domain] = -1;
+
+    // core share of the credit loop
+    while (share_wait[row][domain].size() > 0 &&
+           mod256(value - share_wait[row][domain][0].total) < 128) begin
+      int share = slot - share_wait[row][domain][0].core_slot;
+      share_count++;
+      if (share < share_min) share_min = share;
+      if (share > share_max) share_max = share;
+      void'(share_wait[row][domain].pop_front());
+    end
+  endfunction
+
+  // Credits held, in flight and occupied add up to the limit
+  function void check_invariant(int slot);
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      rdg_ingress_model link = ingress[row];
+      for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+        int sum, limit;
+        if (dirty_since[row][domain] >= 0 && !frozen[row][domain] &&
+            slot - dirty_since[row][domain] > dirty_limit && resync_pending[row][domain] == 0) begin
+          tb_error($sformatf("input %0d domain %0d: total %0d not reported for %0d slots", row, domain,
+                             total[row][domain], slot - dirty_since[row][domain]));
+          dirty_since[row][domain] = slot;
+        end
+        if (resync_pending[row][domain] > 0 && slot > resync_deadline[row][domain]) begin
+          tb_error($sformatf("input %0d domain %0d: no resync grant after the CRC error", row, domain));
+          resync_pending[row][domain] = 0;
+        end
+        if (!granted[row][domain] || frozen[row][domain] || resync_pending[row][domain] > 0) continue;
+        if (cfg.domain_unused(domain) || !cfg.domain_live(row, domain)) continue;
+        limit = cfg.domain_limit(row, domain);
+        sum = link.credit_snap[domain] + link.inflight_snap[domain] + domain_occupancy(row, domain) +
+              mod256(total[row][domain] - link.last_snap[domain]);
+        if (domain >= MC_DOMAIN_BASE) sum += releases_pending(row, domain);
+        if (sum != limit + link.excess_snap[domain])
+          tb_error($sformatf("input %0d domain %0d: credits %0d + in flight %0d + occupied %0d + returning %0d != limit %0d%s",
+                             row, domain, link.credit_snap[domain], link.inflight_snap[domain],
+                             domain_occupancy(row, domain), mod256(total[row][domain] - link.last_snap[domain]),
+                             limit, link.excess_snap[domain] != 0 ? $sformatf(" + %0d unpaid", link.excess_snap[domain]) : ""));
+      end
+    end
+  endfunction
+
+  // Checks after the traffic has drained
+  function void final_check();
+    int outstanding = 0;
+    foreach (cell_by_id[id]) begin
+      outstanding++;
+      if (outstanding <= 5) tb_error($sformatf("%s never delivered (pending ports %h)", cell_by_id[id].describe(), cell_by_id[id].pending));
+    end
+    if (outstanding > 0) tb_error($sformatf("%0d accepted cells never delivered", outstanding));
+    if (slices.live() != 0) tb_error($sformatf("data slices still hold %0d live locations", slices.live()));
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+        int limit;
+        if (!cfg.domain_live(row, domain) || cfg.domain_unused(domain)) continue;
+        limit = cfg.domain_limit(row, domain);
+        if (!granted[row][domain]) begin
+          tb_error($sformatf("input %0d domain %0d was never granted", row, domain));
+          continue;
+        end
+        if (ingress[row].credit[domain] != limit + ingress[row].excess[domain])
+          tb_error($sformatf("input %0d domain %0d holds %0d credits after the drain, limit %0d",
+                             row, domain, ingress[row].credit[domain], limit));
+      end
+    end
+    for (int row = 0; row < NUM_INPUTS; row++)
+      if (!ingress[row].idle())
+        tb_error($sformatf("input %0d still holds %0d queued cells, %0d on the link", row, ingress[row].queued,
+                           ingress[row].header_line.size()));
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (egress[port].held() != 0) tb_error($sformatf("egress port %0d still holds %0d cells", port, egress[port].held()));
+      if (port_queued[port] != 0)
+        for (int area = 0; area < NUM_AREAS; area++)
+          tb_info($sformatf("port %0d area %0d: sent %0d, reported %0d, limit %0d, waiting %0d; egress freed %0d, buffer %0d stalled %0d drain %0d line %0d",
+                            port, area, eg_sent[port][area], eg_reported[port][area], cfg.eg_limit[port][area],
+                            eg_waiting[port], egress[port].freed_total[area], egress[port].buffer[area].size(), egress[port].stalled, cfg.drain_ppm[port][area], egress[port].cell_line.size()));
+    end
+  endfunction
+
+  function bit all_granted();
+    for (int row = 0; row < NUM_INPUTS; row++)
+      for (int domain = 0; domain < NUM_DOMAINS; domain++)
+        if (cfg.domain_live(row, domain) && !cfg.domain_unused(domain) && !granted[row][domain]) return 0;
+    return 1;
+  endfunction
+
+  function bit drained();
+    if (cell_by_id.num() != 0 || mc_records.size() != 0) return 0;
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      if (!ingress[row].idle()) return 0;
+      for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+        if (!cfg.domain_live(row, domain) || cfg.domain_unused(domain)) continue;
+        if (ingress[row].credit[domain] != cfg.domain_limit(row, domain) + ingress[row].excess[domain]) return 0;
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) if (egress[port].held() != 0) return 0;
+    return 1;
+  endfunction
+
+  function int queued_total();
+    int count = 0;
+    for (int port = 0; port < NUM_PORTS; port++) count += port_queued[port];
+    return count;
+  endfunction
+endclass

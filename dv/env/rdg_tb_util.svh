@@ -1,0 +1,229 @@
+// Reporting, random numbers, check codes and the shared test configuration
+
+// Error reporting
+int unsigned error_count;
+int unsigned error_print_limit = 40;
+int unsigned current_slot;
+
+function automatic void tb_error(string message);
+  error_count++;
+  if (error_count <= error_print_limit)
+    $display("ERROR: slot %0d: %s", current_slot, message);
+  else if (error_count == error_print_limit + 1)
+    $display("ERROR: further errors are counted but not printed");
+endfunction
+
+function automatic void tb_info(string message);
+  $display("[slot %0d] %s", current_slot, message);
+endfunction
+
+// Xorshift generator
+// Each model owns one, so a change in one source never shifts another's stream.
+class rdg_rand;
+  longint unsigned state;
+
+  function new(longint unsigned seed);
+    state = seed * 64'h9E3779B97F4A7C15 + 64'h632BE59BD9B4E019;
+    if (state == 0) state = 64'h1;
+    void'(next());
+  endfunction
+
+  function int unsigned next();
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state[47:16];
+  endfunction
+
+  function int below(int limit);
+    if (limit <= 1) return 0;
+    return int'(next() % limit);
+  endfunction
+
+  function int range(int low, int high);
+    return low + below(high - low + 1);
+  endfunction
+
+  // Probability in parts per million
+  function bit chance(int ppm);
+    if (ppm >= 1000000) return 1;
+    if (ppm <= 0) return 0;
+    return int'(next() % 1000000) < ppm;
+  endfunction
+endclass
+
+// Header CRC-8 (0x07, init 0xFF, over bits 31:8)
+function automatic logic [7:0] crc8_of(logic [23:0] data);
+  logic [7:0] crc = 8'hFF;
+  for (int bit_index = 23; bit_index >= 0; bit_index--) begin
+    logic feedback = crc[7] ^ data[bit_index];
+    crc = {crc[6:0], 1'b0};
+    if (feedback) crc ^= 8'h07;
+  end
+  return crc;
+endfunction
+
+// Egress credit field CRC-4 (0x3, init 0xF, over bits 15:4)
+function automatic logic [3:0] crc4_of(logic [11:0] data);
+  logic [3:0] crc = 4'hF;
+  for (int bit_index = 11; bit_index >= 0; bit_index--) begin
+    logic feedback = crc[3] ^ data[bit_index];
+    crc = {crc[2:0], 1'b0};
+    if (feedback) crc ^= 4'h3;
+  end
+  return crc;
+endfunction
+
+function automatic cell_header_t seal_header(cell_header_t header);
+  logic [31:0] word = header;
+  header.crc = crc8_of(word[31:8]);
+  return header;
+endfunction
+
+function automatic bit header_crc_good(logic [31:0] word);
+  return crc8_of(word[31:8]) == word[7:0];
+endfunction
+
+function automatic egress_field_t seal_field(egress_field_t field);
+  logic [15:0] word = field;
+  field.check = crc4_of(word[15:4]);
+  return field;
+endfunction
+
+function automatic bit field_check_good(logic [15:0] word);
+  return crc4_of(word[15:4]) == word[3:0];
+endfunction
+
+function automatic int mod256(int value);
+  return ((value % 256) + 256) % 256;
+endfunction
+
+function automatic int popcount16(logic [15:0] value);
+  int count = 0;
+  for (int bit_index = 0; bit_index < 16; bit_index++) count += value[bit_index];
+  return count;
+endfunction
+
+// Configuration of the switch and of the outside models
+// Port numbers are global. The register layer keeps the switch part equal to
+// what was written into the instances.
+class rdg_cfg;
+  // switch registers
+  bit [NUM_PORTS-1:0] port_enable;
+  bit subport_mode[NUM_PORTS];
+  int mc_area[NUM_GROUPS][NUM_INPUTS];
+  int mc_limit[NUM_GROUPS][NUM_INPUTS];
+  int uc_limit[NUM_PORTS];
+  int eg_limit[NUM_PORTS][NUM_AREAS];
+  int weight[NUM_PORTS][NUM_INPUTS];
+  int refresh_period[NUM_GROUPS];
+  int drain_time[NUM_GROUPS];
+
+  // outside models
+  int header_delay[NUM_INPUTS];
+  int credit_delay[NUM_INPUTS];
+  int drain_ppm[NUM_PORTS][NUM_AREAS];
+  int sync_every = 1;
+
+  function new();
+    reset_registers();
+    for (int port = 0; port < NUM_PORTS; port++)
+      for (int area = 0; area < NUM_AREAS; area++) drain_ppm[port][area] = 1000000;
+  endfunction
+
+  function void reset_registers();
+    port_enable = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      subport_mode[port] = 0;
+      uc_limit[port] = 1;
+      for (int area = 0; area < NUM_AREAS; area++) eg_limit[port][area] = 1;
+      for (int row = 0; row < NUM_INPUTS; row++) weight[port][row] = 1;
+    end
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      refresh_period[group] = 1024;
+      drain_time[group] = 1024;
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        mc_area[group][row] = 0;
+        mc_limit[group][row] = 1;
+      end
+    end
+  endfunction
+
+  function int round_trip(int input_port);
+    return header_delay[input_port] + credit_delay[input_port] + 2;
+  endfunction
+
+  function int uc_area(int port, int row);
+    int unicast = XP_DEPTH - mc_area[port / NUM_OUTPUTS][row];
+    return subport_mode[port] ? unicast / NUM_SUBPORTS : unicast;
+  endfunction
+
+  // Limit of a domain of input row, by the rule of the coalescer
+  function int domain_limit(int row, int domain);
+    if (domain >= MC_DOMAIN_BASE) begin
+      int group = domain - MC_DOMAIN_BASE;
+      return (mc_limit[group][row] < mc_area[group][row]) ? mc_limit[group][row]
+                                                          : mc_area[group][row];
+    end else begin
+      int port = domain / NUM_SUBPORTS;
+      int area = uc_area(port, row);
+      return (uc_limit[port] < area) ? uc_limit[port] : area;
+    end
+  endfunction
+
+  // Live domains get a grant; sub-ports 1 to 3 of a port-mode output are
+  // not live
+  function bit domain_live(int row, int domain);
+    if (!port_enable[row]) return 0;
+    if (domain >= MC_DOMAIN_BASE) return mc_area[domain - MC_DOMAIN_BASE][row] != 0;
+    return port_enable[domain / NUM_SUBPORTS] && !domain_unused(domain);
+  endfunction
+
+  function bit domain_unused(int domain);
+    if (domain >= MC_DOMAIN_BASE) return 0;
+    return !subport_mode[domain / NUM_SUBPORTS] && (domain % NUM_SUBPORTS) != 0;
+  endfunction
+
+  function int uc_domain_of(int port, int subport);
+    return port * NUM_SUBPORTS + (subport_mode[port] ? subport : 0);
+  endfunction
+endclass
+
+// One item, from its ingress queue to its last egress copy
+class rdg_cell;
+  static int unsigned next_id = 1;
+  int unsigned id;
+  int input_port;
+  bit multicast;
+  int group;
+  logic [BITMAP_W-1:0] bitmap;
+  int cls;
+  int subport_field;
+  int subport;          // sub-port of the domain and queue
+  int port;             // unicast destination port
+  int domain;
+  bit credited;
+  bit counted;
+  string fault;
+  cell_header_t header;
+
+  int send_slot;
+  int core_slot;
+  bit accepted;
+  bit lost;
+  bit [NUM_PORTS-1:0] pending;
+  int addr;
+  bit immediate;
+
+  function new();
+    id = next_id++;
+    domain = -1;
+    credited = 1;
+    fault = "";
+  endfunction
+
+  function string describe();
+    return $sformatf("cell %0d (input %0d, %s port %0d, sub-port %0d, class %0d)", id, input_port,
+                     multicast ? "mc group" : "uc", multicast ? group : port, subport, cls);
+  endfunction
+endclass

@@ -1,0 +1,156 @@
+// Self-test of the testbench models against hand-worked cases
+
+module rdg_tb_selftest;
+  import rdg_pkg::*;
+  import rdg_tb_pkg::*;
+
+  function automatic logic [31:0] update_word(int domain, int total, bit revoke, bit spoil = 0);
+    egress_header_t header = '0;
+    logic [31:0] word;
+    header.update.revoke = revoke;
+    header.update.domain = DOMAIN_FIELD_W'(domain);
+    header.update.total = TOTAL_W'(total);
+    word = header;
+    word[7:0] = crc8_of(word[31:8]) ^ (spoil ? 8'h10 : 8'h00);
+    return word;
+  endfunction
+
+  task automatic expect_int(string what, int seen, int expected);
+    if (seen != expected) tb_error($sformatf("%s: %0d, expected %0d", what, seen, expected));
+  endtask
+
+  // Declarations with initial values must be automatic, so the body is a task
+  task automatic run_all();
+    rdg_cfg cfg = new();
+    rdg_data_slice_model slices = new();
+    rdg_ingress_model link = new(2, cfg, 1);
+    rdg_egress_model egress = new(3, cfg, 2);
+    rdg_ref_model model = new(cfg, slices);
+    logic [NUM_OUTPUTS-1:0] fanout;
+    cell_header_t header;
+    int order[$];
+
+    // CRC examples
+    expect_int("CRC-8 of 123456", crc8_of(24'h123456), 'h57);
+    expect_int("CRC-8 of 000000", crc8_of(24'h000000), 'h2B);
+    expect_int("CRC-4 of 123", crc4_of(12'h123), 'hA);
+    expect_int("CRC-4 of FFF", crc4_of(12'hFFF), 'h4);
+
+    // Ingress credits: running totals, wrap, revoke, bad CRC
+    link.apply_update(update_word(5, 3, 0));
+    expect_int("credit after total 3", link.credit[5], 3);
+    link.apply_update(update_word(5, 3, 0));
+    expect_int("credit after a repeated total", link.credit[5], 3);
+    link.last_total[6] = 250;
+    link.apply_update(update_word(6, 4, 0));
+    expect_int("credit across the wrap", link.credit[6], 10);
+    link.apply_update(update_word(5, 7, 1));
+    expect_int("credit after revoke", link.credit[5], 0);
+    expect_int("last total after revoke", link.last_total[5], 7);
+    link.apply_update(update_word(5, 9, 0));
+    expect_int("credit after grant", link.credit[5], 2);
+    link.apply_update(update_word(5, 20, 0, 1));
+    expect_int("credit after a bad CRC", link.credit[5], 2);
+    expect_int("bad updates", link.bad_updates, 1);
+
+    // Credit delay line: an update of slot 10 with a delay of 3 counts in slot 13
+    cfg.credit_delay[2] = 3;
+    link.receive_update(10, update_word(7, 1, 0));
+    link.apply_due_updates(12);
+    expect_int("credit before the delay", link.credit[7], 0);
+    link.apply_due_updates(13);
+    expect_int("credit after the delay", link.credit[7], 1);
+
+    // Header delay line and credit use
+    cfg.port_enable = '1;
+    cfg.header_delay[2] = 4;
+    link.credit[cfg.uc_domain_of(9, 0)] = 1;
+    link.enqueue_unicast(9, 0, 0, 2);
+    link.send(20);
+    link.send(21);
+    expect_int("cells sent with one credit", link.sent, 1);
+    if (link.arriving(23) != null) tb_error("header arrived before its delay");
+    if (link.arriving(24) == null) tb_error("header did not arrive after its delay");
+
+    // Egress reports: changed areas first, then round robin
+    for (int slot = 0; slot < 5; slot++) egress.make_field(slot);
+    egress.freed_total[3] = 1;
+    egress.freed_total[1] = 2;
+    for (int slot = 5; slot < 9; slot++) egress.make_field(slot);
+    foreach (egress.field_line[position]) begin
+      egress_field_t field = egress.field_line[position].word;
+      order.push_back(field.area);
+      if (!field_check_good(egress.field_line[position].word)) tb_error("egress field with a bad check");
+    end
+    if (order != '{0, 1, 2, 3, 4, 1, 3, 4, 0})
+      tb_error($sformatf("egress report order %p", order));
+
+    // Arrival checks in order
+    header = '0;
+    header.group = 1;
+    header.bitmap = 16'h0002;
+    header.subport = 2;
+    header.cls = 3;
+    header = seal_header(header);
+    cfg.port_enable = '1;
+    cfg.subport_mode[NUM_OUTPUTS + 1] = 1;
+    expect_int("domain not granted", model.evaluate(1, 4, header, fanout), FATE_DROP);
+    expect_int("not granted count", model.counter[1][CNT_DISABLED_INPUT], 1);
+    model.granted[4][(NUM_OUTPUTS + 1) * NUM_SUBPORTS + 2] = 1;
+    expect_int("good unicast", model.evaluate(1, 4, header, fanout), FATE_ACCEPT);
+    expect_int("fan-out", fanout, 2);
+    expect_int("header for another group", model.evaluate(0, 4, header, fanout), FATE_NONE);
+    model.uc_occ[model.xp_index(NUM_OUTPUTS + 1, 4)][2] = XP_DEPTH / 4;
+    expect_int("full area", model.evaluate(1, 4, header, fanout), FATE_VIOLATION);
+    expect_int("violations", model.counter[1][CNT_VIOLATION], 1);
+    expect_int("capture", model.violation_capture[1], 32'h8004_0102);
+    cfg.port_enable[NUM_OUTPUTS + 1] = 1'b0;
+    expect_int("disabled output", model.evaluate(1, 4, header, fanout), FATE_DROP);
+    expect_int("disabled output count", model.counter[1][CNT_DISABLED_OUTPUT], 1);
+    cfg.port_enable[4] = 1'b0;
+    expect_int("disabled input", model.evaluate(1, 4, header, fanout), FATE_DROP);
+    expect_int("disabled input count", model.counter[1][CNT_DISABLED_INPUT], 2);
+    cfg.port_enable = '1;
+    header.crc ^= 8'h80;
+    expect_int("bad CRC", model.evaluate(3, 4, header, fanout), FATE_DROP);
+    expect_int("CRC count", model.crc_input[3][4], 1);
+    header.bitmap = 16'h0006;
+    header = seal_header(header);
+    expect_int("two bits", model.evaluate(1, 4, header, fanout), FATE_DROP);
+    header.bitmap = 16'h1000;
+    header = seal_header(header);
+    expect_int("high bit", model.evaluate(1, 4, header, fanout), FATE_DROP);
+    expect_int("malformed count", model.counter[1][CNT_MALFORMED], 2);
+
+    // Smooth WRR over rows 0 and 1 with weights 1 and 2: 1, 0, 1, 1, 0, 1
+    begin
+      rdg_ingress_model links[2];
+      int picks[$];
+      cfg.subport_mode[0] = 0;
+      cfg.weight[0][0] = 1;
+      cfg.weight[0][1] = 2;
+      model.eg_waiting[0] = 0;
+      cfg.eg_limit[0][0] = 255;
+      for (int row = 0; row < 2; row++) begin
+        rdg_cell item = new();
+        item.input_port = row;
+        item.port = 0;
+        item.cls = 0;
+        item.subport = 0;
+        repeat (8) model.enqueue_cell(0, item, 1);
+      end
+      repeat (6) begin
+        choice_t choice = model.decide(0);
+        picks.push_back(choice.row);
+        model.advance_arbiter(0, choice.dest, choice.cls, choice.row);
+      end
+      if (picks != '{1, 0, 1, 1, 0, 1}) tb_error($sformatf("WRR order %p", picks));
+    end
+
+    if (error_count == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors", error_count);
+    $finish;
+  endtask
+
+  initial run_all();
+endmodule
