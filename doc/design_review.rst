@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. Each row
 below is a fault they could show, the fix now in the design, and the test or
-run that covers it. A row marked "not yet covered" has no test that shows it
+run that covers it. The names are tests in the test list unless a model run
+is named. Where part of a row is "not yet covered", no test shows that part
 yet.
 
 First review
@@ -27,35 +28,38 @@ First review
      - Last-cell flag in flops beside the non-empty flag; the decision clears
        non-empty when last-cell is set, and the bank refreshes last-cell
        before the next decision.
-     - not yet covered
+     - oarb_single_queue_full, qm_bank_one_queue, review_one_cell_queue;
+       queue bank model (make model)
    * - 2
      - Sub-port mode with only SP0 and SP1 loaded: the SP2 and SP3 turns pass
        to an empty multicast destination and the output is at most 75% busy.
      - serious
      - The SP, MC pattern is a priority order; a turn with nothing eligible
        goes to the next destination that has something.
-     - not yet covered
+     - oarb_rotation_full, review_rotation, review_rotation_one
    * - 3
      - Bits of draining outputs are filtered, so cells sent under valid
        credits during a mode change are lost.
      - serious
      - Only disabled outputs are filtered; a draining output stays enabled
        until its drain applies.
-     - not yet covered
+     - hdr_rx_full (an enabled output is never filtered); the mode change
+       under load is not yet covered, because the drain sequencer is not
+       built
    * - 4
      - A multicast whose only bit is a disabled output allocates nothing and
        returns no credit, so the row's multicast credits leak away.
      - serious
      - A good multicast with an empty filtered fan-out counts as one immediate
        release of its row.
-     - not yet covered
+     - hdr_rx_full, mcam_full, chip_mc_disabled, review_mc_disabled_only
    * - 5
      - Rows with different multicast areas share one output limit, so a row
        with a large multicast area is granted more credits than its
        sub-port area holds.
      - serious
      - A domain's limit is the smaller of the output's limit and its area.
-     - not yet covered
+     - review_mixed_areas, chip_uc_mc_areas
    * - 6
      - A mode change reloads the multicast egress credit while copies sit in
        the egress buffer, and the buffer overflows; the same after a reset
@@ -63,7 +67,8 @@ First review
      - serious
      - A mode change reloads only the unicast areas; at enable the tracker
        waits for every area to report empty.
-     - not yet covered
+     - ecrd_enable_full (no credit until every area reports empty); the mode
+       change is not yet covered
    * - 7
      - A port with a dead line card (no egress credit) never drains, and every
        later drain waits behind it; a lost egress field at limit 1 stops a
@@ -71,21 +76,24 @@ First review
      - serious
      - A disable flushes its queues; egress reports carry running totals; a
        drain has a time-out.
-     - not yet covered
+     - ecrd_lost_full (lost report healed at limit 1); the flush and the
+       time-out are not yet covered
    * - 8
      - A double error fences a crosspoint, but allocation still pops its
        corrupted free list and can hand out a live location.
      - serious
      - The fence stops allocation too; a drain reinitializes the crosspoint
        and counts the lost cells.
-     - not yet covered
+     - qm_bank_errors (a double error fences allocation); the reinitializing
+       drain is not yet covered
    * - 9
      - A header with a bad CRC, or an exchange record dropped on a parity
        error, loses credits for good; at limit 1 the domain stops.
      - serious
      - SEC-DED on exchange records; a CRC error starts a resync; updates carry
        running totals and are refreshed.
-     - not yet covered
+     - fcx_full (every single error corrected), review_lost_update; the CRC
+       resync fails in chip_err_crc (known issue)
    * - 10
      - With the credit limit equal to a round trip that excludes the core, the
        core holds each credit two more slots, so an output is at most 97%
@@ -93,20 +101,23 @@ First review
      - serious
      - The round trip is the whole loop including the core's two slots, as in
        the reference paper.
-     - not yet covered
+     - chip_uc_perm_rtt2, chip_uc_perm_rtt32, review_perm_rtt2,
+       review_perm_rtt32 (core share 2 slots, busy at least 99.5%); a round
+       trip of 64 needs the full size and is not yet run
    * - 11
      - The phase counter restarts at reset, so the first strobe after every
        reset is out of phase and raises an error.
      - minor
      - The first strobe after reset aligns silently; headers are ignored until
        it has.
-     - not yet covered
+     - hdr_rx_full_timer, chip_err_slot_phase, review_first_strobe
    * - 12
      - At the layout size the bank arrays become about 235,000 flops.
      - minor
      - The RAM wrapper maps the link and pointer arrays to register-file
        macros at every size.
-     - not yet covered
+     - common_ram_32x40, common_ram_40x60 (the layout-size memories map to
+       macros); the layout cell count is not yet measured
 
 Second review
 -------------
@@ -128,7 +139,9 @@ Second review
      - serious
      - One refresh turn every ``REFRESH_PERIOD`` slots; revokes and their
        repeats go ahead of credit updates; the drain time covers the bound.
-     - not yet covered
+     - icrd_full_group1 (refresh turns ahead of revokes, revokes ahead of
+       changed domains), review_lost_update; credit protocol model cases 3
+       and 4 (make model)
    * - 14
      - Records for a foreign input were serialized over a slot, so the credit
        left a slot late and a flow from input 0 to output 16 at limit 2 and
@@ -137,21 +150,23 @@ Second review
      - Every record of a slot goes in parallel on one wide exchange bus at
        phase 5, and the clock-by-clock budget (architecture, "Slot and
        phases") meets the egress header of the next slot.
-     - not yet covered
+     - review_perm_rtt2 (every flow through the exchange, core share 2 slots,
+       busy 100%)
    * - 15
      - A drain that times out leaves its domains revoked, and the port stays
        without credit after the stalled egress recovers.
      - serious
      - An aborted drain grants each affected domain its old limit minus its
        occupancy, as a resync does.
-     - not yet covered (drain sequencer not built)
+     - credit protocol model case 2 (make model); not yet covered in RTL,
+       because the drain sequencer is not built
    * - 16
      - A port cannot be disabled while other inputs keep sending multicast to
        it, because new copies arrive as fast as the flush removes them.
      - serious
      - From the start of the flush the output's bit is cleared from arriving
        multicast headers, with the immediate-release rule.
-     - not yet covered (drain sequencer and multicast manager not built)
+     - not yet covered; the drain sequencer is not built
    * - 17
      - An egress interface that reports its five areas in turn lengthens the
        egress credit loop, so a permutation at egress limit 64 reaches only
@@ -159,4 +174,5 @@ Second review
      - serious
      - The egress interface reports changed areas first and refreshes in one
        slot of every 1,024.
-     - not yet covered
+     - review_egress_loop2, review_egress_loop64 (busy 99.9% with the egress
+       limit equal to the egress loop)
