@@ -39,6 +39,12 @@ TEST_OF_UNIT = {
     "fcx": "fcx_full",
     "csr": "csr_full",
     "rtl/common/rdg_ram_1r1w.sv": "common_ram_40x60",
+    "rtl/common/rdg_secded_enc.sv": "common_secded",
+    "rtl/common/rdg_secded_dec.sv": "common_secded",
+    "rtl/common/rdg_crc.sv": "common_crc",
+    "rtl/common/rdg_find_first.sv": "common_arb",
+    "rtl/common/rdg_rr_arb.sv": "common_arb",
+    "rtl/common/rdg_popcount.sv": "common_arb",
 }
 
 SKIP_START = re.compile(
