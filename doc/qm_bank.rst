@@ -18,6 +18,16 @@ In port mode a unicast cell joins queue (0, class) and counts in area 0,
 whatever sub-port its header carries, because the arbiter serves only sub-port
 0 there. A departure decrements the area of its queue.
 
+The bank works from registered copies of the sub-port mode and of each row's
+unicast size and area size, one clock behind ``subport_mode_i`` and
+``mc_area_i``. Both inputs reach every bank of a column or a row, and with the
+copies the allocation starts at a local register and a compare instead of
+behind that broadcast. The clock of delay is never seen, because the inputs
+change only while the crosspoint is idle (in a drain, or before traffic).
+Assertions check that no unicast arrival, departure or decision of the bank
+meets a copy that is still one clock behind. The fresh pointer's base address
+is still taken from ``mc_area_i`` directly.
+
 Memories
 --------
 
@@ -230,8 +240,8 @@ phase_i                 in     logic [SLOT_CYCLES-1:0]                      one-
 aligned_i               in     logic                                        slot timer aligned
 arrival_i               in     arrival_t [NUM_INPUTS-1:0]                   valid during phase 7
 mc_alloc_i              in     mc_alloc_t [NUM_INPUTS-1:0]                  valid during phase 7
-subport_mode_i          in     port_mode_e [NUM_OUTPUTS-1:0]
-mc_area_i               in     logic [NUM_INPUTS-1:0][COUNT_W-1:0]          M_i
+subport_mode_i          in     port_mode_e [NUM_OUTPUTS-1:0]                changes only while idle
+mc_area_i               in     logic [NUM_INPUTS-1:0][COUNT_W-1:0]          M_i, changes only while idle
 decision_i              in     decision_t [NUM_OUTPUTS-1:0]                 valid during phase 4
 reinit_i                in     logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]      during phase 7, one clock
 scrub_enable_i          in     logic
@@ -299,6 +309,6 @@ bank errors (chip test)         173 injections (2 double, 63 into free-list push
                                 single reports, 2 double reports, 8 reinits
 bank reset (chip test)          10 resets in mid-traffic
 one queue                       500 cells, one dequeue in every slot after the first
-unit synthesis, full size       8,105 cells, 975 registers, 3 macros; met at 1.875 ns with
-                                about 720 ps to spare in a build for speed
+unit synthesis, full size       8,199 cells, 1,040 registers, 3 macros; met at 1.875 ns with
+                                about 765 ps to spare in a build for speed
 =============================== ==============================================================

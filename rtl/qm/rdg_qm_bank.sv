@@ -71,6 +71,32 @@ module rdg_qm_bank
   assign init_done_o = init_done_q;
   assign active = init_done_q && aligned_i;
 
+  // Copies of the configuration
+  // The sub-port mode and the multicast areas change only while the crosspoint is idle
+  // (in a drain, or before traffic), so the bank works from registered copies one clock
+  // late. Their broadcast to every bank of a column or row then ends at these flops, and
+  // the allocation starts at a local register and a compare.
+  port_mode_e                        port_mode_q;
+  logic [BANK_ROWS-1:0][COUNT_W-1:0] unicast_size_d, unicast_size_q;
+  logic [BANK_ROWS-1:0][COUNT_W-1:0] area_size_d, area_size_q;
+
+  for (genvar row = 0; row < BANK_ROWS; row++) begin : g_size
+    assign unicast_size_d[row] = COUNT_W'(XP_DEPTH) - mc_area_i[row];
+    assign area_size_d[row] = area_size(subport_mode_i, mc_area_i[row]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_mode_q    <= MODE_PORT;
+      unicast_size_q <= '0;
+      area_size_q    <= '0;
+    end else begin
+      port_mode_q    <= subport_mode_i;
+      unicast_size_q <= unicast_size_d;
+      area_size_q    <= area_size_d;
+    end
+  end
+
   // Flag of one queue; an index past the last queue reads zero
   function automatic logic flag_of(logic [XP_QUEUES-1:0] flags, logic [QUEUE_W-1:0] queue);
     logic flag;
@@ -245,7 +271,7 @@ module rdg_qm_bank
     assign uc_request[row] = here && arrival_i[row].cell_type == CELL_UNICAST;
     assign mc_request[row] = here && arrival_i[row].cell_type == CELL_MULTICAST
                           && mc_alloc_i[row].valid;
-    assign uc_subport[row] = (subport_mode_i == MODE_SUBPORT) ? arrival_i[row].subport : '0;
+    assign uc_subport[row] = (port_mode_q == MODE_SUBPORT) ? arrival_i[row].subport : '0;
     assign mc_grant[row] = alloc && mc_request[row] && !closed[row];
     assign arrival_mc_queue[row] = mc_queue(arrival_i[row].cls);
     assign arrival_uc_queue[row] = uc_queue(uc_subport[row], arrival_i[row].cls);
@@ -274,8 +300,10 @@ module rdg_qm_bank
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .alloc_i          (alloc),
-      .subport_mode_i   (subport_mode_i),
+      .subport_mode_i   (port_mode_q),
       .mc_area_i        (mc_area_i),
+      .unicast_size_i   (unicast_size_q),
+      .area_size_i      (area_size_q),
       .fence_i          (closed),
       .reinit_i         (reinit_i),
       .occupancy_o      (occupancy),
@@ -309,7 +337,7 @@ module rdg_qm_bank
   logic [ SUBPORT_W-1:0] decide_subport;
 
   assign decide_row = decision_i.row[BANK_ROW_W-1:0];
-  assign decide_subport = (subport_mode_i == MODE_SUBPORT) ? decision_i.subport : '0;
+  assign decide_subport = (port_mode_q == MODE_SUBPORT) ? decision_i.subport : '0;
   assign decide_mc_queue = mc_queue(decision_i.cls);
   assign decide_uc_queue = uc_queue(decide_subport, decision_i.cls);
   assign decide_queue = (decision_i.cell_type == CELL_MULTICAST) ? decide_mc_queue
@@ -800,6 +828,25 @@ module rdg_qm_bank
   assign last_cell_read = deq_ptr_data && dec_valid_q && dec_last_q && !ptr_double[dec_row_q];
   assign enqueue_meets_dequeue = deq_ptr_data && dec_valid_q && enq_valid_q[dec_row_q]
                               && enq_queue_q[dec_row_q] == dec_queue_q;
+
+  // Nothing uses the configuration in the clock its copy is stale
+  logic                 mode_settling;
+  logic [BANK_ROWS-1:0] size_settling;
+  logic [BANK_ROWS-1:0] uc_open_request;
+
+  assign mode_settling = subport_mode_i != port_mode_q;
+  assign uc_open_request = {BANK_ROWS{alloc}} & uc_request & ~closed;
+
+  `RDG_ASSERT(a_mode_idle,
+              mode_settling |-> uc_open_request == '0 && !departure_push
+                                && !(decide_here && decision_i.cell_type == CELL_UNICAST),
+              clk_i, rst_ni)
+
+  for (genvar row = 0; row < BANK_ROWS; row++) begin : g_size_check
+    assign size_settling[row] = unicast_size_d[row] != unicast_size_q[row]
+                             || area_size_d[row] != area_size_q[row];
+    `RDG_ASSERT(a_size_idle, size_settling[row] |-> !uc_open_request[row], clk_i, rst_ni)
+  end
 
   `RDG_ASSERT(a_decision_nonempty, decide_here |-> decide, clk_i, rst_ni)
   `RDG_ASSERT(a_phase_onehot, active |-> $onehot(phase_i), clk_i, rst_ni)

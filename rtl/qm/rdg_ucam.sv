@@ -5,6 +5,7 @@
 // bank prefetches the link of the free head every slot, so a pop at phase 7 needs no
 // memory read. Departures push at phase 7 after that phase's allocations, and the area
 // counters see them only from the next slot on. A reinit empties the crosspoint's pool.
+// The mode and the area sizes come from the bank's registered copies of the configuration.
 
 `include "rdg_assert.svh"
 
@@ -16,6 +17,8 @@ module rdg_ucam
     input  logic                                       alloc_i,
     input  port_mode_e                                 subport_mode_i,
     input  logic       [ BANK_ROWS-1:0][  COUNT_W-1:0] mc_area_i,
+    input  logic       [ BANK_ROWS-1:0][  COUNT_W-1:0] unicast_size_i,
+    input  logic       [ BANK_ROWS-1:0][  COUNT_W-1:0] area_size_i,
     input  logic       [ BANK_ROWS-1:0]                fence_i,
     input  logic       [ BANK_ROWS-1:0]                reinit_i,
     output logic       [ BANK_ROWS-1:0][  COUNT_W+1:0] occupancy_o,
@@ -45,8 +48,6 @@ module rdg_ucam
   logic [BANK_ROWS-1:0][COUNT_W-1:0] fresh_used_q, fresh_used_d;
   logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] occupancy_q, occupancy_d;
 
-  logic [BANK_ROWS-1:0][COUNT_W-1:0] unicast_size;
-  logic [BANK_ROWS-1:0][COUNT_W-1:0] size_of_area;
   logic [BANK_ROWS-1:0][SUBPORT_W-1:0] area;
   logic [BANK_ROWS-1:0] area_full;
   logic [BANK_ROWS-1:0] fresh_left;
@@ -58,11 +59,9 @@ module rdg_ucam
 
   // Allocation
   for (genvar row = 0; row < BANK_ROWS; row++) begin : g_alloc
-    assign unicast_size[row] = COUNT_W'(XP_DEPTH) - mc_area_i[row];
-    assign size_of_area[row] = area_size(subport_mode_i, mc_area_i[row]);
     assign area[row] = (subport_mode_i == MODE_SUBPORT) ? request_subport_i[row] : '0;
-    assign area_full[row] = occupancy_q[row][area[row]] >= size_of_area[row];
-    assign fresh_left[row] = fresh_used_q[row] < unicast_size[row];
+    assign area_full[row] = occupancy_q[row][area[row]] >= area_size_i[row];
+    assign fresh_left[row] = fresh_used_q[row] < unicast_size_i[row];
 
     assign grant_o[row] = alloc_i && request_i[row] && !fence_i[row] && !area_full[row];
     assign violation_o[row] = alloc_i && request_i[row] && !fence_i[row] && area_full[row];
