@@ -744,7 +744,8 @@ between units and the phase in which each is valid, so that the units can be
 built and tested apart. The types are in ``rdg_pkg``. Every unit gets
 ``clk_i``, ``rst_ni``, the one-hot phase ``phase_i[7:0]`` and ``aligned_i``
 from ``rdg_slot_timer``. A record "valid during phase k" comes from a
-register and is read at the clock edge that ends phase k.
+register and is read at the clock edge that ends phase k. While the instance
+is unaligned every record between units is zero.
 
 =================== ==================== ======================= ============= ==========================
 from                to                   record                  valid during  content
