@@ -745,7 +745,7 @@ built and tested apart. The types are in ``rdg_pkg``. Every unit gets
 ``clk_i``, ``rst_ni``, the one-hot phase ``phase_i[7:0]`` and ``aligned_i``
 from ``rdg_slot_timer``. A record "valid during phase k" comes from a
 register and is read at the clock edge that ends phase k. While the instance
-is unaligned every record between units is zero.
+is unaligned the valid bit of every record between units is low.
 
 =================== ==================== ======================= ============= ==========================
 from                to                   record                  valid during  content
