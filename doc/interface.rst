@@ -446,8 +446,8 @@ until the multi-layer scheduler is built (``CLASS_MODE`` and
 ``CLASS_MIN_BW`` hold its settings). The crosspoint is picked among the
 eligible crosspoints of that destination and class by a smooth weighted
 round robin over ``WRR_WEIGHT`` (1 to 255), kept per output and destination
-in signed values that saturate at twice the largest weight sum (which a
-constant eligible set never reaches):
+in signed values that saturate at plus or minus ``2 * NUM_INPUTS * 255`` (which
+a constant eligible set never reaches):
 every eligible crosspoint adds its weight to its current value, the largest
 current value wins (lowest row on a tie), and the winner subtracts the sum of
 the eligible weights. After a warm-up, the shares of saturated crosspoints over a window follow
@@ -488,7 +488,8 @@ request at a time, in order. Other ports keep running at full rate.
    normally.
 4. Apply the new setting, reset the affected fresh pointers, free lists and
    counters, and grant the new limits. A resync skips step 3 and grants the
-   limit minus the occupancy.
+   limit minus the occupancy. A resync of port p covers the domains of row p
+   and of column p (when this instance owns output p).
 
 A drain that passes ``DRAIN_TIMEOUT`` slots in step 3 is aborted: the old
 setting stays, each affected domain is granted its old limit minus its

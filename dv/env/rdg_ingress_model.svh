@@ -192,7 +192,7 @@ class rdg_ingress_model;
           end
         end
         if (in_burst) begin
-          if (queued < queue_cap * 8)
+          if (queued < queue_cap)
             enqueue_unicast(burst_port, burst_subport, burst_class);
           if (rng.chance(1000000 / mean_burst)) in_burst = 0;
         end

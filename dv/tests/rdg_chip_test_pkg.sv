@@ -357,6 +357,8 @@ package rdg_chip_test_pkg;
       for (int port = 0; port < NUM_PORTS; port++) plan.uc_limit[port] = plan_area(port);
       bring_up();
       set_sources(SOURCE_BURSTY, 900000, 0, NUM_CLASSES - 1);
+      // a deep input queue, so that slow destinations do not hold back the load
+      for (int row = 0; row < NUM_INPUTS; row++) env.ingress[row].queue_cap = 256;
       env.sources_on = 1;
       env.wait_slots(500);
       begin
