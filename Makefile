@@ -87,7 +87,7 @@ endef
 LINT_CHECKS = $(foreach build,$(BUILDS),--check lint/$(build) '$(call lint_cmd,$(build))')
 ELAB_CHECKS = $(foreach build,$(BUILDS),--check elab/$(build) '$(call elab_cmd,$(build))')
 
-.PHONY: ci lint test elab model mutants mutant-draw check-tools clean
+.PHONY: ci lint test elab model mutants mutant-draw mutant-proofs check-tools clean
 
 ci:
 	@rm -rf $(BUILD_DIR)/mutants/base
@@ -113,7 +113,7 @@ model:
 # A unit joins CI_MUTANT_UNITS once its own tests pass.
 MUTANT_TABLE ?= dv/mutants.tsv
 export MUTANT_TABLE
-CI_MUTANT_UNITS :=
+CI_MUTANT_UNITS := common,hdr_rx,dsc,ehb,mcam,qm,oarb,ecrd,icrd,fcx,csr
 UNITS ?=
 COUNT ?=
 mutant_ids = $(shell awk -F'\t' -v units=',$(1),' \
@@ -125,6 +125,10 @@ mutants:
 	@test -f $(MUTANT_TABLE) || { echo "error: $(MUTANT_TABLE) is missing"; exit 1; }
 	@rm -rf $(BUILD_DIR)/mutants/base
 	@$(RUNNER) --show-last-line $(call mutant_checks,$(UNITS))
+
+# Equivalence proofs of the mutants that no test can kill, outside CI
+mutant-proofs:
+	@EQY_BUILD=$(BUILD_DIR)/eqy bash dv/mutants/eqy/proofs.sh
 
 mutant-draw:
 	@$(if $(and $(UNITS),$(COUNT)),,echo "error: give UNITS and COUNT, for example make mutant-draw UNITS=common COUNT=4"; exit 1)

@@ -272,11 +272,42 @@ module tb_rdg_fcx;
     end
   end
 
+  // No error count from reset until the first exchange is received
+  // The check runs at the falling edge, so that a reset taken at the rising edge has settled.
+  bit received = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) received <= 1'b0;
+    else if (aligned && phase[PH_XCH_IN]) received <= 1'b1;
+  end
+
+  always @(negedge clk) begin
+    if (cycles > 0 && !received && (single_error !== '0 || double_error !== '0)) begin
+      fail($sformatf("error counts %0d/%0d %s", single_error, double_error,
+                     rst_n ? "before the first exchange after reset" : "in reset"));
+    end
+  end
+
   // Phase counter
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) phase <= 8'd1;
     else phase <= {phase[SLOT_CYCLES-2:0], phase[SLOT_CYCLES-1]};
   end
+
+  task automatic reset_and_align();
+    flip_t none[$];
+    rst_n = 1'b0;
+    aligned = 1'b0;
+    repeat (3) @(negedge clk);
+    if (xch_out !== '0 || records_out !== '0 || single_error !== '0 || double_error !== '0) begin
+      fail("outputs not idle in reset");
+    end
+    rst_n = 1'b1;
+    run_slot(none, 1'b1);
+    aligned = 1'b1;
+    run_slot(none, 1'b0);
+    repeat (20) run_slot(none, 1'b1);
+  endtask
 
   initial begin
     flip_t flips[$];
@@ -365,20 +396,24 @@ module tb_rdg_fcx;
       end
     end
 
+    // Reset in the clock that shows the error counts of a slot
+    // The slot is not checked, because its counts are cut off by the reset.
+    flips.delete();
+    flip.peer = 0;
+    flip.record = 0;
+    flip.bit_index = 0;
+    flips.push_back(flip);
+    flip.bit_index = 1;
+    flips.push_back(flip);
+    flip.peer = 1;
+    flips.push_back(flip);
+    run_slot(flips, 1'b0);
+    #0.5;
+    reset_and_align();
+
     // Reset in mid-slot, then the instance is unaligned until the slot timer aligns again
     repeat ($urandom_range(1, 7)) @(negedge clk);
-    rst_n = 1'b0;
-    aligned = 1'b0;
-    repeat (3) @(negedge clk);
-    if (xch_out !== '0 || records_out !== '0 || single_error !== '0 || double_error !== '0) begin
-      fail("outputs not idle in reset");
-    end
-    rst_n = 1'b1;
-    flips.delete();
-    run_slot(flips, 1'b1);
-    aligned = 1'b1;
-    run_slot(flips, 1'b0);
-    repeat (20) run_slot(flips, 1'b1);
+    reset_and_align();
 
     repeat (16) @(negedge clk);
     if (single_total == 0 || double_total == 0) fail("no errors were injected");

@@ -408,6 +408,7 @@ module tb_rdg_icrd;
   task automatic check_own_ctrl(ctrl_record_t c);
     int unsigned d;
     if (c.kind == CTRL_NONE) return;
+    if (!init_done) fail($sformatf("control record of kind %0d before the init sweep ended", c.kind));
     if (c.kind != CTRL_GRANT || c.scope != SCOPE_DOMAIN) begin
       fail($sformatf("walker sent kind %0d scope %0d", c.kind, c.scope));
       return;
@@ -880,9 +881,11 @@ module tb_rdg_icrd;
     input_enable = random_rows(60);
     for (int unsigned l = 0; l < NO; l++) input_enable[local_input_row(l)] = 1'b1;
     for (int unsigned o = 0; o < NO; o++) output_enable[o] = $urandom_range(0, 3) != 0;
+    // The sweep outlasts the drain time here, so that a domain taken as live before the
+    // sweep ends would be granted inside it.
     repeat (2) run_slot();
     align_next = 1;
-    repeat (2) run_slot();
+    repeat (drain_time + 6) run_slot();
     if (own_grants != 0) fail("grant before the init sweep ended");
     init_done = 1'b1;
     note_event();

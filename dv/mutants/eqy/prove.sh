@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# usage: prove.sh ID HARNESS "FILES" NOMATCH... ; run from the repository root
+set -euo pipefail
+id=$1; harness=$2; files=$3; shift 3
+root=$(pwd)
+dir=${EQY_BUILD:-build/eqy}/$id
+rm -rf $dir; mkdir -p $dir/gate
+row=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' dv/mutants.tsv)
+IFS=$'\t' read -r _ unit file line kind old new test <<<"$row"
+export MUTANT_LINE=$line MUTANT_OLD=$old MUTANT_NEW=$new
+awk 'NR==ENVIRON["MUTANT_LINE"] { t=$0; sub(/^[ \t]+/,"",t); sub(/[ \t]+$/,"",t); if (t!=ENVIRON["MUTANT_OLD"]) { print "line mismatch" > "/dev/stderr"; exit 3 } match($0,/^[ \t]*/); $0=substr($0,1,RLENGTH) ENVIRON["MUTANT_NEW"] } {print}' $file > $dir/gate/$(basename $file)
+diff $file $dir/gate/$(basename $file) || true
+if [ -f dv/mutants/eqy/$id.gate.py ]; then python3 dv/mutants/eqy/$id.gate.py $dir/gate/$(basename $file); diff $file $dir/gate/$(basename $file) || true; fi
+gold_files=""; gate_files=""
+for f in $files; do
+  gold_files="$gold_files $root/$f"
+  if [ "$f" = "$file" ]; then gate_files="$gate_files $root/$dir/gate/$(basename $f)"; else gate_files="$gate_files $root/$f"; fi
+done
+read_opts="-D SYNTHESIS -D RDG_SIZE_CHIPTEST -I $root/rtl/common --top eq_harness"
+{
+  echo "[gold]"
+  echo "read_slang $read_opts $gold_files $root/dv/mutants/eqy/$harness"
+  echo "prep -top eq_harness"
+  echo "flatten"
+  echo "opt_clean"
+  echo
+  echo "[gate]"
+  echo "read_slang $read_opts $gate_files $root/dv/mutants/eqy/$harness"
+  echo "prep -top eq_harness"
+  echo "flatten"
+  echo "opt_clean"
+  echo
+  echo "[match *]"
+  if [ -n "${MATCH:-}" ]; then echo "nodefault"; fi
+  for n in "$@"; do echo "gold-nomatch $n"; done
+  if [ -n "${MATCH:-}" ]; then echo "gold-match $MATCH"; fi
+  echo
+  echo "[strategy pdr]"
+  echo "use sby"
+  echo "engine abc pdr"
+  echo "depth 20"
+} > $dir/$id.eqy
+cd $dir && timeout 1200 eqy -f -j 8 $id.eqy
