@@ -93,6 +93,7 @@ synth_table = $(PYTHON) tools/synth_summary.py --table $(SYNTH_DIR)/$(2).tsv \
   $(foreach run,$(1),--run $(run):$(syn.$(run).top):$(or $(syn.$(run).defines),full):$(SYNTH_DIR)/$(run))
 
 define synth_check_tools
+case "$(abspath $(SYNTH_DIR))" in $(abspath syn)|$(abspath syn)/*) echo "error: SYNTH_DIR must not be the constraints folder syn/"; exit 1;; esac; \
 command -v gatesyn >/dev/null || { echo "error: gatesyn is not on PATH"; exit 1; }; \
 test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set, so the ASAP7 Liberty files cannot be found"; exit 1; }
 endef

@@ -98,10 +98,10 @@ def collect(name, top, size, folder):
 
     log_path = folder / "synth.log"
     log = read(log_path)
-    wns = estimate(log, log_path)
-    start, end, path_slack, depth = estimate_path(folder / "estimate.txt", top)
-    if abs(path_slack - wns) > 1.0:
-        raise RunError(f"latest path slack {path_slack} differs from FLOW-040 slack {wns}")
+    rounded = estimate(log, log_path)
+    start, end, wns, depth = estimate_path(folder / "estimate.txt", top)
+    if abs(wns - rounded) > 1.0:
+        raise RunError(f"latest path slack {wns} differs from FLOW-040 slack {rounded}")
 
     cells_path = folder / "cells.txt"
     macros = sum(int(count) for count in re.findall(r"^\s+(\d+)\s+[\d.]+\s+fakeregfile_\S+$",
@@ -153,7 +153,7 @@ def main():
         state = "MISSED " if row["wns_ps"] < 0 else ""
         note = " (clock relaxed, FLOW-042)" if row["relaxed"] == "yes" else ""
         print(f"{row['run']:<12} {row['size']:<16} {row['cells']:>8} {row['registers']:>7} "
-              f"{row['macros']:>6} {row['area_um2']:>10.1f} {row['wns_ps']:>7.0f} "
+              f"{row['macros']:>6} {row['area_um2']:>10.1f} {row['wns_ps']:>7.1f} "
               f"{row['netlist_wns_ps']:>8.0f} {row['speed_spare_ps']:>5} {row['depth']:>5}  "
               f"{state}{row['start']} -> {row['end']}{note}")
     for name, reason in failures:
