@@ -60,6 +60,31 @@ Design limits found
      - At ``REFRESH_PERIOD`` 1,024 and 260 domains, a lost update is healed
        within 266,240 slots (about 4 ms) in the worst case.
 
+   * - Layout-size timing
+     - ``make synth_layout`` misses 1.875 ns by 0.03 ps (estimate). The path
+       starts at the read-tile register of the tiled pointer memory in
+       ``rdg_ram_1r1w``, one flop that drives 61 loads. A copy of that
+       register per part of the read word would recover most of it. The full
+       size meets by 47 ps (``make synth``).
+   * - Layout, equivalence, hold
+     - ``make pnr`` and the equivalence check of a routed netlist are not
+       built or run, so hold and the fast corner are not timed yet.
+   * - Reads past an array's end
+     - The elaboration check and synthesis warn of possible reads past the
+       end of padded tables in ``rdg_icrd_input``, ``rdg_icrd_grant`` and
+       ``rdg_csr``. Each read is guarded in the RTL, but no assertion shows
+       that the index stays in range.
+   * - Chip-level gaps
+     - Memory double-bit errors (fence, ``FENCE`` registers) and egress
+       overflow are tested in the unit testbenches only. Exchange SEC-DED
+       errors cannot be reached from the chip's pins and are tested in the
+       exchange's own testbench. Line and branch coverage is not measured.
+   * - Core share under load
+     - With several changed domains on one input, one update per slot means
+       a credit can wait up to a dozen slots in the coalescer (seen in
+       ``chip_uc_bursty``). The two-slot share holds for a single changed
+       domain, as the specification states.
+
 Tests that fail
 ---------------
 
@@ -72,3 +97,13 @@ Tests that fail
    * - chip_err_crc
      - A header CRC error starts no resync, because the drain sequencer is
        not built (case dv/cases/fail_1.txt).
+
+Mutants that survive
+--------------------
+
+Thirty mutants (deliberate one-line test bugs in copies of the RTL, listed in
+``dv/mutants.tsv``) run in CI. Four survive and are listed in
+``dv/known_failures.txt``. Three (m007, m023, m024) are proven equivalent by
+``make mutant-proofs``. One (m030) is waived as equivalent without a proof:
+the register it changes is loaded in phase 5 together with the valid flag
+that gates its only use in phase 7.
