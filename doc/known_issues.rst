@@ -71,9 +71,10 @@ Design limits found
        built or run, so hold and the fast corner are not timed yet.
    * - Reads past an array's end
      - The elaboration check and synthesis warn of possible reads past the
-       end of padded tables in ``rdg_icrd_input``, ``rdg_icrd_grant`` and
-       ``rdg_csr``. Each read is guarded in the RTL, but no assertion shows
-       that the index stays in range.
+       end of tables in ``rdg_icrd_input``, ``rdg_icrd_grant`` and
+       ``rdg_csr``. The tables are padded to the index range, but no assertion
+       shows that the index stays in range, and the warnings were not
+       examined further.
    * - Chip-level gaps
      - Memory double-bit errors (fence, ``FENCE`` registers) and egress
        overflow are tested in the unit testbenches only. Exchange SEC-DED
