@@ -3,7 +3,6 @@
 module rdg_chip_tb;
   import rdg_pkg::*;
   import rdg_tb_pkg::*;
-  import rdg_chip_test_pkg::*;
 
   logic clk = 1'b0;
 
@@ -48,15 +47,22 @@ module rdg_chip_tb;
     bus.retrieve_cmd[0].valid |-> bus.egress_valid[0])
     else $error("retrieve command of port 0 without item valid");
 
+  // Tests of the design review cases have a package of their own
   initial begin
-    rdg_chip_test test;
+    rdg_chip_test_pkg::rdg_chip_test chip_test;
+    rdg_review_test_pkg::rdg_review_test review_test;
     string name;
     longint unsigned seed;
     if (!$value$plusargs("test=%s", name)) name = "chip_uc_directed";
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom();
     void'($value$plusargs("error_limit=%d", error_print_limit));
     $display("seed %0d", seed);
-    test = new(bus, seed);
-    test.run(name);
+    if (name.substr(0, 6) == "review_") begin
+      review_test = new(bus, seed);
+      review_test.run(name);
+    end else begin
+      chip_test = new(bus, seed);
+      chip_test.run(name);
+    end
   end
 endmodule

@@ -1,8 +1,0 @@
-+define+RDG_SIZE_CHIPTEST
--f rtl/macros.f
--f rtl/rdg_chip.f
-+incdir+dv/env
-dv/env/rdg_chip_if.sv
-dv/env/rdg_tb_pkg.sv
-dv/tests/rdg_review_test_pkg.sv
-dv/tests/rdg_review_tb.sv
