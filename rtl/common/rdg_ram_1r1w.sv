@@ -52,6 +52,8 @@ module rdg_ram_1r1w #(
   localparam int unsigned TileSelWidth = (DepthTiles > 1) ? $clog2(DepthTiles) : 1;
   localparam int unsigned TiledAddrWidth = MacroAddrWidth + TileSelWidth;
   localparam int unsigned PaddedWidth = WidthTiles * MacroBits;
+  localparam int unsigned ReadPartBits = 16;
+  localparam int unsigned ReadParts = (WIDTH + ReadPartBits - 1) / ReadPartBits;
 
   // Field mask expanded to bits
   logic [WIDTH-1:0] wr_bit_mask;
@@ -154,7 +156,6 @@ module rdg_ram_1r1w #(
     logic [TiledAddrWidth-1:0] wr_tiled_addr;
     logic [  TileSelWidth-1:0] rd_tile;
     logic [  TileSelWidth-1:0] wr_tile;
-    logic [  TileSelWidth-1:0] rd_tile_q;
     logic [MacroAddrWidth-1:0] rd_word;
     logic [MacroAddrWidth-1:0] wr_word;
     logic [   PaddedWidth-1:0] wr_padded_data;
@@ -175,12 +176,6 @@ module rdg_ram_1r1w #(
     assign wr_word = wr_tiled_addr[MacroAddrWidth-1:0];
     assign wr_padded_data = PaddedWidth'(macro_wr_data);
     assign wr_padded_mask = PaddedWidth'(macro_wr_bit_mask);
-
-    always_ff @(posedge clk_i) begin
-      if (rd_en_i) begin
-        rd_tile_q <= rd_tile;
-      end
-    end
 
     logic [ DepthTiles-1:0] tile_rd_en;
     logic [ DepthTiles-1:0] tile_wr_en;
@@ -239,38 +234,64 @@ module rdg_ram_1r1w #(
       end
     end
 
-    // Merge the buffer over the macro word
-    logic [PaddedWidth-1:0] macro_rd_data;
-    logic [      WIDTH-1:0] pending_bit_mask;
-    logic                   pending_hit_q;
+    // Tile select
+    // Deeper arrays keep one select register for every ReadPartBits bits of the word, because
+    // a single one drove the whole word and started the slowest read path. The copies carry
+    // keep so that synthesis does not join them again.
+    logic [WIDTH-1:0] macro_rd_data;
 
     // Select codes past the last tile read zero, so the netlist matches the RTL there
     for (genvar tile = DepthTiles; tile < (1 << TileSelWidth); tile++) begin : g_no_tile
       assign tile_rd_data[tile] = '0;
     end
 
-    assign macro_rd_data = tile_rd_data[rd_tile_q];
+    if (DepthTiles > 1) begin : g_tile_select
+      for (genvar part = 0; part < ReadParts; part++) begin : g_part
+        localparam int unsigned Low = part * ReadPartBits;
+        localparam int unsigned Bits = (WIDTH - Low < ReadPartBits) ? WIDTH - Low : ReadPartBits;
+
+        (* keep *) logic [TileSelWidth-1:0] rd_tile_q;
+
+        always_ff @(posedge clk_i) begin
+          if (rd_en_i) begin
+            rd_tile_q <= rd_tile;
+          end
+        end
+
+        assign macro_rd_data[Low+:Bits] = tile_rd_data[rd_tile_q][Low+:Bits];
+      end
+    end else begin : g_one_tile
+      assign macro_rd_data = tile_rd_data[0][WIDTH-1:0];
+    end
 
     if (PaddedWidth > WIDTH) begin : g_pad
-      logic unused_pad_bits;
-      assign unused_pad_bits = ^macro_rd_data[PaddedWidth-1:WIDTH];
+      logic [DepthTiles-1:0] unused_pad_bits;
+      for (genvar tile = 0; tile < DepthTiles; tile++) begin : g_tile
+        assign unused_pad_bits[tile] = ^tile_rd_data[tile][PaddedWidth-1:WIDTH];
+      end
     end
+
+    // Merge the buffer over the macro word
+    // The hit is kept per field with the buffer's mask already applied, so that each
+    // register drives one field of the merge and no mask gate sits behind it.
+    logic [NumFields-1:0] pending_hit_q;
+    logic [    WIDTH-1:0] pending_bit_mask;
 
     always_ff @(posedge clk_i) begin
       if (rd_en_i) begin
-        pending_hit_q <= pending_valid_d && (pending_addr_d == rd_addr_i);
+        pending_hit_q <= pending_mask_d
+                       & {NumFields{pending_valid_d && (pending_addr_d == rd_addr_i)}};
       end
     end
 
     always_comb begin
       for (int field = 0; field < NumFields; field++) begin
-        pending_bit_mask[field*FIELD_WIDTH+:FIELD_WIDTH] =
-            {FIELD_WIDTH{pending_hit_q && pending_mask_q[field]}};
+        pending_bit_mask[field*FIELD_WIDTH+:FIELD_WIDTH] = {FIELD_WIDTH{pending_hit_q[field]}};
       end
     end
 
     assign array_rd_data = (pending_data_q & pending_bit_mask)
-                         | (macro_rd_data[WIDTH-1:0] & ~pending_bit_mask);
+                         | (macro_rd_data & ~pending_bit_mask);
 
     // The macro never sees a read and a write of one word in the same cycle
     `RDG_ASSERT(a_macro_no_collision, !(rd_en_i && macro_wr_en && rd_addr_i == macro_wr_addr),
