@@ -60,12 +60,6 @@ Design limits found
      - At ``REFRESH_PERIOD`` 1,024 and 260 domains, a lost update is healed
        within 266,240 slots (about 4 ms) in the worst case.
 
-   * - Layout-size timing
-     - ``make synth_layout`` misses 1.875 ns by 0.03 ps (estimate). The path
-       starts at the read-tile register of the tiled pointer memory in
-       ``rdg_ram_1r1w``, one flop that drives 61 loads. A copy of that
-       register per part of the read word would recover most of it. The full
-       size meets by 47 ps (``make synth``).
    * - Layout, equivalence, hold
      - ``make pnr`` and the equivalence check of a routed netlist are not
        built or run, so hold and the fast corner are not timed yet.
