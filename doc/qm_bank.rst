@@ -245,7 +245,7 @@ mc_area_i               in     logic [NUM_INPUTS-1:0][COUNT_W-1:0]          M_i,
 decision_i              in     decision_t [NUM_OUTPUTS-1:0]                 valid during phase 4
 reinit_i                in     logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]      during phase 7, one clock
 scrub_enable_i          in     logic
-inject_i                in     qm_inject_t                                  held until inject_done_o
+inject_i                in     inject_t                                     held until inject_done_o
 inject_done_o           out    logic                                        one clock after the flipped write
 init_done_o             out    logic                                        init sweep finished
 nonempty_o              out    logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]      flops, read at phase 0

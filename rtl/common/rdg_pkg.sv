@@ -261,6 +261,21 @@ package rdg_pkg;
     logic [ADDR_W:0]       word;
   } ram_error_t;
 
+  // Queue banks: bank b * NUM_OUTPUTS + o serves rows 4b to 4b+3 of output o
+  localparam int unsigned NUM_BANKS = NUM_BANK_GROUPS * NUM_OUTPUTS;
+  localparam int unsigned INJECT_BANK_W = 8;
+  localparam int unsigned INJECT_BIT_W = 8;
+
+  // Error injection: flips bit_index (and the bit above it for a double error) in every
+  // field of the chosen bank's next write to the chosen memory
+  typedef struct packed {
+    logic                     arm;
+    logic                     pointer_ram;
+    logic                     double_error;
+    logic [INJECT_BANK_W-1:0] bank;
+    logic [INJECT_BIT_W-1:0]  bit_index;
+  } inject_t;
+
   // Sub-port mode of an output
   typedef enum logic {
     MODE_PORT    = 1'b0,

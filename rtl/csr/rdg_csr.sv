@@ -44,8 +44,8 @@ module rdg_csr
   input  logic        [ NUM_INPUTS-1:0]                         accepted_i,
   input  logic        [NUM_OUTPUTS-1:0]                         departure_i,
   input  logic        [NUM_OUTPUTS-1:0]                         egress_overflow_i,
-  input  logic        [  RAM_BANKS-1:0]                         ram_single_i,
-  input  ram_error_t  [  RAM_BANKS-1:0]                         ram_double_i,
+  input  logic        [  NUM_BANKS-1:0]                         ram_single_i,
+  input  ram_error_t  [  NUM_BANKS-1:0]                         ram_double_i,
   input  logic        [XCH_ERROR_W-1:0]                         xch_single_i,
   input  logic        [XCH_ERROR_W-1:0]                         xch_double_i,
   input  logic                                                  slot_phase_error_i,
@@ -65,7 +65,7 @@ module rdg_csr
   output logic        [DRAIN_TIME_W-1:0]                        drain_time_o,
   output logic        [23:0]                                    drain_timeout_o,
   output logic                                                  scrub_enable_o,
-  output err_inject_t                                           err_inject_o,
+  output inject_t                                           err_inject_o,
   output logic        [ NUM_INPUTS-1:0][COUNT_W-1:0]            mc_area_o,
   output logic        [ NUM_INPUTS-1:0][LIMIT_W-1:0]            mc_limit_o,
   output logic        [NUM_OUTPUTS-1:0][LIMIT_W-1:0]            uc_limit_o,
@@ -212,10 +212,10 @@ module rdg_csr
   // Double memory errors: the lowest bank of the clock and the count
   // Two registered levels of 16 banks each, so the wide search never meets an input port.
   localparam int unsigned BankGroup = 16;
-  localparam int unsigned BankGroups = (RAM_BANKS + BankGroup - 1) / BankGroup;
+  localparam int unsigned BankGroups = (NUM_BANKS + BankGroup - 1) / BankGroup;
   localparam int unsigned BankPad = BankGroups * BankGroup;
   localparam int unsigned GroupCountW = $clog2(BankGroup + 1);
-  localparam int unsigned BankCountW = $clog2(RAM_BANKS + 1);
+  localparam int unsigned BankCountW = $clog2(NUM_BANKS + 1);
 
   ram_error_t [BankPad-1:0]                      ram_double_pad;
   ram_error_t [BankGroups-1:0]                   group_pick_q;
@@ -305,7 +305,7 @@ module rdg_csr
   logic [ NUM_INPUTS-1:0] accepted_q;
   logic [NUM_OUTPUTS-1:0] departure_q;
   logic [NUM_OUTPUTS-1:0] egress_overflow_q;
-  logic [  RAM_BANKS-1:0] ram_single_q;
+  logic [  NUM_BANKS-1:0] ram_single_q;
   ram_error_t             ram_double_q;
   logic [BankCountW-1:0]  ram_double_count_q;
   logic [XCH_ERROR_W-1:0] xch_single_q;

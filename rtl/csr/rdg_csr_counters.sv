@@ -21,8 +21,8 @@ module rdg_csr_counters
   input  logic [ NUM_INPUTS-1:0]                 fence_drop_i,
   input  logic [NUM_OUTPUTS-1:0]                 ecf_error_i,
   input  logic [NUM_OUTPUTS-1:0]                 egress_overflow_i,
-  input  logic [  RAM_BANKS-1:0]                 ram_single_i,
-  input  logic [$clog2(RAM_BANKS+1)-1:0]        ram_double_i,
+  input  logic [  NUM_BANKS-1:0]                 ram_single_i,
+  input  logic [$clog2(NUM_BANKS+1)-1:0]        ram_double_i,
   input  logic [XCH_ERROR_W-1:0]                 xch_single_i,
   input  logic [XCH_ERROR_W-1:0]                 xch_double_i,
   input  logic                                   slot_phase_error_i,
@@ -39,7 +39,7 @@ module rdg_csr_counters
 
   localparam int unsigned InputCountW = $clog2(NUM_INPUTS + 1);
   localparam int unsigned OutputCountW = $clog2(NUM_OUTPUTS + 1);
-  localparam int unsigned BankCountW = $clog2(RAM_BANKS + 1);
+  localparam int unsigned BankCountW = $clog2(NUM_BANKS + 1);
 
   // Population counts
   logic [NUM_COUNTERS-1:0][COUNTER_INC_W-1:0] inc;
@@ -76,7 +76,7 @@ module rdg_csr_counters
     .in_i   (egress_overflow_i),
     .count_o(egress_overflow_count)
   );
-  rdg_popcount #(.N(RAM_BANKS)) u_ram_single (.in_i(ram_single_i), .count_o(ram_single_count));
+  rdg_popcount #(.N(NUM_BANKS)) u_ram_single (.in_i(ram_single_i), .count_o(ram_single_count));
   rdg_popcount #(.N(NUM_INPUTS)) u_mc_empty (.in_i(mc_empty_i), .count_o(mc_empty_count));
   rdg_popcount #(.N(NUM_INPUTS)) u_accepted (.in_i(accepted_i), .count_o(accepted_count));
   rdg_popcount #(.N(NUM_OUTPUTS)) u_departure (.in_i(departure_i), .count_o(departure_count));

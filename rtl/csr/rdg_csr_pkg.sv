@@ -88,18 +88,6 @@ package rdg_csr_pkg;
     NUM_IRQS
   } irq_e;
 
-  // Queue banks that report corrected memory errors
-  localparam int unsigned RAM_BANKS = NUM_BANK_GROUPS * NUM_OUTPUTS;
-
-  // Error injection into one bank write
-  typedef struct packed {
-    logic       arm;
-    logic       pointer_ram;
-    logic       double_error;
-    logic [7:0] bank;
-    logic [7:0] bit_index;
-  } err_inject_t;
-
   // verilator lint_on UNUSEDPARAM
 
 endpackage

@@ -23,7 +23,7 @@ module rdg_qm
     input  decision_t  [NUM_OUTPUTS-1:0]                                decision_i,
     input  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                reinit_i,
     input  logic                                                        scrub_enable_i,
-    input  qm_inject_t                                                  inject_i,
+    input  inject_t                                                  inject_i,
     output logic                                                        inject_done_o,
     output logic                                                        init_done_o,
     output logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty_o,

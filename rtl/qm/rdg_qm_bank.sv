@@ -28,7 +28,7 @@ module rdg_qm_bank
     input  decision_t                                   decision_i,
     input  logic       [  BANK_ROWS-1:0]                reinit_i,
     input  logic                                        scrub_enable_i,
-    input  qm_inject_t                                  inject_i,
+    input  inject_t                                  inject_i,
     output logic                                        inject_done_o,
     output logic                                        init_done_o,
     output logic       [  BANK_ROWS-1:0][XP_QUEUES-1:0] nonempty_o,

@@ -10,7 +10,7 @@ module rdg_qm_inject
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
-    input  qm_inject_t                             inject_i,
+    input  inject_t                             inject_i,
     output logic                                   inject_done_o,
     input  logic                                   link_wr_en_i,
     input  logic       [            BANK_ROWS-1:0] link_wr_mask_i,

@@ -54,8 +54,7 @@ module rdg_cicq
   logic [23:0] drain_timeout;
   // verilator lint_on UNUSEDSIGNAL
   logic scrub_enable;
-  err_inject_t err_inject;
-  qm_inject_t qm_inject;
+  inject_t err_inject;
   logic [NUM_INPUTS-1:0][COUNT_W-1:0] mc_area;
   logic [NUM_INPUTS-1:0][LIMIT_W-1:0] mc_limit;
   logic [NUM_OUTPUTS-1:0][LIMIT_W-1:0] uc_limit;
@@ -184,8 +183,6 @@ module rdg_cicq
     end
   end
 
-  assign qm_inject = qm_inject_t'(err_inject);
-
   rdg_hdr_rx u_hdr_rx (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -239,7 +236,7 @@ module rdg_cicq
     .decision_i    (decision),
     .reinit_i      ('0),
     .scrub_enable_i(scrub_enable),
-    .inject_i      (qm_inject),
+    .inject_i      (err_inject),
     .inject_done_o (inject_done),
     .init_done_o   (init_done),
     .nonempty_o    (nonempty),

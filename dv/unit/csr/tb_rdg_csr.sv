@@ -57,7 +57,7 @@ module tb_rdg_csr;
   logic        [DRAIN_TIME_W-1:0]                         drain_time;
   logic        [23:0]                                     drain_timeout;
   logic                                                   scrub_enable;
-  err_inject_t                                            err_inject;
+  inject_t                                            err_inject;
   logic        [ NUM_INPUTS-1:0][COUNT_W-1:0]             mc_area;
   logic        [ NUM_INPUTS-1:0][LIMIT_W-1:0]             mc_limit;
   logic        [NUM_OUTPUTS-1:0][LIMIT_W-1:0]             uc_limit;

@@ -30,7 +30,7 @@ module tb_qm_bank;
   logic       [  BANK_ROWS-1:0]                reinit;
   logic       [    COUNT_W+1:0]                cells_lost;
   logic                                        scrub_enable;
-  qm_inject_t                                  inject;
+  inject_t                                  inject;
   logic                                        inject_done;
   logic                                        init_done;
   logic       [  BANK_ROWS-1:0][XP_QUEUES-1:0] nonempty;
@@ -447,7 +447,7 @@ module tb_qm_bank;
         ) >= 2 && random_percent() < 5) begin
       // The push of this departure is the next link write, so the flip lands in a
       // free-list word
-      qm_inject_t request;
+      inject_t request;
       request = '0;
       request.arm = 1'b1;
       request.bank = INJECT_BANK_W'(BANK);
@@ -458,7 +458,7 @@ module tb_qm_bank;
       inject_busy = 1'b1;
       free_list_injections++;
     end else if (!inject_busy && cycle >= next_injection) begin
-      qm_inject_t request;
+      inject_t request;
       request = '0;
       request.arm = 1'b1;
       request.bank = INJECT_BANK_W'(BANK);
