@@ -399,7 +399,7 @@ check decides:
 5. Malformed (a bitmap bit at or above ``NUM_OUTPUTS``, or a unicast with
    other than one bitmap bit set): dropped, ``CNT_MALFORMED``.
 6. Bitmap bits of disabled outputs are cleared, and a header that loses a
-   bit counts once in ``CNT_DISABLED_OUTPUT``. A draining output is still enabled. A unicast
+   bit counts once in ``CNT_DISABLED_OUTPUT``. A draining output is still enabled until its flush starts. A unicast
    left with no bit is dropped. A multicast left with no bit counts as an
    immediate release of its row and ``CNT_MC_EMPTY``.
 7. A cell whose domain has not been granted since its port was enabled
@@ -468,35 +468,137 @@ is set. A field with a bad check or an invalid area is dropped and counted in
 Drain and resync
 ----------------
 
-Software asks for a sub-port mode change, a multicast area resize, a port
-enable change or a resync through ``DRAIN_REQ``. The drain sequencer runs one
-request at a time, in order. Other ports keep running at full rate.
+Settings that change the partition of a crosspoint or the live domains go
+through the drain sequencer: a sub-port mode change of an output, a
+multicast area resize of a row, a port enable change and a credit resync.
+Software asks for one by writing ``DRAIN_REQ``, and a header CRC error asks
+for a resync of its input. The sequencer runs one request at a time, and the
+ports and crosspoints that a request does not concern keep running at full
+rate.
 
-1. Freeze and revoke the affected domains. A mode change of output o affects
-   the unicast domains of column o. A resize of input i's multicast area
-   affects every domain of row i in this instance. A port disable affects
-   its row and its column.
-2. Wait ``DRAIN_TIME`` slots, so that no cell sent under the old credits is
-   still on its way and the revokes have reached the interfaces.
-3. For a mode change or a resize, wait until the affected queues are empty
-   and, for a mode change, until the output's unicast egress credits are
-   back at their limits. For a disable, flush instead: the output takes one
-   cell per slot from its queues and discards it (no retrieve command, no
-   egress credit), and from the start of the flush the output's bit is
-   cleared from arriving multicast headers, with the immediate-release rule
-   when the fan-out becomes empty. Cells of the row in other columns depart
-   normally.
-4. Apply the new setting, reset the affected fresh pointers, free lists and
-   counters, and grant the new limits. A resync skips step 3 and grants the
-   limit minus the occupancy. A resync of port p covers the domains of row p
-   and of column p (when this instance owns output p).
+Requests
+~~~~~~~~
 
-A drain that passes ``DRAIN_TIMEOUT`` slots in step 3 is aborted: the old
-setting stays, each affected domain is granted its old limit minus its
-occupancy (as a resync), ``CNT_DRAIN_ABORT`` counts, ``IRQ_STATUS.DRAIN_ABORT``
-is set, and the next request runs. A header CRC error queues a resync of the
-input's domains in this group, unless a resync of that input is already
-queued or running.
+A write of ``DRAIN_REQ`` queues the request (operation, global port p,
+value) in a queue of ``DRAIN_QUEUE_DEPTH`` (8) entries. A write with an
+operation outside 1 to 4, a port at or above ``NUM_PORTS``, a resize value
+above ``MC_AREA_MAX`` or a full queue completes with ``pslverr_o`` high and
+queues nothing. A header CRC error on input i marks a hardware resync of
+input i as pending, unless one is already pending or running for that input.
+When the sequencer is free it starts, at phase 0 of the next slot, the
+lowest pending hardware resync, or else the oldest queued request. A second
+request for a port that is draining waits its turn and is then judged
+against the settings as they are when it starts.
+
+The port p of a request names row p of this instance and, when this
+instance owns output port p, its local output o = p - g * NUM_OUTPUTS
+(column o). A request that changes nothing (a mode or area equal to the
+current one, an enable of an enabled port, a mode change of a port this
+instance does not own) completes in the slot in which it starts, with no
+revoke. A mode change of a disabled output and a resize of a disabled input
+apply in the slot in which they start, with no revoke and no grant, and an
+enable applies in the slot in which it starts, after which the grants follow
+the enable rule of the credit protocol (a wait of ``DRAIN_TIME`` slots, then
+one grant per slot).
+
+=========== ====================================== ==================================
+operation   affected domains (revoked in step 1)   crosspoints covered
+=========== ====================================== ==================================
+1 mode      unicast domains of output o            column o, unicast queues only
+2 resize    every domain of row p                  row p
+3 disable   every domain of row p, and the         row p and column o
+            unicast domains of output o
+4 resync    as for a disable                       row p and column o
+=========== ====================================== ==================================
+
+A mode change takes ``value[0]`` as the new mode, a resize takes ``value``
+as the new ``MC_AREA[p]``, and an enable change takes ``value[0]`` as the new
+enable of port p (0 disables it). A resync ignores ``value``.
+
+Steps
+~~~~~
+
+A request that starts in slot S0 runs these steps. The slots are fixed so
+that a reference model can follow them.
+
+1. Revoke. The revoke of row p (scope input) is the control record of slot
+   S0, and the revoke of output o (scope output) is that of slot S0 + 1, or of
+   S0 when the row is not affected. Grants wait while the sequencer sends a
+   revoke.
+2. Wait ``DRAIN_TIME`` slots. Step 3 starts in slot S1 = S0 + ``DRAIN_TIME``.
+3. Empty (mode change, resize, disable). At phase 0 of every slot from S1 on
+   the sequencer checks that every covered queue is empty or its crosspoint
+   is fenced, and for a mode change that every unicast egress area of output
+   o has credit equal to its limit (every sent cell reported freed). For a
+   disable, output o flushes from slot S1: each slot it takes one cell from
+   its eligible queues, ignoring egress credit, and discards it (no retrieve
+   command, an idle egress header, no egress credit used), and from the
+   header slot S1 on the bit of output o is cleared from arriving headers as
+   for a disabled output, with the immediate-release rule when a multicast
+   fan-out becomes empty. Cells of row p in other columns depart normally.
+   A resync skips this step.
+4. Apply, in slot A: A = E + 2, where E is the first slot from S1 whose check
+   passed (A = S1 for a resync). At phase 0 of slot A the new setting goes
+   to its register (``SUBPORT_MODE``, ``MC_AREA`` or ``PORT_EN``), a mode
+   change makes the unicast egress areas of output o wait again for an empty
+   report as after an enable, and the flush ends. At phase 7 of slot A the
+   covered crosspoints are reinitialized: for a resize and a disable every
+   covered crosspoint, and for a mode change and a resync the fenced ones
+   only. A reinitialized crosspoint has empty queues, its fence cleared, its
+   free list empty, its fresh pointer at ``MC_AREA[i]`` and its area counts
+   at zero, and its bit is cleared from every multicast address of the row
+   (an address that loses its last bit is released as by a departure). Its
+   queued cells count in ``CNT_CELLS_LOST`` when it was fenced.
+5. Grant. From slot A + 1 every affected domain that is live under the new
+   settings gets a grant of its limit minus its occupancy, one per slot, in
+   a free order (after a disable none is live). The request completes in
+   the slot of its last grant, or in slot A when there is none:
+   ``IRQ_STATUS.DRAIN_DONE`` is set, and the next request can start in the
+   following slot.
+
+A drain that has not passed its check by slot S1 + ``DRAIN_TIMEOUT`` is
+aborted in that slot: the flush ends, the old setting stays, no crosspoint
+is reinitialized, and from the next slot every affected live domain is
+granted its limit minus its occupancy as in step 5. ``CNT_DRAIN_ABORT``
+counts, ``IRQ_STATUS.DRAIN_ABORT`` and ``DRAIN_STATUS.ABORTED`` are set, and
+traffic resumes under the old setting without software help.
+
+A reset in the middle of a drain ends it with the rest of the instance: the
+queue and pending resyncs are cleared, every register takes its reset value
+and every domain is frozen as after any reset.
+
+Across the four instances
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each instance drains only its own crosspoints and domains, so software
+writes a request to every instance that holds state of the port:
+
+* a mode change of output port p: the instance that owns p;
+* a resize of row p: every instance whose ``MC_AREA[p]`` changes;
+* a disable, an enable and a resync of port p: all four instances (each
+  covers row p, and the owner also column p).
+
+The instances run their drains independently. A port counts as disabled
+once all four have applied the disable.
+
+Direct writes
+~~~~~~~~~~~~~
+
+A write to ``SUBPORT_MODE`` changes the bit of a disabled local output at
+once and leaves the bits of enabled outputs unchanged. A write to
+``MC_AREA[i]`` takes effect at once while input i is disabled and is ignored
+while it is enabled. A write to ``PORT_EN`` enables the ports whose bits it
+sets, at once, and leaves enabled ports enabled: a port is disabled only
+through ``DRAIN_REQ``. These registers read their current live values.
+
+Drain time
+~~~~~~~~~~
+
+The revokes of a drain reach the interface within ``REVOKE_REPEATS``
+egress headers of its port, and the drain time must also cover the cells
+already sent, so ``DRAIN_TIME`` must follow the rule of the credit protocol
+above. Within the window between a revoke and its grant the interface holds
+no credit of the domain, and the credit invariant is restored by the grant.
 
 Requests that meet
 ------------------
@@ -611,8 +713,11 @@ offset name                access reset        fields
 0x024  DRAIN_TIMEOUT       RW     0x10000      [23:0] slots
 0x028  DRAIN_REQ           RW     0            [2:0] operation (1 mode change, 2 multicast
                                                resize, 3 enable change, 4 resync), [13:8]
-                                               port, [23:16] value; a write queues it
-0x02C  DRAIN_STATUS        RO     0            [0] busy, [1] last aborted, [15:8] queued
+                                               port, [23:16] value; a write queues it and
+                                               reads back the last request queued
+0x02C  DRAIN_STATUS        RO     0            [0] busy (a request running), [1] the last
+                                               finished request was aborted, [15:8] requests
+                                               queued, [16] a hardware resync pending
 0x030  SCRUB_CTRL          RW     1            [0] scrubber enabled
 0x034  ERR_INJECT          RW     0            [0] arm, [1] pointer memory, [2] double,
                                                [15:8] bank, [23:16] bit; flips bits of the
@@ -683,11 +788,10 @@ offset name                access reset fields
                                         (o * NUM_INPUTS + i) of the table
 ====== =================== ====== ===== =============================================
 
-``sh`` marks a shadowed register. ``SUBPORT_MODE``, ``MC_AREA`` and the
-disabling of a port take effect through the drain sequencer. A write to
-``SUBPORT_MODE`` or ``MC_AREA`` while the ports concerned are disabled and
-have never carried traffic since reset takes effect at once, and the fresh
-pointers of row i start at the new ``MC_AREA[i]``.
+``sh`` marks a shadowed register. ``SUBPORT_MODE``, ``MC_AREA`` and
+``PORT_EN`` change through the drain sequencer, and directly only as
+described under Direct writes above. A direct change of ``MC_AREA[i]``
+moves the fresh pointers of row i to the new area.
 
 The C register header for software is ``sw/rdg_regs.h``.
 
@@ -778,6 +882,34 @@ rdg_ehb             ports                egress headers          3
 rdg_csr             all units            configuration           every clock   live copies
 all units           rdg_csr              event vectors           one clock     one bit per event and
                                                                                unit index, counted
+rdg_csr             rdg_drain            drain_req_t             one clock     a DRAIN_REQ write that
+                                                                               was accepted
+rdg_drain           rdg_csr              drain_req_t (apply)     0             new setting of one port
+                                                                               for its live register
+rdg_drain           rdg_csr              done, abort             one clock     request finished
+rdg_drain           rdg_csr              status                  every clock   DRAIN_STATUS fields,
+                                                                               queue full
+rdg_hdr_rx          rdg_drain            crc_error [NUM_INPUTS]  one clock     as to rdg_csr
+rdg_drain           rdg_icrd             drain_scope_t (revoke)  0             control record of the
+                                                                               slot
+rdg_drain           rdg_icrd             drain_scope_t (grant)   0 (slot A)    live domains of the set
+                                                                               to grant from slot A + 1
+rdg_icrd            rdg_drain            grant_busy              every clock   grants outstanding
+rdg_drain           rdg_oarb, rdg_hdr_rx flush [NUM_OUTPUTS]     every clock   changes at the start of
+                                                                               phase 0
+rdg_drain           rdg_qm, rdg_mcam     reinit [o][i]           7 (slot A)    crosspoints to
+                                                                               reinitialize
+rdg_drain           rdg_ecrd             reload [NUM_OUTPUTS]    0 (slot A)    unicast areas wait for
+                                                                               an empty report
+rdg_ecrd            rdg_drain            uc_idle [NUM_OUTPUTS]   every clock   every unicast area at its
+                                                                               limit
+rdg_qm              rdg_drain            nonempty, fence         every clock   as to rdg_oarb
+rdg_icrd            rdg_qm, rdg_mcam     occ_query_t             0             crosspoint to look up
+rdg_qm              rdg_icrd             occupancy [4]           3             unicast area counts of the
+                                                                               crosspoint
+rdg_mcam            rdg_icrd             occupancy               3             live addresses of the row
+rdg_qm              rdg_csr              cells_lost [NUM_BANKS]  one clock     cells of fenced
+                                                                               crosspoints reinitialized
 =================== ==================== ======================= ============= ==========================
 
 The queue manager clears the non-empty flag of the decided queue at the end
@@ -793,3 +925,21 @@ Multicast records of a departure in slot u go on the exchange in slot u + 1
 (``rdg_mcam`` hands them to ``rdg_icrd`` during phase 4 of slot u + 1), and
 immediate releases found at phase 7 of slot t go on the exchange in slot
 t + 1.
+
+A decision with ``discard`` set comes from a flush. The queue manager
+dequeues the cell and frees its location, the multicast address manager
+clears its fan-out bit and the ingress credit manager makes its record as
+for any departure, but the egress credit tracker does not count it, the
+data-slice command unit gives no retrieve command and the egress header
+builder sends an idle header. The top gives the header receiver
+``output_enable & ~flush`` as the output enables.
+
+The occupancy lookup answers with the counts before the departures of the
+slot. The unicast areas are the crosspoint's area counters (area 0 alone in
+port mode). The multicast count is the row's live addresses, where an
+address whose release record goes on the exchange in this slot or earlier
+counts as free. A grant sent in slot u is the domain's limit minus that
+occupancy, plus one when the decision of slot u of the same output departs
+from the same unicast domain, so that it equals the limit minus the
+occupancy after the departures of slot u.
+

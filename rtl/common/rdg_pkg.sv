@@ -157,8 +157,11 @@ package rdg_pkg;
   } egress_report_t;
 
   // Arbiter decision, per output, valid during PH_DECISION
+  // A discarded decision comes from a flush: the cell is dequeued and freed, but it gets no
+  // retrieve command, no egress header and uses no egress credit.
   typedef struct packed {
     logic                  valid;
+    logic                  discard;
     cell_type_e            cell_type;
     logic [INPUT_W-1:0]    row;
     logic [SUBPORT_W-1:0]  subport;
@@ -168,6 +171,7 @@ package rdg_pkg;
   // Dequeue result, per output, valid during PH_DEQUEUE of the decision slot
   typedef struct packed {
     logic                  valid;
+    logic                  discard;
     cell_type_e            cell_type;
     logic [INPUT_W-1:0]    row;
     logic [SUBPORT_W-1:0]  subport;
@@ -275,6 +279,41 @@ package rdg_pkg;
     logic [INJECT_BANK_W-1:0] bank;
     logic [INJECT_BIT_W-1:0]  bit_index;
   } inject_t;
+
+  // Drain requests, written through DRAIN_REQ or raised by a header CRC error. The same
+  // record carries an applied setting from the drain sequencer back to the registers.
+  typedef enum logic [2:0] {
+    DRAIN_NONE   = 3'd0,
+    DRAIN_MODE   = 3'd1,
+    DRAIN_RESIZE = 3'd2,
+    DRAIN_ENABLE = 3'd3,
+    DRAIN_RESYNC = 3'd4
+  } drain_op_e;
+
+  typedef struct packed {
+    logic                valid;
+    drain_op_e           op;
+    logic [PORT_W-1:0]   port;
+    logic [7:0]          value;
+  } drain_req_t;
+
+  // A set of domains for a revoke or a grant: SCOPE_OUTPUT names the unicast domains of
+  // local output output_index, SCOPE_INPUT every domain of row in this group
+  typedef struct packed {
+    logic                  valid;
+    ctrl_scope_e           scope;
+    logic [INPUT_W-1:0]    row;
+    logic [OUTPUT_W-1:0]   output_index;
+  } drain_scope_t;
+
+  // Occupancy lookup of one crosspoint (unicast areas) and of its row's multicast pool
+  typedef struct packed {
+    logic                  valid;
+    logic [INPUT_W-1:0]    row;
+    logic [OUTPUT_W-1:0]   output_index;
+  } occ_query_t;
+
+  localparam int unsigned DRAIN_QUEUE_DEPTH = 8;
 
   // Sub-port mode of an output
   typedef enum logic {
