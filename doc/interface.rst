@@ -547,8 +547,10 @@ that a reference model can follow them.
    only. A reinitialized crosspoint has empty queues, its fence cleared, its
    free list empty, its fresh pointer at ``MC_AREA[i]`` and its area counts
    at zero, and its bit is cleared from every multicast address of the row
-   (an address that loses its last bit is released as by a departure). Its
-   queued cells count in ``CNT_CELLS_LOST`` when it was fenced.
+   (an address that loses its last bit is released as by a departure, and
+   when one slot releases several addresses of a row, their records may go
+   out over the following slots). Its queued cells count in
+   ``CNT_CELLS_LOST`` when it was fenced.
 5. Grant. From slot A + 1 every affected domain that is live under the new
    settings gets a grant of its limit minus its occupancy, one per slot, in
    a free order (after a disable none is live). The request completes in
