@@ -45,28 +45,54 @@
 /* COMMIT */
 #define RDG_COMMIT_GO                 0x00000001u
 
+/*
+ * PORT_EN_LO and PORT_EN_HI (bit p is port p), SUBPORT_MODE (bit o is local
+ * output o) and MC_AREA(i) read their live values. They change through
+ * DRAIN_REQ. Directly, a PORT_EN write only enables the ports whose bits it
+ * sets, a SUBPORT_MODE write changes only the bits of disabled outputs, and an
+ * MC_AREA(i) write takes effect only while input i is disabled.
+ */
+
 /* REFRESH_PERIOD, DRAIN_TIME, DRAIN_TIMEOUT */
 #define RDG_REFRESH_PERIOD_MASK       0x0000FFFFu
 #define RDG_DRAIN_TIME_MASK           0x000FFFFFu
 #define RDG_DRAIN_TIMEOUT_MASK        0x00FFFFFFu
+#define RDG_REFRESH_PERIOD_RESET      1024u
+#define RDG_DRAIN_TIME_RESET          1024u
+#define RDG_DRAIN_TIMEOUT_RESET       0x00010000u
 
-/* DRAIN_REQ */
+/*
+ * DRAIN_REQ: a write queues one request for the drain sequencer. A write whose
+ * operation is not 1 to 4, whose port is at or above NUM_PORTS, whose resize
+ * value is above MC_AREA_MAX, or that finds the queue full completes with an
+ * APB error and queues nothing. A read returns the last request queued.
+ * Mode change and enable change take bit 0 of the value (mode 1 is sub-port
+ * mode, enable 0 disables the port), a resize takes the new MC_AREA of the
+ * row, and a resync ignores the value.
+ */
 #define RDG_DRAIN_REQ_OP_SHIFT        0
 #define RDG_DRAIN_REQ_OP_MASK         0x00000007u
 #define RDG_DRAIN_REQ_PORT_SHIFT      8
 #define RDG_DRAIN_REQ_PORT_MASK       0x00003F00u
 #define RDG_DRAIN_REQ_VALUE_SHIFT     16
 #define RDG_DRAIN_REQ_VALUE_MASK      0x00FF0000u
+#define RDG_DRAIN_REQ_MASK            0x00FF3F07u
 #define RDG_DRAIN_OP_MODE_CHANGE      1u
 #define RDG_DRAIN_OP_MC_RESIZE        2u
 #define RDG_DRAIN_OP_ENABLE_CHANGE    3u
 #define RDG_DRAIN_OP_RESYNC           4u
+#define RDG_DRAIN_QUEUE_DEPTH         8u
+#define RDG_DRAIN_REQ_WORD(op, port, value) \
+  ((((unsigned)(op) << RDG_DRAIN_REQ_OP_SHIFT) & RDG_DRAIN_REQ_OP_MASK) | \
+   (((unsigned)(port) << RDG_DRAIN_REQ_PORT_SHIFT) & RDG_DRAIN_REQ_PORT_MASK) | \
+   (((unsigned)(value) << RDG_DRAIN_REQ_VALUE_SHIFT) & RDG_DRAIN_REQ_VALUE_MASK))
 
-/* DRAIN_STATUS */
+/* DRAIN_STATUS, read only */
 #define RDG_DRAIN_STATUS_BUSY         0x00000001u
 #define RDG_DRAIN_STATUS_ABORTED      0x00000002u
 #define RDG_DRAIN_STATUS_QUEUED_SHIFT 8
 #define RDG_DRAIN_STATUS_QUEUED_MASK  0x0000FF00u
+#define RDG_DRAIN_STATUS_RESYNC_PENDING 0x00010000u
 
 /* SCRUB_CTRL */
 #define RDG_SCRUB_CTRL_ENABLE         0x00000001u
@@ -100,6 +126,7 @@
 #define RDG_VIOLATION_OUTPUT_MASK     0x00000F00u
 #define RDG_VIOLATION_AREA_SHIFT      0
 #define RDG_VIOLATION_AREA_MASK       0x00000007u
+#define RDG_VIOLATION_AREA_MULTICAST  4u
 
 /* RAM_ERROR_CAPTURE */
 #define RDG_RAM_ERROR_VALID           0x80000000u

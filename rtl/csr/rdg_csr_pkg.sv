@@ -70,6 +70,87 @@ package rdg_csr_pkg;
     NUM_COUNTERS
   } counter_e;
 
+  // DRAIN_REQ and DRAIN_STATUS words
+  typedef struct packed {
+    logic [7:0] reserved_high;
+    logic [7:0] value;
+    logic [1:0] reserved_port;
+    logic [5:0] port;
+    logic [4:0] reserved_op;
+    logic [2:0] op;
+  } drain_req_word_t;
+
+  localparam int unsigned DRAIN_COUNT_W = $clog2(DRAIN_QUEUE_DEPTH + 1);
+
+  typedef struct packed {
+    logic [14:0] reserved_high;
+    logic        resync_pending;
+    logic [7:0]  queued;
+    logic [5:0]  reserved_low;
+    logic        aborted;
+    logic        busy;
+  } drain_status_word_t;
+
+  // Table decode. A row or output index is exactly as wide as its table, whose length is
+  // a power of two, and the counter table is padded to its index, so no index passes an
+  // end. The hit says whether the word lies in the table.
+  localparam int unsigned COUNTER_INDEX_W = $clog2(NUM_COUNTERS);
+
+  // Each decode looks at part of the address only.
+  // verilator lint_off UNUSEDSIGNAL
+
+  function automatic logic counter_hit(logic [15:2] a);
+    return a[15:8] == REG_COUNTERS[15:8] && 32'(a[7:2]) < 32'(NUM_COUNTERS);
+  endfunction
+
+  function automatic logic row_hit(logic [15:2] a, logic [15:0] base);
+    return a[15:8] == base[15:8] && 32'(a[7:2]) < NUM_INPUTS;
+  endfunction
+
+  function automatic logic uc_limit_hit(logic [15:2] a);
+    return a[15:7] == REG_UC_LIMIT[15:7] && 32'(a[6:2]) < NUM_OUTPUTS;
+  endfunction
+
+  function automatic logic pair_hit(logic [15:2] a, logic [15:0] base);
+    return a[15:7] == base[15:7] && 32'(a[6:3]) < NUM_OUTPUTS;
+  endfunction
+
+  function automatic logic [INPUT_W-1:0] row_index(logic [15:2] a);
+    return a[INPUT_W+1:2];
+  endfunction
+
+  function automatic logic [OUTPUT_W-1:0] word_output(logic [15:2] a);
+    return a[OUTPUT_W+1:2];
+  endfunction
+
+  function automatic logic [OUTPUT_W-1:0] pair_output(logic [15:2] a);
+    return a[OUTPUT_W+2:3];
+  endfunction
+
+  function automatic logic [COUNTER_INDEX_W-1:0] counter_index(logic [15:2] a);
+    return a[COUNTER_INDEX_W+1:2];
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Byte merges
+  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
+                                        logic [3:0] strobe);
+    logic [31:0] result;
+    for (int unsigned b = 0; b < 4; b++) begin
+      result[b*8+:8] = strobe[b] ? new_value[b*8+:8] : old_value[b*8+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [7:0] limit_byte(logic [7:0] old_value, logic [7:0] new_value,
+                                            logic strobe);
+    if (!strobe) begin
+      return old_value;
+    end
+    return (new_value == '0) ? 8'd1 : new_value;
+  endfunction
+
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned COUNTER_INC_W = 16;
   localparam int unsigned CELLS_LOST_W = 16;

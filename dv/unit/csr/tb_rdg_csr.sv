@@ -43,10 +43,17 @@ module tb_rdg_csr;
   logic        [XCH_ERROR_W-1:0]                          xch_single;
   logic        [XCH_ERROR_W-1:0]                          xch_double;
   logic                                                   slot_phase_error;
-  logic        [CELLS_LOST_W-1:0]                         cells_lost;
+  logic        [      Banks-1:0][COUNT_W+1:0]             cells_lost;
   logic                                                   drain_done;
   logic                                                   drain_abort;
   logic                                                   err_inject_done;
+  drain_req_t                                             drain_req;
+  drain_req_t                                             drain_apply;
+  logic                                                   drain_busy;
+  logic                                                   drain_aborted;
+  logic        [DRAIN_COUNT_W-1:0]                        drain_queued;
+  logic                                                   drain_resync_pending;
+  logic                                                   drain_queue_full;
   logic                                                   init_done;
   logic                                                   grant_busy;
   logic        [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]          fence;
@@ -103,6 +110,13 @@ module tb_rdg_csr;
     .drain_done_i      (drain_done),
     .drain_abort_i     (drain_abort),
     .err_inject_done_i (err_inject_done),
+    .drain_req_o       (drain_req),
+    .drain_apply_i     (drain_apply),
+    .drain_busy_i      (drain_busy),
+    .drain_aborted_i   (drain_aborted),
+    .drain_queued_i    (drain_queued),
+    .drain_resync_pending_i(drain_resync_pending),
+    .drain_queue_full_i(drain_queue_full),
     .init_done_i       (init_done),
     .grant_busy_i      (grant_busy),
     .fence_i           (fence),
@@ -154,6 +168,37 @@ module tb_rdg_csr;
   end
 
   // ---------------------------------------------------------------------------------------
+  // Drain sequencer stand-in: a queue count that takes a request at the end of the clock in
+  // which it arrives, and a monitor that matches each request with the one the model expects
+
+  typedef struct {
+    int unsigned due;
+    drain_req_t  request;
+  } expected_request_t;
+
+  int unsigned       stub_count;
+  int unsigned       monitor_cycle;
+  expected_request_t expected_requests[$];
+
+  assign drain_queued = DRAIN_COUNT_W'(stub_count);
+  assign drain_queue_full = (stub_count >= DRAIN_QUEUE_DEPTH);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (expected_requests.size() != 0 && expected_requests[0].due == monitor_cycle) begin
+        if (drain_req !== expected_requests[0].request) begin
+          fail($sformatf("drain request %h, expected %h", drain_req, expected_requests[0].request));
+        end
+        void'(expected_requests.pop_front());
+      end else if (drain_req.valid !== 1'b0) begin
+        fail($sformatf("unexpected drain request %h", drain_req));
+      end
+      if (drain_req.valid === 1'b1) stub_count <= stub_count + 1;
+    end
+    monitor_cycle <= monitor_cycle + 1;
+  end
+
+  // ---------------------------------------------------------------------------------------
   // Register model
 
   logic [31:0] m_commit;
@@ -163,6 +208,7 @@ module tb_rdg_csr;
   logic [31:0] m_drain_time;
   logic [31:0] m_drain_timeout;
   logic [31:0] m_drain_req;
+  int unsigned m_queued;
   logic [31:0] m_scrub;
   logic [31:0] m_err_inject;
   logic [31:0] m_irq_status;
@@ -190,6 +236,7 @@ module tb_rdg_csr;
     m_drain_time = 1024;
     m_drain_timeout = 32'h10000;
     m_drain_req = 0;
+    m_queued = 0;
     m_scrub = 1;
     m_err_inject = 0;
     m_irq_status = 0;
@@ -250,6 +297,42 @@ module tb_rdg_csr;
     return (new_value == 0) ? 8'd1 : new_value;
   endfunction
 
+  // A DRAIN_REQ write is queued when its operation, port and resize value are valid and the
+  // queue has room.
+  function automatic bit model_drain_ok(logic [31:0] word);
+    int unsigned op;
+    int unsigned port;
+    int unsigned value;
+    op = word[2:0];
+    port = word[13:8];
+    value = word[23:16];
+    if (op < 1 || op > 4) return 0;
+    if (port >= NUM_PORTS) return 0;
+    if (op == 2 && value > MC_AREA_MAX) return 0;
+    return m_queued < DRAIN_QUEUE_DEPTH;
+  endfunction
+
+  function automatic logic [31:0] drain_word(logic [31:0] data, logic [3:0] strobe);
+    return bytes(m_drain_req, data, strobe) & 32'h00FF_3F07;
+  endfunction
+
+  function automatic bit model_write_error(logic [15:0] address, logic [31:0] data,
+                                           logic [3:0] strobe);
+    if (!model_mapped(address)) return 1;
+    if ((address & 16'hFFFC) == 16'h028) return !model_drain_ok(drain_word(data, strobe));
+    return 0;
+  endfunction
+
+  // An applied setting of the drain sequencer
+  task automatic model_apply(int unsigned op, int unsigned port, logic [7:0] value);
+    case (op)
+      1: if (port / NUM_OUTPUTS == Group) m_subport[port%NUM_OUTPUTS] = value[0];
+      2: if (port < NUM_INPUTS) m_mc_area[port] = value;
+      3: m_port_en[port] = value[0];
+      default: ;
+    endcase
+  endtask
+
   task automatic model_write(logic [15:0] address, logic [31:0] data, logic [3:0] strobe);
     int unsigned a;
     int unsigned n;
@@ -257,16 +340,32 @@ module tb_rdg_csr;
     if (!model_mapped(address)) return;
     case (a)
       32'h00C: if (strobe[0] && data[0]) m_commit = 1;
-      32'h010: m_port_en[31:0] = bytes(m_port_en[31:0], data, strobe);
-      32'h014: m_port_en[63:32] = bytes(m_port_en[63:32], data, strobe);
-      32'h018: m_subport = bytes(m_subport, data, strobe);
+      // Ports are only enabled directly, and only disabled outputs change their mode.
+      32'h010: m_port_en[31:0] |= bytes(0, data, strobe);
+      32'h014: m_port_en[63:32] |= bytes(0, data, strobe);
+      32'h018: begin
+        n = bytes(m_subport, data, strobe);
+        for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+          if (!m_port_en[Group*NUM_OUTPUTS+o]) m_subport[o] = n[o];
+        end
+      end
       32'h01C: begin
         m_refresh = bytes(m_refresh, data, strobe) & 32'hFFFF;
         if (m_refresh == 0) m_refresh = 1;
       end
       32'h020: m_drain_time = bytes(m_drain_time, data, strobe) & 32'hF_FFFF;
       32'h024: m_drain_timeout = bytes(m_drain_timeout, data, strobe) & 32'hFF_FFFF;
-      32'h028: m_drain_req = bytes(m_drain_req, data, strobe) & 32'h00FF_3F07;
+      32'h028: begin
+        if (model_drain_ok(drain_word(data, strobe))) begin
+          expected_request_t expected;
+          m_drain_req = drain_word(data, strobe);
+          m_queued++;
+          expected.due = monitor_cycle;
+          expected.request = '{valid: 1'b1, op: drain_op_e'(m_drain_req[2:0]),
+                               port: PORT_W'(m_drain_req[13:8]), value: m_drain_req[23:16]};
+          expected_requests.push_back(expected);
+        end
+      end
       32'h030: m_scrub = bytes(m_scrub, data, strobe) & 1;
       32'h034: m_err_inject = bytes(m_err_inject, data, strobe) & 32'h00FF_FF07;
       32'h040: m_irq_status = m_irq_status & ~bytes(0, data, strobe);
@@ -282,7 +381,7 @@ module tb_rdg_csr;
     if (a >= 32'h200 && a < 32'h300) m_crc_counter[(a-32'h200)/4] = 0;
     if (a >= 32'h300 && a < 32'h400 && strobe[0]) begin
       n = (a - 32'h300) / 4;
-      m_mc_area[n] = (data[6:0] > MC_AREA_MAX) ? 8'(MC_AREA_MAX) : 8'(data[6:0]);
+      if (!m_port_en[n]) m_mc_area[n] = (data[6:0] > MC_AREA_MAX) ? 8'(MC_AREA_MAX) : 8'(data[6:0]);
     end
     if (a >= 32'h400 && a < 32'h500) m_mc_limit[(a-32'h400)/4] =
         limit(m_mc_limit[(a-32'h400)/4], data[7:0], strobe[0]);
@@ -321,7 +420,7 @@ module tb_rdg_csr;
     case (a)
       32'h000: value = 32'h5244_4701;
       32'h004: value = {6'd0, Group, 8'(XP_DEPTH - 1), 8'(NUM_OUTPUTS), 8'(NUM_INPUTS)};
-      32'h008: value = {28'd0, grant_busy, 1'b0, aligned, init_done};
+      32'h008: value = {28'd0, grant_busy, drain_busy, aligned, init_done};
       32'h00C: value = m_commit;
       32'h010: value = m_port_en[31:0];
       32'h014: value = m_port_en[63:32];
@@ -330,6 +429,7 @@ module tb_rdg_csr;
       32'h020: value = m_drain_time;
       32'h024: value = m_drain_timeout;
       32'h028: value = m_drain_req;
+      32'h02C: value = {15'd0, drain_resync_pending, 8'(drain_queued), 6'd0, drain_aborted, drain_busy};
       32'h030: value = m_scrub;
       32'h034: value = m_err_inject;
       32'h040: value = m_irq_status;
@@ -399,12 +499,15 @@ module tb_rdg_csr;
     pwdata = $urandom();
   endtask
 
-  task automatic write_reg(logic [15:0] address, logic [31:0] data, logic [3:0] strobe = 4'hF);
+  task automatic write_reg(logic [15:0] address, logic [31:0] data, logic [3:0] strobe = 4'hF,
+                           input bit start_now = 0);
     logic [31:0] unused;
     logic error;
-    apb_access(address, 1, data, strobe, unused, error);
-    if (error !== !model_mapped(address)) begin
-      fail($sformatf("write %h: pslverr %b", address, error));
+    bit expected_error;
+    expected_error = model_write_error(address, data, strobe);
+    apb_access(address, 1, data, strobe, unused, error, start_now);
+    if (error !== expected_error) begin
+      fail($sformatf("write %h of %h: pslverr %b, expected %b", address, data, error, expected_error));
     end
     model_write(address, data, strobe);
   endtask
@@ -439,7 +542,7 @@ module tb_rdg_csr;
     xch_single = 0;
     xch_double = 0;
     slot_phase_error = 0;
-    cells_lost = 0;
+    cells_lost = '0;
     drain_done = 0;
     drain_abort = 0;
     err_inject_done = 0;
@@ -485,7 +588,10 @@ module tb_rdg_csr;
     xch_single = ($urandom_range(0, 99) < percent) ? XCH_ERROR_W'($urandom_range(1, 7)) : '0;
     xch_double = ($urandom_range(0, 99) < percent) ? XCH_ERROR_W'($urandom_range(1, 3)) : '0;
     slot_phase_error = ($urandom_range(0, 99) < percent);
-    cells_lost = ($urandom_range(0, 99) < percent) ? CELLS_LOST_W'($urandom_range(1, 300)) : '0;
+    cells_lost = '0;
+    if ($urandom_range(0, 99) < percent) begin
+      repeat ($urandom_range(1, 4)) cells_lost[$urandom_range(0, Banks - 1)] = (COUNT_W + 2)'($urandom_range(1, XP_DEPTH));
+    end
     drain_done = ($urandom_range(0, 99) < percent);
     drain_abort = ($urandom_range(0, 99) < percent);
 
@@ -515,7 +621,7 @@ module tb_rdg_csr;
     m_counter[11] = saturate(m_counter[11], xch_double);
     m_counter[12] = saturate(m_counter[12], slot_phase_error);
     m_counter[13] = saturate(m_counter[13], $countones(mc_empty));
-    m_counter[14] = saturate(m_counter[14], cells_lost);
+    m_counter[14] = saturate(m_counter[14], lost_sum(cells_lost));
     m_counter[15] = saturate(m_counter[15], drain_abort);
     m_counter[16] = saturate(m_counter[16], $countones(accepted));
     m_counter[17] = saturate(m_counter[17], $countones(departure));
@@ -543,11 +649,18 @@ module tb_rdg_csr;
     end
   endtask
 
+  function automatic int unsigned lost_sum(logic [Banks-1:0][COUNT_W+1:0] lost);
+    int unsigned sum;
+    sum = 0;
+    for (int unsigned b = 0; b < Banks; b++) sum += lost[b];
+    return sum;
+  endfunction
+
   // Let the event pipeline drain
   task automatic settle();
     @(negedge clk);
     clear_events();
-    repeat (4) @(negedge clk);
+    repeat (6) @(negedge clk);
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -593,6 +706,8 @@ module tb_rdg_csr;
     for (int unsigned a = 0; a < 32'h1800; a += 4) check_reg(16'(a));
     for (int unsigned n = 0; n < 64; n++) check_reg(16'($urandom_range(32'h1800, 32'hFFFF)));
     check_outputs(where);
+    if (expected_requests.size() != 0) fail($sformatf("%s: %0d drain requests missing", where,
+                                                      expected_requests.size()));
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -632,6 +747,9 @@ module tb_rdg_csr;
     penable = 1'b0;
     clear_events();
     model_reset();
+    drain_apply = '0;
+    stub_count = 0;
+    expected_requests.delete();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     if (apb_first_clock) begin
@@ -640,6 +758,49 @@ module tb_rdg_csr;
       if (value !== 32'h5244_4701 || error !== 1'b0) fail($sformatf("first read after reset: %h", value));
     end
   endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Drain sequencer side
+
+  // An applied setting, valid during phase 0
+  task automatic apply_setting(drain_op_e op, int unsigned port, logic [7:0] value);
+    @(negedge clk);
+    while (!phase[0]) @(negedge clk);
+    drain_apply = '{valid: 1'b1, op: op, port: PORT_W'(port), value: value};
+    @(negedge clk);
+    drain_apply = '0;
+    model_apply(op, port, value);
+  endtask
+
+  // A setting the sequencer could apply: a mode change of an output of this group, a resize
+  // of a row of this instance, an enable change (mostly a disable) or a resync
+  task automatic random_apply();
+    case ($urandom_range(0, 3))
+      0: apply_setting(DRAIN_MODE, Group * NUM_OUTPUTS + $urandom_range(0, NUM_OUTPUTS - 1), 8'($urandom()));
+      1: apply_setting(DRAIN_RESIZE, $urandom_range(0, NUM_INPUTS - 1), 8'($urandom_range(0, MC_AREA_MAX)));
+      2: apply_setting(DRAIN_ENABLE, $urandom_range(0, NUM_PORTS - 1), 8'($urandom_range(0, 2) == 0));
+      default: apply_setting(DRAIN_RESYNC, $urandom_range(0, NUM_PORTS - 1), 8'($urandom()));
+    endcase
+  endtask
+
+  // The sequencer takes every queued request. The wait lets a request of the last write
+  // reach the queue first.
+  task automatic drain_take_all();
+    repeat (2) @(negedge clk);
+    stub_count = 0;
+    m_queued = 0;
+  endtask
+
+  task automatic set_queue(int unsigned count);
+    repeat (2) @(negedge clk);
+    stub_count = count;
+    m_queued = count;
+  endtask
+
+  function automatic logic [31:0] request_word(int unsigned op, int unsigned port,
+                                                int unsigned value);
+    return {8'd0, 8'(value), 2'd0, 6'(port), 5'd0, 3'(op)};
+  endfunction
 
   initial begin
     logic [31:0] value;
@@ -650,6 +811,12 @@ module tb_rdg_csr;
     aligned = 1'b0;
     init_done = 1'b0;
     grant_busy = 1'b0;
+    drain_apply = '0;
+    drain_busy = 1'b0;
+    drain_aborted = 1'b0;
+    drain_resync_pending = 1'b0;
+    stub_count = 0;
+    monitor_cycle = 0;
     fence = '0;
     psel = 1'b0;
     penable = 1'b0;
@@ -692,6 +859,8 @@ module tb_rdg_csr;
       address = random_mapped_rw();
       write_reg(address, random_data(), 4'($urandom_range(0, 15)));
       if (n % 7 == 0) check_reg(address);
+      if (n % 8 == 3) random_apply();
+      if (n % 40 == 0) drain_take_all();
       if (n % 500 == 0) check_outputs("random writes");
       if (n == 1500) init_done = 1'b1;
     end
@@ -794,15 +963,15 @@ module tb_rdg_csr;
     check_outputs("err_inject done");
 
     // Counter saturation, preloaded just under the top
-    force dut.u_counters.g_counter[8].u_counter.count_o = 32'hFFFF_FFF8;
-    force dut.u_counters.g_counter[16].u_counter.count_o = 32'hFFFF_FFF0;
-    force dut.u_counters.g_crc_input[0].u_counter.count_o = 32'hFFFF_FFFE;
-    force dut.u_counters.g_counter[17].u_counter.count_o = 32'h0001_FFFC;
+    force dut.u_events.u_counters.g_counter[8].u_counter.count_o = 32'hFFFF_FFF8;
+    force dut.u_events.u_counters.g_counter[16].u_counter.count_o = 32'hFFFF_FFF0;
+    force dut.u_events.u_counters.g_crc_input[0].u_counter.count_o = 32'hFFFF_FFFE;
+    force dut.u_events.u_counters.g_counter[17].u_counter.count_o = 32'h0001_FFFC;
     #0.1;
-    release dut.u_counters.g_counter[8].u_counter.count_o;
-    release dut.u_counters.g_counter[16].u_counter.count_o;
-    release dut.u_counters.g_crc_input[0].u_counter.count_o;
-    release dut.u_counters.g_counter[17].u_counter.count_o;
+    release dut.u_events.u_counters.g_counter[8].u_counter.count_o;
+    release dut.u_events.u_counters.g_counter[16].u_counter.count_o;
+    release dut.u_events.u_counters.g_crc_input[0].u_counter.count_o;
+    release dut.u_events.u_counters.g_counter[17].u_counter.count_o;
     m_counter[8] = 32'hFFFF_FFF8;
     m_counter[16] = 32'hFFFF_FFF0;
     m_crc_counter[0] = 32'hFFFF_FFFE;
@@ -827,6 +996,214 @@ module tb_rdg_csr;
     check_reg(16'h120);
     check_reg(16'h140);
     check_reg(16'h200);
+
+    // DRAIN_REQ: refused operations, ports and sizes
+    drain_take_all();
+    write_reg(REG_DRAIN_REQ, request_word(2, 1, 3));
+    check_reg(REG_DRAIN_REQ);
+    for (int unsigned op = 0; op < 8; op++) begin
+      if (op >= 1 && op <= 4) continue;
+      write_reg(REG_DRAIN_REQ, request_word(op, 2, 1));
+      check_reg(REG_DRAIN_REQ);
+    end
+    for (int unsigned port = NUM_PORTS; port < 64; port++) begin
+      write_reg(REG_DRAIN_REQ, request_word($urandom_range(1, 4), port, 0));
+    end
+    write_reg(REG_DRAIN_REQ, request_word(2, 5, MC_AREA_MAX + 1));
+    write_reg(REG_DRAIN_REQ, request_word(2, 5, 255));
+    check_reg(REG_DRAIN_REQ);
+    write_reg(REG_DRAIN_REQ, request_word(2, 5, MC_AREA_MAX));
+    write_reg(REG_DRAIN_REQ, request_word(2, NUM_PORTS - 1, 0));
+    // Only a resize has its value checked.
+    write_reg(REG_DRAIN_REQ, request_word(1, 0, 255));
+    write_reg(REG_DRAIN_REQ, request_word(3, 7, 255));
+    write_reg(REG_DRAIN_REQ, request_word(4, 9, 200));
+    check_reg(REG_DRAIN_REQ);
+    // Reserved bits read as zero, and byte strobes merge with the last request.
+    write_reg(REG_DRAIN_REQ, 32'hFF07_C0F9);
+    check_reg(REG_DRAIN_REQ);
+    write_reg(REG_DRAIN_REQ, 32'h0000_0502, 4'b0010);
+    check_reg(REG_DRAIN_REQ);
+    write_reg(REG_DRAIN_REQ, 32'h0000_0000, 4'b0001);
+    check_reg(REG_DRAIN_REQ);
+    write_reg(REG_DRAIN_REQ, 32'h00FF_0000, 4'b0100);
+    check_reg(REG_DRAIN_REQ);
+    write_reg(REG_DRAIN_REQ, 32'hFFFF_FFFF, 4'b0000);
+    check_reg(REG_DRAIN_REQ);
+    check_reg(REG_DRAIN_STATUS);
+
+    // DRAIN_REQ: a full queue refuses, also right after the write that filled it
+    set_queue(DRAIN_QUEUE_DEPTH - 2);
+    write_reg(REG_DRAIN_REQ, request_word(3, 4, 1));
+    write_reg(REG_DRAIN_REQ, request_word(3, 6, 0));
+    write_reg(REG_DRAIN_REQ, request_word(3, 8, 0));
+    check_reg(REG_DRAIN_REQ);
+    check_reg(REG_DRAIN_STATUS);
+    if (m_queued != DRAIN_QUEUE_DEPTH || stub_count != DRAIN_QUEUE_DEPTH) fail("queue not full");
+    for (int unsigned n = 0; n < 20; n++) begin
+      write_reg(REG_DRAIN_REQ, request_word($urandom_range(1, 4), $urandom_range(0, NUM_PORTS - 1), 0));
+    end
+    check_reg(REG_DRAIN_REQ);
+    drain_take_all();
+    write_reg(REG_DRAIN_REQ, request_word(4, 3, 0));
+    check_reg(REG_DRAIN_REQ);
+    // Back-to-back requests fill an empty queue, and the ones after are refused.
+    drain_take_all();
+    for (int unsigned n = 0; n < DRAIN_QUEUE_DEPTH + 3; n++) begin
+      write_reg(REG_DRAIN_REQ, request_word(1, $urandom_range(0, NUM_PORTS - 1), n));
+    end
+    check_reg(REG_DRAIN_REQ);
+    // Random request words against a queue of random fill
+    for (int unsigned n = 0; n < 300; n++) begin
+      if (n % 10 == 0) set_queue($urandom_range(0, DRAIN_QUEUE_DEPTH));
+      write_reg(REG_DRAIN_REQ, random_data() & 32'h0FFF_FF0F, 4'($urandom_range(0, 15)));
+      if (n % 3 == 0) check_reg(REG_DRAIN_REQ);
+    end
+    drain_take_all();
+    check_all("drain requests");
+
+    // DRAIN_STATUS and STATUS follow the sequencer
+    for (int unsigned n = 0; n < 40; n++) begin
+      @(negedge clk);
+      drain_busy = $urandom();
+      drain_aborted = $urandom();
+      drain_resync_pending = $urandom();
+      stub_count = $urandom_range(0, DRAIN_QUEUE_DEPTH);
+      m_queued = stub_count;
+      check_reg(REG_DRAIN_STATUS);
+      check_reg(REG_STATUS);
+    end
+    drain_busy = 1'b0;
+    drain_aborted = 1'b0;
+    drain_resync_pending = 1'b0;
+    drain_take_all();
+
+    // Drain interrupts and counters
+    write_reg(REG_IRQ_STATUS, 32'h1FF);
+    write_reg(REG_IRQ_ENABLE, 32'h180);
+    write_reg(16'h138, 0);
+    write_reg(16'h13C, 0);
+    check_reg(REG_IRQ_STATUS);
+    @(negedge clk);
+    drain_done = 1'b1;
+    @(negedge clk);
+    drain_done = 1'b0;
+    m_irq_status[7] = 1;
+    settle();
+    check_reg(REG_IRQ_STATUS);
+    check_reg(16'h13C);
+    if (irq !== 1'b1) fail("irq_o after DRAIN_DONE");
+    write_reg(REG_IRQ_STATUS, 32'h080);
+    repeat (2) @(negedge clk);
+    if (irq !== 1'b0) fail("irq_o after clearing DRAIN_DONE");
+    for (int unsigned n = 0; n < 3; n++) begin
+      @(negedge clk);
+      drain_abort = 1'b1;
+      @(negedge clk);
+      drain_abort = 1'b0;
+    end
+    m_irq_status[8] = 1;
+    m_counter[15] = saturate(m_counter[15], 3);
+    settle();
+    check_reg(REG_IRQ_STATUS);
+    check_reg(16'h13C);
+    if (irq !== 1'b1) fail("irq_o after DRAIN_ABORT");
+
+    // Cells lost: the worst reinit, one row and one column of full crosspoints
+    @(negedge clk);
+    for (int unsigned o = 1; o < NUM_OUTPUTS; o++) cells_lost[o] = (COUNT_W + 2)'(XP_DEPTH);
+    for (int unsigned g = 0; g < NUM_BANK_GROUPS; g++) begin
+      cells_lost[g*NUM_OUTPUTS] = (COUNT_W + 2)'(BANK_ROWS * XP_DEPTH);
+    end
+    m_counter[14] = saturate(m_counter[14], lost_sum(cells_lost));
+    @(negedge clk);
+    cells_lost = '0;
+    cells_lost[Banks-1] = 1;
+    m_counter[14] = saturate(m_counter[14], 1);
+    settle();
+    check_reg(16'h138);
+    // Random banks, within what one reinit can lose
+    for (int unsigned n = 0; n < 30; n++) begin
+      int unsigned lost;
+      @(negedge clk);
+      cells_lost = '0;
+      lost = 0;
+      for (int unsigned b = 0; b < Banks; b++) begin
+        int unsigned cells;
+        cells = ($urandom_range(0, 9) == 0) ? $urandom_range(0, BANK_ROWS * XP_DEPTH) : 0;
+        if (lost + cells <= (NUM_INPUTS + NUM_OUTPUTS) * XP_DEPTH) begin
+          cells_lost[b] = (COUNT_W + 2)'(cells);
+          lost += cells;
+        end
+      end
+      m_counter[14] = saturate(m_counter[14], lost_sum(cells_lost));
+    end
+    settle();
+    check_reg(16'h138);
+    write_reg(REG_IRQ_ENABLE, 0);
+
+    // Applied settings and direct writes. First every port is disabled through the sequencer.
+    for (int unsigned p = 0; p < NUM_PORTS; p++) apply_setting(DRAIN_ENABLE, p, 8'h00);
+    check_all("all disabled");
+    // Direct writes to disabled ports take effect.
+    write_reg(REG_SUBPORT_MODE, 32'hFFFF_FFFF);
+    for (int unsigned i = 0; i < NUM_INPUTS; i++) write_reg(16'(32'h300 + 4 * i), 32'(i % (MC_AREA_MAX + 1)));
+    check_outputs("disabled ports written");
+    // PORT_EN only sets bits.
+    write_reg(REG_PORT_EN_LO, 32'h5A5A_5A5A, 4'b0101);
+    write_reg(REG_PORT_EN_HI, 32'hA5A5_A5A5, 4'b1010);
+    check_reg(REG_PORT_EN_LO);
+    check_reg(REG_PORT_EN_HI);
+    write_reg(REG_PORT_EN_LO, 32'h0000_0000);
+    write_reg(REG_PORT_EN_HI, 32'h0000_0000);
+    check_reg(REG_PORT_EN_LO);
+    check_reg(REG_PORT_EN_HI);
+    check_outputs("port enables set");
+    // Direct writes to enabled ports are dropped, those to disabled ones still act.
+    write_reg(REG_SUBPORT_MODE, 32'h0000_0000);
+    check_reg(REG_SUBPORT_MODE);
+    for (int unsigned i = 0; i < NUM_INPUTS; i++) write_reg(16'(32'h300 + 4 * i), 32'h7F);
+    check_outputs("enabled ports written");
+    // Applied settings change enabled ports.
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      apply_setting(DRAIN_MODE, Group * NUM_OUTPUTS + o, 8'($urandom()));
+      check_outputs("mode applied");
+    end
+    for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
+      apply_setting(DRAIN_RESIZE, i, 8'($urandom_range(0, MC_AREA_MAX)));
+    end
+    check_outputs("resize applied");
+    apply_setting(DRAIN_RESYNC, Group * NUM_OUTPUTS, 8'hFF);
+    apply_setting(DRAIN_NONE, 1, 8'hFF);
+    check_outputs("resync applied");
+    // Enable and disable through the sequencer, then direct writes again
+    for (int unsigned n = 0; n < 2 * NUM_PORTS; n++) begin
+      apply_setting(DRAIN_ENABLE, $urandom_range(0, NUM_PORTS - 1), 8'($urandom()));
+      if (n % 8 == 0) check_outputs("enable applied");
+    end
+    check_reg(REG_PORT_EN_LO);
+    check_reg(REG_PORT_EN_HI);
+    write_reg(REG_SUBPORT_MODE, $urandom());
+    for (int unsigned i = 0; i < NUM_INPUTS; i++) write_reg(16'(32'h300 + 4 * i), $urandom_range(0, 127));
+    check_all("settings");
+
+    // A DRAIN_REQ write in the first clock after a reset is queued.
+    for (int unsigned c = 0; c < 5; c++) event_clock(30);
+    reset_dut(0);
+    write_reg(REG_DRAIN_REQ, request_word(2, NUM_INPUTS - 1, MC_AREA_MAX), 4'hF, 1);
+    check_reg(REG_DRAIN_REQ);
+    check_reg(REG_DRAIN_STATUS);
+    init_done = 1'b1;
+    check_all("drain request after reset");
+    // A refused one there is answered with an error.
+    reset_dut(0);
+    write_reg(REG_DRAIN_REQ, request_word(0, 1, 1), 4'hF, 1);
+    check_reg(REG_DRAIN_REQ);
+    // A direct write there obeys the rules of the reset state, where every port is disabled.
+    reset_dut(0);
+    write_reg(16'h300, 32'h05, 4'hF, 1);
+    write_reg(REG_SUBPORT_MODE, 32'h5, 4'hF);
+    check_all("direct writes after reset");
 
     // Reset in mid-traffic, then an access in the first clock
     for (int unsigned c = 0; c < 5; c++) event_clock(30);
