@@ -2,10 +2,13 @@
 
 module tb_hdr_rx;
   import rdg_pkg::*;
+  import rdg_unit_check_pkg::check_bit;
+  import rdg_unit_check_pkg::ref_crc4;
+  import rdg_unit_check_pkg::ref_crc8;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned HalfPeriod = 3;
   localparam int unsigned WatchdogCycles = 400000;
-  localparam int unsigned MaxReports = 20;
 
   // Header fault kinds of the random traffic
   typedef enum int {
@@ -104,31 +107,6 @@ module tb_hdr_rx;
       .ecf_error_o      (ecf_error)
   );
 
-  // Reference CRCs, bit-serial as the specification defines them
-  function automatic logic [7:0] ref_crc8(input logic [23:0] data);
-    logic [7:0] crc;
-    logic feedback;
-    crc = 8'hff;
-    for (int i = 23; i >= 0; i--) begin
-      feedback = crc[7] ^ data[i];
-      crc = {crc[6:0], 1'b0};
-      if (feedback) crc = crc ^ 8'h07;
-    end
-    return crc;
-  endfunction
-
-  function automatic logic [3:0] ref_crc4(input logic [11:0] data);
-    logic [3:0] crc;
-    logic feedback;
-    crc = 4'hf;
-    for (int i = 11; i >= 0; i--) begin
-      feedback = crc[3] ^ data[i];
-      crc = {crc[2:0], 1'b0};
-      if (feedback) crc = crc ^ 4'h3;
-    end
-    return crc;
-  endfunction
-
   // Formats, packed by hand from the bit tables
   function automatic logic [31:0] make_header(input bit multicast, input logic [1:0] group,
                                               input logic [15:0] bitmap, input logic [2:0] cls,
@@ -151,8 +129,6 @@ module tb_hdr_rx;
 
   // Model state
   int unsigned cycle;
-  int unsigned errors;
-  int unsigned reports;
 
   int unsigned model_phase;
   bit model_aligned;
@@ -306,11 +282,7 @@ module tb_hdr_rx;
   end
 
   task automatic fail(input string text);
-    errors++;
-    if (reports < MaxReports) begin
-      reports++;
-      $error("cycle %0d: %s", cycle, text);
-    end
+    rdg_unit_check_pkg::fail($sformatf("cycle %0d: %s", cycle, text));
   endtask
 
   task automatic compare_outputs();
@@ -483,7 +455,7 @@ module tb_hdr_rx;
   endtask
 
   task automatic check_flag(input string what, input bit value, input bit expected);
-    if (value !== expected) fail($sformatf("%s is %b, expected %b", what, value, expected));
+    check_bit($sformatf("cycle %0d: %s", cycle, what), value, expected);
   endtask
 
   // Every output of the receiver is zero
@@ -874,8 +846,6 @@ module tb_hdr_rx;
   initial begin
     int unsigned slots;
     cycle = 0;
-    errors = 0;
-    reports = 0;
     rst_n = 1'b0;
     slot_sync = 1'b0;
     strobe_request = 1'b0;
@@ -931,12 +901,7 @@ module tb_hdr_rx;
       fail("fields reported from channels that do not exist");
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("%0d errors", errors);
-      $display("TEST FAILED");
-    end
+    report_result();
     $finish;
   end
 
