@@ -219,3 +219,20 @@ coalescer                    16 x 260 domains  total, frozen, revoke repeats, ch
 At the layout size (16 inputs, 32 locations) the link memory maps onto
 fakeregfile_32x46 and the pointer memory onto fakeregfile_64x64, so the bank
 memories never turn into flops.
+
+How the targets are read
+------------------------
+
+In sub-port mode an ingress domain holds at most a quarter of the unicast
+area, 32 locations at full size. The throughput target's "round trip and
+credits at 64" is therefore read as a round trip of 64 slots with every
+egress credit limit at 64 and every ingress domain limit at its full
+sub-port area. A single flow is then limited to half a cell per slot, but
+uniform traffic spreads each input over 256 unicast domains, so no domain
+comes near its limit at the target loads.
+
+The round trip includes the core's share of two slots, so a round trip of 2
+is two delay lines of zero and a credit limit equal to the round trip keeps
+a single flow busy. The throughput, work-conservation and share targets are
+measured at full size by ``make perf``, and the share criterion applies over
+10,000 slots after a warm-up.
