@@ -151,8 +151,12 @@ keeps queues that are non-empty, not fenced, and whose egress area has
 credit. The destination follows SP0, MC, SP1, MC, SP2, MC, SP3, MC, but as a
 priority order and not as a schedule: a turn with nothing eligible passes to
 the next destination that has something, so an output idles only when
-nothing at all is eligible. The class is picked by strict priority until the
-multi-layer scheduler is built. The crosspoint is picked by a smooth
+nothing at all is eligible. The class is picked by the multi-layer
+scheduler of the reference paper (crosspoint arbitration, step 3): a class
+behind its minimum bandwidth goes first, then strict classes by priority,
+then weighted classes by a smooth weighted round robin. Its state is updated
+across phases 1 to 4 of the slot, so phase 0 only reads registered flags and
+comparisons. The crosspoint is picked by a smooth
 weighted round robin, which interleaves service in proportion to the weights
 instead of serving one crosspoint its whole weight in a row.
 

@@ -1,11 +1,12 @@
 // Output arbiter
 //
 // One arbiter serves one output and makes one decision per slot. At phase 0 we mask the queue
-// flags with the fences and the egress credit, pick a class for every destination and the
-// destination by its turns, and register the eligible rows of each destination. Phases 1 to 3
-// run the weighted round robin over the rows of the chosen destination and class, the decision
-// is held during phase 4, and the scheduler state is updated at the end of phase 4, when the
-// queue manager and the egress credit tracker take the decision too.
+// flags with the fences and the egress credit (ignored during a flush), pick a class for every
+// destination from the class state and the destination by its turns, and register the eligible
+// rows of each destination. Phases 1 to 3 run the weighted round robin over the rows of the
+// chosen destination and class while the class state of that destination is worked out, the
+// decision is held during phase 4, and all scheduler state is updated at the end of phase 4,
+// when the queue manager and the egress credit tracker take the decision too.
 
 `include "rdg_assert.svh"
 
@@ -25,6 +26,7 @@ module rdg_oarb
     input  logic       [ NUM_INPUTS-1:0][ WEIGHT_W-1:0] weight_i,
     input  logic       [NUM_CLASSES-1:0]                class_mode_i,
     input  logic       [NUM_CLASSES-1:0][          7:0] class_min_bw_i,
+    input  logic                                        flush_i,
     output decision_t                                   decision_o
 );
 
@@ -34,6 +36,9 @@ module rdg_oarb
   logic      [ NUM_DESTS-1:0]                                  dest_backlog;
   logic      [ NUM_DESTS-1:0][NUM_CLASSES-1:0]                 class_onehot;
   logic      [ NUM_DESTS-1:0][    CLASS_W-1:0]                 class_index;
+  logic      [ NUM_DESTS-1:0]                                  class_weighted;
+  logic      [ NUM_DESTS-1:0][NUM_CLASSES-1:0]                 behind;
+  logic      [ NUM_DESTS-1:0][  NUM_PAIRS-1:0]                 ahead;
   logic      [ NUM_DESTS-1:0][ NUM_INPUTS-1:0]                 rows;
   logic                                                        dest_valid;
   logic      [ NUM_DESTS-1:0]                                  dest_onehot;
@@ -44,6 +49,9 @@ module rdg_oarb
   logic      [    TURN_W-1:0]                                  turn_q;
   logic      [ NUM_DESTS-1:0][    CLASS_W-1:0]                 class_q;
   logic      [ NUM_DESTS-1:0][ NUM_INPUTS-1:0]                 rows_q;
+  logic      [ NUM_DESTS-1:0][NUM_CLASSES-1:0]                 backlog_q;
+  logic      [ NUM_DESTS-1:0]                                  weighted_q;
+  logic                                                        discard_q;
 
   logic      [NUM_INPUTS-1:0]                                  chosen_rows;
   logic      [   CLASS_W-1:0]                                  chosen_class;
@@ -57,7 +65,7 @@ module rdg_oarb
   // Sub-ports 1 to 3 exist only in sub-port mode. In port mode unicast uses sub-port 0 and area 0.
   always_comb begin
     for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
-      dest_open[dest] = area_credit_i[dest] &
+      dest_open[dest] = (area_credit_i[dest] | flush_i) &
           (dest == 0 || dest == MC_DEST || subport_mode_i == MODE_SUBPORT);
     end
   end
@@ -77,14 +85,31 @@ module rdg_oarb
   // Class of each destination
   for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_class
     rdg_oarb_class u_class (
-        .backlog_i      (backlog[dest]),
-        .strict_i       (class_mode_i),
-        .min_bandwidth_i(class_min_bw_i),
-        .valid_o        (dest_backlog[dest]),
-        .class_onehot_o (class_onehot[dest]),
-        .class_o        (class_index[dest])
+        .eligible_i    (backlog[dest]),
+        .strict_i      (class_mode_i),
+        .behind_i      (behind[dest]),
+        .ahead_i       (ahead[dest]),
+        .valid_o       (dest_backlog[dest]),
+        .class_onehot_o(class_onehot[dest]),
+        .class_o       (class_index[dest]),
+        .weighted_o    (class_weighted[dest])
     );
   end
+
+  // Class state
+  rdg_oarb_sched u_sched (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .phase_i   (phase_i),
+      .dest_i    (dest_q),
+      .eligible_i(backlog_q),
+      .class_i   (class_q),
+      .weighted_i(weighted_q),
+      .min_bw_i  (class_min_bw_i),
+      .update_i  (served),
+      .behind_o  (behind),
+      .ahead_o   (ahead)
+  );
 
   // Eligible rows of each destination and its class
   always_comb begin
@@ -114,18 +139,22 @@ module rdg_oarb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dest_q <= '0;
-      turn_q <= '0;
+      dest_q    <= '0;
+      turn_q    <= '0;
+      discard_q <= 1'b0;
     end else if (sample) begin
-      dest_q <= (output_enable_i && dest_valid) ? dest_onehot : '0;
-      turn_q <= turn;
+      dest_q    <= (output_enable_i && dest_valid) ? dest_onehot : '0;
+      turn_q    <= turn;
+      discard_q <= flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (sample) begin
-      class_q <= class_index;
-      rows_q  <= rows;
+      class_q    <= class_index;
+      rows_q     <= rows;
+      backlog_q  <= backlog;
+      weighted_q <= class_weighted;
     end
   end
 
@@ -166,6 +195,7 @@ module rdg_oarb
     end else begin
       decision_q.valid <= aligned_i & phase_i[PH_DECISION-1] & winner_valid;
       if (phase_i[PH_DECISION-1]) begin
+        decision_q.discard   <= discard_q;
         decision_q.cell_type <= dest_q[MC_DEST] ? CELL_MULTICAST : CELL_UNICAST;
         decision_q.row       <= winner_row;
         decision_q.subport   <= chosen_subport;
@@ -188,6 +218,17 @@ module rdg_oarb
   `RDG_ASSERT(a_decision_row, decision_o.valid |-> chosen_rows[decision_o.row], clk_i, rst_ni)
   `RDG_ASSERT(a_winner_when_chosen,
               aligned_i && phase_i[PH_DECISION-1] |-> winner_valid == (|dest_q), clk_i, rst_ni)
+  // Class settings and flush change only at the slot boundary
+  `RDG_ASSERT(a_class_mode_stable,
+              aligned_i && !phase_i[PH_DECIDE_START] |-> $stable(class_mode_i), clk_i, rst_ni)
+  `RDG_ASSERT(a_class_min_stable,
+              aligned_i && !phase_i[PH_DECIDE_START] |-> $stable(class_min_bw_i), clk_i, rst_ni)
+  `RDG_ASSERT(a_flush_stable, aligned_i && !phase_i[PH_DECIDE_START] |-> $stable(flush_i), clk_i,
+              rst_ni)
+  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_class_check
+    `RDG_ASSERT(a_class_onehot, $onehot(class_onehot[dest]) == dest_backlog[dest], clk_i, rst_ni)
+    `RDG_ASSERT(a_class_eligible, (class_onehot[dest] & ~backlog[dest]) == '0, clk_i, rst_ni)
+  end
   `RDG_ASSERT(a_port_mode_subport,
               decision_o.valid && subport_mode_i == MODE_PORT |-> decision_o.subport == '0, clk_i,
               rst_ni)

@@ -25,6 +25,24 @@ package rdg_oarb_pkg;
   typedef logic signed [VALUE_W-1:0] wrr_value_t;
   typedef logic signed [KEY_W-1:0] wrr_key_t;
 
+  // Class scheduler
+  // The owed service M counts in 1/256 of a cell and V is the value of the weighted classes,
+  // whose weight is the minimum plus one.
+  localparam int unsigned MIN_BW_W = 8;
+  localparam int unsigned CELL_UNITS = 1 << MIN_BW_W;
+  localparam int unsigned CLASS_WEIGHT_W = MIN_BW_W + 1;
+  localparam int unsigned CLASS_SUM_W = $clog2(NUM_CLASSES * CELL_UNITS + 1);
+  localparam int unsigned OWED_W = 11;
+  localparam int OWED_FLOOR = -1024;
+  localparam int OWED_CEILING = 1023;
+  localparam int unsigned CLASS_VALUE_W = 13;
+  localparam int CLASS_VALUE_MAX = (1 << (CLASS_VALUE_W - 1)) - 1;
+  localparam int CLASS_VALUE_MIN = -(1 << (CLASS_VALUE_W - 1));
+  localparam int unsigned NUM_PAIRS = NUM_CLASSES * (NUM_CLASSES - 1) / 2;
+
+  typedef logic signed [OWED_W-1:0] owed_t;
+  typedef logic signed [CLASS_VALUE_W-1:0] class_value_t;
+
   // Best candidate of a subtree and the eligible weight below it
   typedef struct packed {
     logic               valid;

@@ -9,7 +9,14 @@ module tb_oarb;
   localparam longint ValueBound = 2 * NUM_INPUTS * MaxWeight;
   localparam int unsigned SaturateLevel = 4;
   localparam int unsigned MaxErrors = 20;
-  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned WatchdogCycles = 1_000_000;
+
+  // Class scheduler bounds and units
+  localparam int CellUnits = 256;
+  localparam int OwedFloor = -1024;
+  localparam int OwedCeiling = 1023;
+  localparam int ClassValueMin = -4096;
+  localparam int ClassValueMax = 4095;
 
   // Feed of a queue: chance in percent of one arrival per slot, or kept saturated
   localparam byte unsigned FeedSaturate = 8'd255;
@@ -26,7 +33,13 @@ module tb_oarb;
   logic       [ NUM_INPUTS-1:0][ WEIGHT_W-1:0] weight;
   logic       [NUM_CLASSES-1:0]                class_mode;
   logic       [NUM_CLASSES-1:0][          7:0] class_min_bw;
+  logic                                        flush;
   decision_t                                   decision;
+
+  // Settings that take effect at the next slot boundary, as a commit or the drain sequencer does
+  logic       [NUM_CLASSES-1:0]                next_class_mode;
+  logic       [NUM_CLASSES-1:0][          7:0] next_class_min_bw;
+  logic                                        next_flush;
 
   rdg_oarb dut (
       .clk_i          (clk),
@@ -41,27 +54,34 @@ module tb_oarb;
       .weight_i       (weight),
       .class_mode_i   (class_mode),
       .class_min_bw_i (class_min_bw),
+      .flush_i        (flush),
       .decision_o     (decision)
   );
 
   // Queue manager and egress models
-  int unsigned  queue_count      [NUM_INPUTS] [  XP_QUEUES];
-  byte unsigned feed             [NUM_INPUTS] [  XP_QUEUES];
-  int unsigned  outstanding      [ NUM_AREAS];
-  int unsigned  limit            [ NUM_AREAS];
-  int unsigned  free_percent     [ NUM_AREAS];
+  int unsigned  queue_count            [ NUM_INPUTS] [  XP_QUEUES];
+  byte unsigned feed                   [ NUM_INPUTS] [  XP_QUEUES];
+  int unsigned  outstanding            [  NUM_AREAS];
+  int unsigned  limit                  [  NUM_AREAS];
+  int unsigned  free_percent           [  NUM_AREAS];
   int unsigned  fence_percent;
   int unsigned  realign_permille;
 
   // Scheduler model
-  longint       model_value      [ NUM_AREAS] [ NUM_INPUTS];
+  longint       model_value            [  NUM_AREAS] [ NUM_INPUTS];
   int unsigned  model_turn;
   bit           expected_valid;
   decision_t    expected;
-  bit           sample_eligible  [ NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
-  longint       saved_value      [ NUM_AREAS] [ NUM_INPUTS];
+  bit           sample_eligible        [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
+  longint       saved_value            [  NUM_AREAS] [ NUM_INPUTS];
   int unsigned  saved_turn;
+  int           model_owed             [  NUM_AREAS] [NUM_CLASSES];
+  int           model_class_value      [  NUM_AREAS] [NUM_CLASSES];
+  int           saved_owed             [  NUM_AREAS] [NUM_CLASSES];
+  int           saved_class_value      [  NUM_AREAS] [NUM_CLASSES];
+  int unsigned  model_step;
   bit           stale_allowed;
+  int unsigned  model_step_of_decision;
   int unsigned  realigns;
 
   // Run state
@@ -73,9 +93,13 @@ module tb_oarb;
   int unsigned  busy_slots;
   int unsigned  idle_slots;
   int unsigned  window_open;
-  int unsigned  served_count     [NUM_INPUTS];
-  int unsigned  dest_count       [ NUM_AREAS];
+  int unsigned  served_count           [ NUM_INPUTS];
+  int unsigned  dest_count             [  NUM_AREAS];
   int unsigned  masked_slots;
+  int unsigned  class_count            [NUM_CLASSES];
+  int unsigned  step_count             [          4];
+  int unsigned  discard_count;
+  int unsigned  owed_ceiling_hits;
 
   // Clock, phases and watchdog
   initial begin
@@ -128,6 +152,70 @@ module tb_oarb;
     area_credit <= credit;
   endfunction
 
+  // Multi-layer class pick of a destination and its accounting
+  function automatic int model_class(int dest);
+    bit eligible[NUM_CLASSES];
+    int chosen;
+    int weight_sum;
+    int owed;
+    int value;
+    chosen = -1;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      eligible[cls] = 1'b0;
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        if (sample_eligible[dest][cls][row]) eligible[cls] = 1'b1;
+      end
+    end
+
+    // Behind, then strict, then the largest value
+    for (int cls = 0; cls < NUM_CLASSES && chosen < 0; cls++) begin
+      if (eligible[cls] && model_owed[dest][cls] > 0) begin
+        chosen = cls;
+        model_step = 1;
+      end
+    end
+    for (int cls = 0; cls < NUM_CLASSES && chosen < 0; cls++) begin
+      if (eligible[cls] && class_mode[cls]) begin
+        chosen = cls;
+        model_step = 2;
+      end
+    end
+    if (chosen < 0) begin
+      model_step = 3;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (eligible[cls] && (chosen < 0 ||
+                              model_class_value[dest][cls] > model_class_value[dest][chosen])) begin
+          chosen = cls;
+        end
+      end
+    end
+
+    weight_sum = 0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (eligible[cls]) weight_sum += int'(class_min_bw[cls]) + 1;
+    end
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      owed = model_owed[dest][cls];
+      if (eligible[cls]) owed += int'(class_min_bw[cls]);
+      if (cls == chosen) owed -= CellUnits;
+      if (owed > OwedCeiling) begin
+        owed = OwedCeiling;
+        owed_ceiling_hits++;
+      end
+      if (owed < OwedFloor) owed = OwedFloor;
+      model_owed[dest][cls] = owed;
+      if (model_step == 3) begin
+        value = model_class_value[dest][cls];
+        if (eligible[cls]) value += int'(class_min_bw[cls]) + 1;
+        if (cls == chosen) value -= weight_sum;
+        if (value > ClassValueMax) value = ClassValueMax;
+        if (value < ClassValueMin) value = ClassValueMin;
+        model_class_value[dest][cls] = value;
+      end
+    end
+    return chosen;
+  endfunction
+
   // Model decision from the inputs sampled at phase 0
   function automatic void model_decide();
     bit     dest_open;
@@ -143,7 +231,7 @@ module tb_oarb;
     expected_valid = 1'b0;
     expected = '0;
     for (int dest = 0; dest < NUM_AREAS; dest++) begin
-      dest_open = area_credit[dest] && output_enable &&
+      dest_open = (area_credit[dest] || flush) && output_enable &&
           (dest == 0 || dest == McDest || mode == MODE_SUBPORT);
       dest_backlog[dest] = 1'b0;
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -156,33 +244,28 @@ module tb_oarb;
     end
 
     // Destination: the first turn from the pointer that has something
-    turns = (mode == MODE_SUBPORT) ? 2 * NUM_SUBPORTS : 2;
+    // One pointer of eight turns serves both modes, and in port mode every even turn is SP0.
+    turns = 2 * NUM_SUBPORTS;
     chosen_dest = -1;
     chosen_turn = 0;
     for (int step = 0; step < turns && chosen_dest < 0; step++) begin
       int turn;
       int dest;
       turn = (model_turn + step) % turns;
-      dest = (turn % 2 == 1) ? McDest : turn / 2;
+      dest = (turn % 2 == 1) ? McDest : (mode == MODE_SUBPORT) ? turn / 2 : 0;
       if (dest_backlog[dest]) begin
         chosen_dest = dest;
         chosen_turn = turn;
       end
     end
     if (chosen_dest < 0) return;
-    model_turn   = (chosen_turn + 1) % turns;
+    model_turn = (chosen_turn + 1) % turns;
 
-    // Class: strict priority
-    chosen_class = -1;
-    for (int cls = NUM_CLASSES - 1; cls >= 0; cls--) begin
-      for (int row = 0; row < NUM_INPUTS; row++) begin
-        if (sample_eligible[chosen_dest][cls][row]) chosen_class = cls;
-      end
-    end
+    chosen_class = model_class(chosen_dest);
 
     // Crosspoint: smooth weighted round robin
     weight_sum = 0;
-    best_row   = -1;
+    best_row = -1;
     best_value = 0;
     for (int row = 0; row < NUM_INPUTS; row++) begin
       if (sample_eligible[chosen_dest][chosen_class][row]) begin
@@ -208,6 +291,7 @@ module tb_oarb;
 
     expected_valid = 1'b1;
     expected.valid = 1'b1;
+    expected.discard = flush;
     expected.cell_type = (chosen_dest == McDest) ? CELL_MULTICAST : CELL_UNICAST;
     expected.row = INPUT_W'(best_row);
     expected.subport = (chosen_dest == McDest) ? '0 : SUBPORT_W'(chosen_dest);
@@ -217,6 +301,10 @@ module tb_oarb;
   function automatic void model_reset();
     for (int dest = 0; dest < NUM_AREAS; dest++) begin
       for (int row = 0; row < NUM_INPUTS; row++) model_value[dest][row] = 0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        model_owed[dest][cls] = 0;
+        model_class_value[dest][cls] = 0;
+      end
     end
     model_turn = 0;
     expected_valid = 1'b0;
@@ -236,15 +324,20 @@ module tb_oarb;
     end
     if (decision !== expected) begin
       fail($sformatf(
-           "decision type %0d row %0d sub-port %0d class %0d, model type %0d row %0d sub-port %0d class %0d",
+           {
+             "decision type %0d row %0d sub-port %0d class %0d discard %0d, ",
+             "model type %0d row %0d sub-port %0d class %0d discard %0d"
+           },
            decision.cell_type,
            decision.row,
            decision.subport,
            decision.cls,
+           decision.discard,
            expected.cell_type,
            expected.row,
            expected.subport,
-           expected.cls
+           expected.cls,
+           expected.discard
            ));
       return;
     end
@@ -257,13 +350,19 @@ module tb_oarb;
     end else begin
       queue_count[decision.row][queue]--;
     end
-    if (outstanding[area] >= limit[area]) begin
-      fail($sformatf("decision to area %0d without egress credit", area));
+    if (decision.discard) begin
+      discard_count++;
+    end else begin
+      if (outstanding[area] >= limit[area]) begin
+        fail($sformatf("decision to area %0d without egress credit", area));
+      end
+      outstanding[area]++;
     end
-    outstanding[area]++;
     if (window_open != 0) begin
       served_count[decision.row]++;
       dest_count[area]++;
+      class_count[decision.cls]++;
+      step_count[model_step_of_decision]++;
     end
   endfunction
 
@@ -301,8 +400,12 @@ module tb_oarb;
       case (phase_index)
         0: begin
           saved_value = model_value;
-          saved_turn  = model_turn;
+          saved_turn = model_turn;
+          saved_owed = model_owed;
+          saved_class_value = model_class_value;
+          model_step = 0;
           model_decide();
+          model_step_of_decision = model_step;
           for (int area = 0; area < NUM_AREAS; area++) begin
             if (!area_credit[area]) masked_slots++;
           end
@@ -314,6 +417,9 @@ module tb_oarb;
         7: begin
           slot_end();
           drive_flags();
+          class_mode   <= next_class_mode;
+          class_min_bw <= next_class_min_bw;
+          flush        <= next_flush;
           slot++;
         end
         default: ;
@@ -322,6 +428,8 @@ module tb_oarb;
         if (phase_index < 4) begin
           model_value = saved_value;
           model_turn = saved_turn;
+          model_owed = saved_owed;
+          model_class_value = saved_class_value;
           expected_valid = 1'b0;
           stale_allowed = phase_index == 3;
         end
@@ -373,6 +481,8 @@ module tb_oarb;
   task automatic open_window();
     for (int row = 0; row < NUM_INPUTS; row++) served_count[row] = 0;
     for (int area = 0; area < NUM_AREAS; area++) dest_count[area] = 0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) class_count[cls] = 0;
+    for (int step = 0; step < 4; step++) step_count[step] = 0;
     busy_slots  = 0;
     idle_slots  = 0;
     window_open = 1;
@@ -574,6 +684,315 @@ module tb_oarb;
     if (realigns == 0) fail("no strobe out of phase");
   endtask
 
+  // Class settings, committed at the next slot boundary
+  task automatic set_classes(logic [NUM_CLASSES-1:0] strict, int unsigned minimum[NUM_CLASSES]);
+    next_class_mode = strict;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) next_class_min_bw[cls] = 8'(minimum[cls]);
+    wait_slots(2);
+  endtask
+
+  // Saturated queues of the given classes on sub-port 0, two rows per class
+  task automatic flood_classes(bit active[NUM_CLASSES]);
+    clear_traffic();
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (!active[cls]) continue;
+      feed[(2*cls)%NUM_INPUTS][queue_of(0, cls)]   = FeedSaturate;
+      feed[(2*cls+1)%NUM_INPUTS][queue_of(0, cls)] = FeedSaturate;
+    end
+  endtask
+
+  // Class shares over a window against the shares the specification gives, in 1/1,000,000
+  // of the window; a negative share is not checked
+  function automatic void check_class_shares(string label, int ppm[NUM_CLASSES], int window);
+    real ideal;
+    real slack;
+    $display("%s: steps %0d behind, %0d strict, %0d weighted", label, step_count[1], step_count[2],
+             step_count[3]);
+    $display("class  expected  served");
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (ppm[cls] < 0) continue;
+      ideal = real'(window) * ppm[cls] / 1_000_000.0;
+      slack = 4.0 + 0.005 * ideal;
+      $display("%5d  %8.1f  %6d", cls, ideal, class_count[cls]);
+      if (class_count[cls] > ideal + slack || class_count[cls] < ideal - slack) begin
+        fail($sformatf(
+             "%s: class %0d served %0d, expected %.1f", label, cls, class_count[cls], ideal));
+      end
+    end
+    if (busy_slots != window) fail($sformatf("%s: output idle with saturated classes", label));
+  endfunction
+
+  function automatic int share_ppm(int unsigned numerator, int unsigned denominator);
+    return int'((longint'(numerator) * 1_000_000) / denominator);
+  endfunction
+
+  // Run one saturated class mix and check its shares
+  task automatic class_window(string label, bit active[NUM_CLASSES], int ppm[NUM_CLASSES]);
+    int window = 4096;
+    flood_classes(active);
+    wait_slots(300);
+    open_window();
+    wait_slots(window);
+    check_class_shares(label, ppm, window);
+  endtask
+
+  task automatic run_class_strict();
+    int unsigned minimum[NUM_CLASSES] = '{0, 0, 20, 0, 64, 0, 0, 10};
+    bit          active [NUM_CLASSES] = '{1, 1, 1, 1, 1, 1, 1, 1};
+    int          ppm    [NUM_CLASSES];
+    mode <= MODE_PORT;
+    open_credit();
+    set_classes('1, minimum);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) ppm[cls] = share_ppm(minimum[cls], 256);
+    ppm[0] = share_ppm(256 - 94, 256);
+    class_window("all strict, classes 0 to 7", active, ppm);
+    active[0] = 1'b0;
+    ppm[1] = ppm[0];
+    ppm[0] = 0;
+    class_window("all strict, classes 1 to 7", active, ppm);
+  endtask
+
+  task automatic run_class_weighted();
+    int unsigned minimum[NUM_CLASSES] = '{0, 1, 10, 30, 50, 60, 40, 20};
+    bit          active [NUM_CLASSES] = '{1, 1, 1, 1, 1, 1, 1, 1};
+    int          ppm    [NUM_CLASSES];
+    int unsigned total;
+    mode <= MODE_PORT;
+    open_credit();
+    set_classes('0, minimum);
+    total = 0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) total += minimum[cls] + 1;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) ppm[cls] = share_ppm(minimum[cls] + 1, total);
+    class_window("all weighted", active, ppm);
+    active[5] = 1'b0;
+    active[3] = 1'b0;
+    total = total - 61 - 31;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      ppm[cls] = active[cls] ? share_ppm(minimum[cls] + 1, total) : 0;
+    end
+    class_window("all weighted, 3 and 5 idle", active, ppm);
+  endtask
+
+  task automatic run_class_mixed();
+    int unsigned minimum[NUM_CLASSES] = '{5, 0, 30, 0, 0, 0, 70, 0};
+    bit          active [NUM_CLASSES] = '{1, 1, 1, 1, 1, 1, 1, 1};
+    int          ppm    [NUM_CLASSES];
+    mode <= MODE_PORT;
+    open_credit();
+    set_classes(8'b0001_0010, minimum);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) ppm[cls] = share_ppm(minimum[cls], 256);
+    ppm[1] = share_ppm(256 - 105, 256);
+    class_window("strict 1 and 4 over weighted", active, ppm);
+    active[1] = 1'b0;
+    ppm[4] = ppm[1];
+    ppm[1] = 0;
+    class_window("strict 4 over weighted", active, ppm);
+    active[4] = 1'b0;
+    ppm = '{
+        share_ppm(6, 111),
+        0,
+        share_ppm(31, 111),
+        share_ppm(1, 111),
+        0,
+        share_ppm(1, 111),
+        share_ppm(71, 111),
+        share_ppm(1, 111)
+    };
+    class_window("weighted only", active, ppm);
+  endtask
+
+  task automatic run_class_minimum();
+    int unsigned minimum[NUM_CLASSES] = '{0, 0, 0, 64, 0, 32, 0, 128};
+    bit          active [NUM_CLASSES] = '{1, 0, 0, 1, 0, 1, 0, 1};
+    int          ppm    [NUM_CLASSES];
+    mode <= MODE_PORT;
+    open_credit();
+    set_classes(8'b0000_0001, minimum);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) ppm[cls] = share_ppm(minimum[cls], 256);
+    ppm[0] = share_ppm(32, 256);
+    class_window("strict class 0 flooding", active, ppm);
+    // Every class strict: the minimums still hold against class 0
+    set_classes('1, minimum);
+    class_window("every class strict, class 0 flooding", active, ppm);
+  endtask
+
+  task automatic run_class_extremes();
+    int unsigned minimum[NUM_CLASSES];
+    bit          active [NUM_CLASSES];
+    int          ppm    [NUM_CLASSES];
+    mode <= MODE_PORT;
+    open_credit();
+
+    // Weights 1 and 256 from minimums 0 and 255
+    minimum = '{0, 255, 0, 0, 0, 0, 0, 0};
+    active  = '{1, 1, 0, 0, 0, 0, 0, 0};
+    set_classes('0, minimum);
+    ppm = '{share_ppm(1, 257), share_ppm(256, 257), 0, 0, 0, 0, 0, 0};
+    class_window("weighted, minimums 0 and 255", active, ppm);
+
+    // Minimum 1 against a strict flood
+    minimum = '{0, 0, 0, 0, 0, 0, 0, 1};
+    active  = '{1, 0, 0, 0, 0, 0, 0, 1};
+    set_classes(8'b0000_0001, minimum);
+    ppm = '{share_ppm(255, 256), 0, 0, 0, 0, 0, 0, share_ppm(1, 256)};
+    class_window("minimum 1 under a strict flood", active, ppm);
+
+    // Minimum 255 against a strict flood
+    minimum = '{0, 0, 255, 0, 0, 0, 0, 0};
+    active  = '{1, 0, 1, 0, 0, 0, 0, 0};
+    set_classes(8'b0000_0001, minimum);
+    ppm = '{share_ppm(1, 256), 0, share_ppm(255, 256), 0, 0, 0, 0, 0};
+    class_window("minimum 255 under a strict flood", active, ppm);
+
+    // Minimums of 0 give every weighted class the weight 1
+    minimum = '{0, 0, 0, 0, 0, 0, 0, 0};
+    active  = '{1, 1, 1, 1, 1, 1, 1, 1};
+    set_classes('0, minimum);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) ppm[cls] = share_ppm(1, NUM_CLASSES);
+    class_window("weighted, minimums 0", active, ppm);
+
+    // Minimum 1 and 255 weighted, 0 strict
+    minimum = '{1, 255, 0, 0, 0, 0, 0, 0};
+    active  = '{1, 1, 1, 0, 0, 0, 0, 0};
+    set_classes(8'b0000_0100, minimum);
+    ppm = '{share_ppm(1, 256), share_ppm(255, 256), 0, 0, 0, 0, 0, 0};
+    class_window("minimums 1 and 255 over a strict class", active, ppm);
+  endtask
+
+  task automatic run_class_oversubscribed();
+    int unsigned minimum[NUM_CLASSES] = '{0, 0, 200, 0, 0, 100, 0, 50};
+    bit          active [NUM_CLASSES] = '{1, 0, 1, 0, 0, 1, 0, 1};
+    int          ppm    [NUM_CLASSES];
+    mode <= MODE_PORT;
+    open_credit();
+    set_classes(8'b0000_0001, minimum);
+    ppm = '{0, 0, share_ppm(200, 256), 0, 0, share_ppm(56, 256), 0, 0};
+    owed_ceiling_hits = 0;
+    class_window("minimums summing to 350", active, ppm);
+    if (owed_ceiling_hits == 0) fail("owed service never reached its ceiling");
+    // The ceiling bounds how long class 7 keeps its lead once the minimums fit again
+    minimum = '{0, 0, 100, 0, 0, 50, 0, 50};
+    set_classes(8'b0000_0001, minimum);
+    ppm = '{
+        share_ppm(56, 256),
+        0,
+        share_ppm(100, 256),
+        0,
+        0,
+        share_ppm(50, 256),
+        0,
+        share_ppm(50, 256)
+    };
+    class_window("minimums summing to 200 after 350", active, ppm);
+  endtask
+
+  // Random class settings committed in mid-traffic on every destination
+  task automatic run_class_commit();
+    int unsigned minimum[NUM_CLASSES];
+    logic [NUM_CLASSES-1:0] strict;
+    int unsigned choices[6] = '{0, 0, 1, 5, 20, 40};
+    mode <= MODE_SUBPORT;
+    for (int row = 0; row < NUM_INPUTS; row++) weight[row] <= WEIGHT_W'(1 + $urandom_range(254));
+    for (int area = 0; area < NUM_AREAS; area++) begin
+      limit[area] = 2 + $urandom_range(6);
+      free_percent[area] = 50 + $urandom_range(50);
+    end
+    realign_permille = (test_name == "class_commit_realign") ? 3 : 0;
+    open_window();
+    for (int round = 0; round < 24; round++) begin
+      if (round % 4 == 0) begin
+        clear_traffic();
+        for (int pick = 0; pick < 48; pick++) begin
+          feed[$urandom_range(NUM_INPUTS-1)][$urandom_range(XP_QUEUES-1)] =
+              ($urandom_range(2) == 0) ? FeedSaturate : byte'(5 + $urandom_range(40));
+        end
+      end
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        minimum[cls] = ($urandom_range(7) == 0) ? 255 : choices[$urandom_range(5)];
+      end
+      strict = (round % 3 == 0) ? '0 : NUM_CLASSES'($urandom() & $urandom());
+      next_class_mode = strict;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) next_class_min_bw[cls] = 8'(minimum[cls]);
+      if (round == 13 || round == 18) begin
+        @(posedge clk iff phase_index == SLOT_CYCLES - 1);
+        mode <= (round == 13) ? MODE_PORT : MODE_SUBPORT;
+      end
+      if (round == 20 && realign_permille != 0) begin
+        $display("reset in mid-traffic at slot %0d", slot);
+        reset_dut(1'b0);
+      end
+      wait_slots(50 + $urandom_range(350));
+    end
+    $display(
+        "class settings committed 24 times: %0d busy, steps %0d behind, %0d strict, %0d weighted",
+        busy_slots, step_count[1], step_count[2], step_count[3]);
+    if (step_count[1] == 0 || step_count[2] == 0 || step_count[3] == 0) begin
+      fail("a step of the class pick was never taken");
+    end
+    if (realign_permille != 0 && realigns == 0) fail("no strobe out of phase");
+  endtask
+
+  // Flush: egress credit ignored and every decision discarded
+  task automatic run_flush();
+    int unsigned sent_before[NUM_AREAS];
+    int unsigned left;
+    int unsigned minimum[NUM_CLASSES] = '{0, 10, 0, 40, 0, 0, 100, 0};
+    mode <= MODE_SUBPORT;
+    set_classes(8'b0000_0011, minimum);
+    for (int area = 0; area < NUM_AREAS; area++) begin
+      limit[area] = 3;
+      free_percent[area] = 0;
+    end
+    for (int pick = 0; pick < 60; pick++) begin
+      feed[$urandom_range(NUM_INPUTS-1)][$urandom_range(XP_QUEUES-1)] =
+          byte'(1 + $urandom_range(3));
+    end
+    wait_slots(400);
+    clear_traffic();
+    for (int area = 0; area < NUM_AREAS; area++) sent_before[area] = outstanding[area];
+    left = 0;
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      for (int queue = 0; queue < XP_QUEUES; queue++) left += queue_count[row][queue];
+    end
+    $display("credit used up with %0d cells queued", left);
+    if (left == 0) fail("no cells queued before the flush");
+
+    // Drain under flush
+    next_flush = 1'b1;
+    wait_slots(2);
+    open_window();
+    discard_count = 0;
+    wait_slots(left + 20);
+    next_flush = 1'b0;
+    wait_slots(2);
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      for (int queue = 0; queue < XP_QUEUES; queue++) begin
+        if (queue_count[row][queue] != 0) fail("queue not empty after the flush");
+      end
+    end
+    for (int area = 0; area < NUM_AREAS; area++) begin
+      if (outstanding[area] != sent_before[area]) fail("a discarded decision used egress credit");
+    end
+    $display("flush: %0d cells discarded in %0d busy slots", discard_count, busy_slots);
+    if (discard_count == 0 || discard_count > left) fail("flush discards do not match the queues");
+
+    // Flush toggled in mid-traffic, with credit coming back
+    for (int area = 0; area < NUM_AREAS; area++) free_percent[area] = 40;
+    realign_permille = 2;
+    for (int round = 0; round < 12; round++) begin
+      clear_traffic();
+      for (int pick = 0; pick < 40; pick++) begin
+        feed[$urandom_range(NUM_INPUTS-1)][$urandom_range(XP_QUEUES-1)] = ($urandom_range(3) == 0) ?
+            FeedSaturate : byte'(1 + $urandom_range(30));
+      end
+      next_flush = $urandom_range(1);
+      wait_slots(100 + $urandom_range(200));
+    end
+    next_flush = 1'b0;
+    wait_slots(2);
+    $display("flush toggled: %0d discarded in total", discard_count);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random_subport";
     $display("test %s, %0d inputs", test_name, NUM_INPUTS);
@@ -594,6 +1013,14 @@ module tb_oarb;
     fence = '0;
     class_mode = '1;
     class_min_bw = '0;
+    flush = 1'b0;
+    next_class_mode = '1;
+    next_class_min_bw = '0;
+    next_flush = 1'b0;
+    discard_count = 0;
+    owed_ceiling_hits = 0;
+    model_step = 0;
+    model_step_of_decision = 0;
     clear_traffic();
     for (int row = 0; row < NUM_INPUTS; row++) begin
       weight[row] = 8'd1;
@@ -616,6 +1043,14 @@ module tb_oarb;
       "fence": run_fence();
       "shares": run_shares();
       "random_port", "random_subport": run_random();
+      "class_strict": run_class_strict();
+      "class_weighted": run_class_weighted();
+      "class_mixed": run_class_mixed();
+      "class_minimum": run_class_minimum();
+      "class_extremes": run_class_extremes();
+      "class_oversubscribed": run_class_oversubscribed();
+      "class_commit", "class_commit_realign": run_class_commit();
+      "flush": run_flush();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
