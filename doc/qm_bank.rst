@@ -14,6 +14,30 @@ counters.
 Bank index b * NUM_OUTPUTS + o names a bank in the memory error event vectors
 and in error injection.
 
+A bank is split into these modules:
+
+=================== ==========================================================
+module              contents
+=================== ==========================================================
+``rdg_qm_bank``     configuration copies, flags and fences, arrivals and
+                    decisions, the enqueue and dequeue pipeline and its memory
+                    requests, cells lost at a reinit
+``rdg_ucam``        fresh pointers, free lists and area counters
+``rdg_qm_memories`` the pointer and link memories and the error injector
+                    between their write ports and the RAMs
+``rdg_qm_mem``      one memory: its per-row SEC-DED fields, the init sweep's
+                    writes, the scrubber, and the read and write port selection
+``rdg_qm_inject``   test error injection
+``rdg_qm_report``   failing rows and words of each clock, and their reports
+=================== ==========================================================
+
+The two memories used to have their own copies of the write port selection (the
+init sweep first, then the bank's write, then the scrubber). They did the same
+thing for different widths and depths, so both now come from ``rdg_qm_mem``.
+The bank still picks which of its own writers (enqueue or dequeue on the
+pointer memory, enqueue link or free-list push on the link memory) is the
+functional write of a clock, because that choice is part of the schedule below.
+
 In port mode a unicast cell joins queue (0, class) and counts in area 0,
 whatever sub-port its header carries, because the arbiter serves only sub-port
 0 there. A departure decrements the area of its queue.
@@ -27,6 +51,14 @@ change only while the crosspoint is idle (in a drain, or before traffic).
 Assertions check that no unicast arrival, departure or decision of the bank
 meets a copy that is still one clock behind. The fresh pointer's base address
 is still taken from ``mc_area_i`` directly.
+
+A change of a row's multicast area empties that row's pools in the clock after
+it: the free list is emptied and the fresh pointer restarts at the new area.
+This is what a direct write of ``MC_AREA[i]`` while input i is disabled needs,
+and it is harmless in a resize, where the area changes at the end of phase 0 of
+slot A and the crosspoint is reinitialized at phase 7 of the same slot. In both
+cases the row holds no unicast cell that is still counted, except in a fenced
+crosspoint, which the reinit then clears.
 
 Memories
 --------
@@ -169,26 +201,48 @@ Reinit
 ------
 
 The drain sequencer reinitializes a crosspoint when it applies a multicast
-resize and when it clears a fence. It raises ``reinit_i`` for the crosspoint
-during phase 7 (one clock). At the end of that phase the crosspoint's 40
-queues are empty, its fence is clear, its free list is empty, its fresh
-pointer is back at ``MC_AREA[i]`` and its area counters are zero.
+resize or a disable and when it clears a fence. It raises ``reinit_i`` for the
+crosspoint during phase 7 (one clock) of the apply slot. At the end of that
+phase the crosspoint's 40 queues are empty, its fence is clear, its free list is
+empty, its fresh pointer is at ``MC_AREA[i]`` (the live value, which a resize
+changed at the end of phase 0 of the same slot) and its area counters are zero.
 An arrival to it in that phase is refused as a fence drop, and the departure
 of that phase still leaves. The memories are not touched, because no queue or
 free-list word of the crosspoint is read again before it is written.
 
 A reinit empties the multicast queues too, so it is used only where every
-queue of the crosspoint is empty (a multicast resize waits for that) or where
-the crosspoint is fenced. A mode change needs none: the drain leaves the
-unicast queues empty and the area counters at zero, and the fresh pointer and
-free list stay valid because the unicast range does not change.
+queue of the crosspoint is empty (a resize or a disable waits for that) or where
+the crosspoint is fenced. A mode change and a resync reinitialize only the
+fenced crosspoints: for the others the drain leaves the unicast queues empty
+and the area counters at zero, and the fresh pointer and free list stay valid
+because the unicast range does not change.
 
-The bank reports the cells it dropped in ``cells_lost_o`` during the
-following phase 0: the unicast and multicast cells still queued, counting a
-dequeue that was refused for a pointer error as lost. The scrubber rewrites a
-word with a double error when it finds it, so a fence is cleared for good
-once the scrubber has passed the bad word. A drain time above
+When the crosspoint was fenced, the bank reports the cells it dropped in
+``cells_lost_o`` during the following phase 0: the unicast and multicast cells
+still queued, counting a dequeue that was refused for a pointer error as lost.
+Cells dropped from a crosspoint that was not fenced are not counted. The
+scrubber rewrites a word with a double error when it finds it, so a fence is
+cleared for good once the scrubber has passed the bad word. A drain time above
 ``XP_DEPTH / 2`` slots covers that.
+
+Discard and occupancy lookup
+----------------------------
+
+A decision with ``discard`` set (a flush) dequeues its cell and frees its
+location like any other. The bank only copies the bit into the dequeue record,
+so the data-slice command unit and the egress header builder can leave the
+cell out.
+
+The ingress credit manager asks for the four unicast area counts of one
+crosspoint per slot (``occ_query_i``, valid during phase 0) and gets them
+during phase 3 (``uc_occupancy_o``). Each bank hands its area counter flops to
+``rdg_qm_occupancy``, which registers the query at the end of phase 0, picks
+the queried row in every column at phase 1 (a 64-way mux at full size) and the
+queried column at phase 2 (a 16-way mux). The counters change only at the end
+of phase 7, so the answer holds the counts before the departures of the slot,
+including every allocation and reinit up to the previous slot. In port mode
+areas 1 to 3 read zero. The answer is gated with phase 3, because a slot strobe
+out of phase can follow phase 2 with phase 1.
 
 Reset and init
 --------------
@@ -245,6 +299,7 @@ mc_area_i               in     logic [NUM_INPUTS-1:0][COUNT_W-1:0]          M_i,
 decision_i              in     decision_t [NUM_OUTPUTS-1:0]                 valid during phase 4
 reinit_i                in     logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]      during phase 7, one clock
 scrub_enable_i          in     logic
+occ_query_i             in     occ_query_t                                  valid during phase 0
 inject_i                in     inject_t                                     held until inject_done_o
 inject_done_o           out    logic                                        one clock after the flipped write
 init_done_o             out    logic                                        init sweep finished
@@ -258,27 +313,42 @@ violation_o             out    violation_t [NUM_INPUTS-1:0]                 phas
 fence_drop_o            out    logic [NUM_INPUTS-1:0]                       phase 0, an arrival met a fence
 ram_single_o            out    logic [NUM_BANKS-1:0]                        one pulse per corrected word, per bank
 ram_double_o            out    ram_error_t [NUM_BANKS-1:0]                  one clock, per bank
-cells_lost_o            out    logic [NUM_BANKS-1:0][COUNT_W+1:0]           phase 0, cells dropped by a reinit
+cells_lost_o            out    logic [NUM_BANKS-1:0][COUNT_W+1:0]           phase 0, cells of a fenced crosspoint
+                                                                            dropped by a reinit
+uc_occupancy_o          out    logic [NUM_SUBPORTS-1:0][COUNT_W-1:0]        phase 3, area counts of the queried
+                                                                            crosspoint
 ======================= ====== ============================================ ==========================================
+
+``dequeue_o`` carries ``discard`` from its decision. ``rdg_qm_bank`` also has
+``area_count_o`` (``logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0]``),
+its area counter flops, for the lookup.
 
 Verification
 ------------
 
 The bank testbench (``tb_qm_bank``) drives one bank, bank (1, 1) at the
 reduced sizes, against reference queues written in the testbench: a plain
-queue per crosspoint queue, a set of live locations and area counts. It does
-not predict which location a unicast cell gets. It checks that the location
-lies in the unicast range and is not live, which covers a location freed in
-the same slot. It checks every outcome (enqueue, violation with its area,
-fence drop), every dequeue record against the reference head, and every
-non-empty flag at phase 0. Decisions pick a random non-empty, unfenced queue.
-Every test starts from a random state with a reset and has a cycle watchdog.
+queue per crosspoint queue, a set of live locations, area counts and fresh
+pointers. It predicts the location of a unicast cell while the crosspoint's
+fresh pointer is below ``XP_DEPTH`` (it starts at ``MC_AREA[i]`` after a reset,
+a reinit or an area change). For a location from the free list it checks that
+the location lies in the unicast range and is not live, which covers a location
+freed in the same slot. It checks every outcome (enqueue, violation with its
+area, fence drop), every dequeue record (with its discard bit) against the
+reference head, every non-empty flag and every area count at phase 0, and the
+cells lost at a reinit of a fenced crosspoint. Decisions pick a random
+non-empty, unfenced queue and carry a random discard bit. The random and reset
+tests also take a row out of traffic now and then, as a disable does: the row
+drains, is reinitialized and gets a new multicast area directly, and its next
+unicast cells must start at the new area. Every test starts from a random state
+with a reset and has a cycle watchdog.
 
 =============== ==============================================================================
 test            stimulus
 =============== ==============================================================================
 random          four rows at 70 % and 15 % load in turns of 200 slots, unicast and multicast,
-                random port mode and multicast areas, full areas, random reinits
+                random port mode and multicast areas, full areas, random reinits (some in
+                the slot of an arrival or a departure of the crosspoint), area changes
 throughput      four arrivals and one decision every slot, full size, 120 slots
 errors          single and double errors in both memories, some into free-list pushes, and a
                 reinit of every fenced crosspoint once the scrubber has passed it
@@ -292,7 +362,10 @@ qm_1, qm_2      the model's counterexamples
 ``tb_qm`` runs the whole queue manager at the chip-test size through its ports.
 Its throughput test sends a multicast to every output from every row in every
 slot while the multicast areas last, which is four enqueues in each of the 16
-banks, and decides on every output in every slot.
+banks, and decides on every output in every slot. Both of its tests look up a
+random crosspoint's area counts in most slots and check them against the
+reference, and the random test also reinitializes a crosspoint, a row or a
+column in about 3 % of the slots.
 
 Measured on the fixed seeds of the test list:
 
@@ -302,13 +375,17 @@ run                             result
 bank throughput, full size      118 of 118 slots with 4 enqueues and 1 dequeue
 queue manager throughput        16 slots of 64 enqueues (4 per bank), a dequeue on every
 (chip test)                     output in 59 of 59 slots, no violation
-bank random (chip test)         3,000 slots: 3,315 enqueues, 2,643 dequeues, 1,066
-                                violations, 52 slots with an enqueue and a dequeue of one
-                                queue, 28 reinits dropping 551 cells
+bank random (chip test)         3,000 slots: 3,219 enqueues, 2,601 dequeues (1,318
+                                discarded), 824 violations, 42 slots with an enqueue and a
+                                dequeue of one queue, 37 reinits dropping 494 cells (8 in
+                                the slot of a departure, 10 of an arrival), 6 area changes
 bank errors (chip test)         173 injections (2 double, 63 into free-list pushes), 177
-                                single reports, 2 double reports, 8 reinits
-bank reset (chip test)          10 resets in mid-traffic
+                                single reports, 2 double reports, 8 reinits losing 109 cells
+bank reset (chip test)          9 resets in mid-traffic
 one queue                       500 cells, one dequeue in every slot after the first
-unit synthesis, full size       8,199 cells, 1,040 registers, 3 macros; met at 1.875 ns with
-                                about 765 ps to spare in a build for speed
+queue manager random (chip      1,500 slots: 9,487 enqueues, 5,058 dequeues, 314
+test)                           reinitialized crosspoints, 1,343 lookups (1,204 of
+                                crosspoints holding cells)
+unit synthesis, full size       8,199 cells, 1,046 registers, 3 macros; met at 1.875 ns with
+                                about 724 ps to spare in a build for speed
 =============================== ==============================================================

@@ -6,7 +6,10 @@
 // in phases 5 and 6. The departures of the slot are registered and clear their bits one
 // clock later, at the end of phase 0 of the next slot. An address whose last bit cleared
 // is released through the lane of its lowest departing output in phase 4 of that slot, and
-// it can be allocated again from that slot on.
+// it can be allocated again from that slot on. A reinit of crosspoint (i, o) at phase 7
+// refuses that phase's copy to it, as a fence does, and clears bit o of every address of
+// row i at the end of phase 3 of the next slot, after the departures' release lookups, so
+// an address is released either by a departure or by the reinit, never by both.
 
 `include "rdg_assert.svh"
 
@@ -22,11 +25,14 @@ module rdg_mcam
     input  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] fence_i,
     input  logic       [ NUM_INPUTS-1:0][   COUNT_W-1:0] mc_area_i,
     input  dequeue_t   [NUM_OUTPUTS-1:0]                 dequeue_i,
+    input  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_i,
+    input  occ_query_t                                   occ_query_i,
     output mc_alloc_t  [ NUM_INPUTS-1:0]                 mc_alloc_o,
     output violation_t [ NUM_INPUTS-1:0]                 violation_o,
     output logic       [ NUM_INPUTS-1:0]                 fence_release_o,
     output logic       [ NUM_INPUTS-1:0]                 fence_drop_o,
-    output mc_record_t [NUM_OUTPUTS-1:0]                 mc_release_o
+    output mc_record_t [NUM_OUTPUTS-1:0]                 mc_release_o,
+    output logic       [    COUNT_W-1:0]                 mc_occupancy_o
 );
 
   logic arrival_phase;
@@ -50,7 +56,7 @@ module rdg_mcam
       multicast[row] = arrival_phase && arrival_i[row].valid
                     && arrival_i[row].cell_type == CELL_MULTICAST;
       for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
-        copies[row][o] = arrival_i[row].fanout[o] && !fence_i[o][row];
+        copies[row][o] = arrival_i[row].fanout[o] && !fence_i[o][row] && !reinit_i[o][row];
       end
       has_copy[row] = |copies[row];
       alloc[row] = multicast[row] && has_copy[row] && free_valid[row];
@@ -133,13 +139,29 @@ module rdg_mcam
     end
   end
 
+  // Reinits, held from phase 7 to the end of phase 3 of the next slot
+  logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reinit_q <= '0;
+    end else if (phase_i[PH_ARRIVAL]) begin
+      reinit_q <= aligned_i ? reinit_i : '0;
+    end else if (phase_i[PH_REINIT]) begin
+      reinit_q <= '0;
+    end
+  end
+
+  // The clears of the previous slot's departures at phase 0, and at phase 3 those of the
+  // reinits, which clear every address of their rows
   always_comb begin
     for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
       for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-        clear_row[o][row] = clearing_q[o] && departure_q[o].row == INPUT_W'(row);
+        clear_row[o][row] = (clearing_q[o] && departure_q[o].row == INPUT_W'(row))
+                         || (phase_i[PH_REINIT] && reinit_q[o][row]);
       end
       for (int unsigned addr = 0; addr < MC_AREA_MAX; addr++) begin
-        clear_addr[o][addr] = departure_q[o].addr == MC_ADDR_W'(addr);
+        clear_addr[o][addr] = departure_q[o].addr == MC_ADDR_W'(addr) || phase_i[PH_REINIT];
       end
     end
   end
@@ -147,6 +169,10 @@ module rdg_mcam
   // Rows
   logic [NUM_INPUTS-1:0][MC_AREA_MAX-1:0]                  live;
   logic [NUM_INPUTS-1:0][MC_AREA_MAX-1:0][NUM_OUTPUTS-1:0] fanout;
+  logic [NUM_INPUTS-1:0][ MC_COUNT_W-1:0]                  live_count;
+  logic [NUM_INPUTS-1:0][ MC_COUNT_W-1:0]                  live_count_q;
+  logic [NUM_INPUTS-1:0][ MC_COUNT_W-1:0]                  released;
+  logic                                                    reinit_done_q;
 
   for (genvar row = 0; row < NUM_INPUTS; row++) begin : g_row
     logic [NUM_OUTPUTS-1:0] row_clear;
@@ -165,6 +191,8 @@ module rdg_mcam
         .arrival_fanout_i(copies[row]),
         .clear_i         (row_clear),
         .clear_addr_i    (clear_addr),
+        .reinit_i        (phase_i[PH_REINIT]),
+        .live_count_o    (live_count[row]),
         .free_valid_o    (free_valid[row]),
         .free_addr_o     (free_addr[row]),
         .live_o          (live[row]),
@@ -172,14 +200,75 @@ module rdg_mcam
     );
   end
 
+  // Addresses emptied by the reinit clears, found in the clock after them. Nothing else
+  // changes a bit across that edge, so the drop of a row's live count is its releases.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_count_q  <= '0;
+      reinit_done_q <= 1'b0;
+    end else begin
+      reinit_done_q <= phase_i[PH_REINIT];
+      if (phase_i[PH_REINIT]) begin
+        live_count_q <= live_count;
+      end
+    end
+  end
+
+  for (genvar row = 0; row < NUM_INPUTS; row++) begin : g_released
+    assign released[row] = reinit_done_q ? live_count_q[row] - live_count[row] : '0;
+    `RDG_ASSERT(a_reinit_only_clears, reinit_done_q |-> live_count[row] <= live_count_q[row], clk_i,
+                rst_ni)
+  end
+
+  // Releases of reinits, on the lanes of outputs that did not depart a multicast
+  mc_record_t [NUM_OUTPUTS-1:0]              reinit_record;
+  logic       [NUM_OUTPUTS-1:0]              lane_busy;
+  logic       [ NUM_INPUTS-1:0][COUNT_W-1:0] pending;
+  logic                                      sent_valid;
+  logic       [    INPUT_W-1:0]              sent_row;
+  logic       [     OUTPUT_W:0]              sent_count;
+
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_lane
+    assign lane_busy[o] = departure_q[o].valid;
+  end
+
+  rdg_mcam_reinit u_reinit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .phase_i     (phase_i),
+      .released_i  (released),
+      .lane_busy_i (lane_busy),
+      .record_o    (reinit_record),
+      .pending_o   (pending),
+      .sent_valid_o(sent_valid),
+      .sent_row_o  (sent_row),
+      .sent_count_o(sent_count)
+  );
+
   // Releases
   rdg_mcam_release u_release (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .phase_i    (phase_i),
-      .departure_i(departure_q),
-      .live_i     (live),
-      .release_o  (mc_release_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .phase_i        (phase_i),
+      .departure_i    (departure_q),
+      .live_i         (live),
+      .reinit_record_i(reinit_record),
+      .release_o      (mc_release_o)
+  );
+
+  // Occupancy lookup
+  rdg_mcam_occupancy u_occupancy (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .phase_i     (phase_i[3:0]),
+      .aligned_i   (aligned_i),
+      .query_i     (occ_query_i),
+      .live_count_i(live_count),
+      .pending_i   (pending),
+      .sent_valid_i(sent_valid),
+      .sent_row_i  (sent_row),
+      .sent_count_i(sent_count),
+      .occupancy_o (mc_occupancy_o)
   );
 
   // Assertions
@@ -217,8 +306,9 @@ module rdg_mcam
     assign lowest_departure = departed_q[o] && (hits_q[o] & ((NUM_OUTPUTS'(1) << o) - 1)) == '0;
     assign emptied = bits_before_q[o] == hits_q[o];
 
+    // A lane whose output departed a multicast carries only that departure's record
     `RDG_ASSERT(a_release_had_exact_bits,
-                mc_release_o[o].valid |-> lowest_departure && emptied
+                mc_release_o[o].valid && departed_q[o] |-> lowest_departure && emptied
                 && mc_release_o[o].row == departed_row_q[o],
                 clk_i, rst_ni)
     // Checked only when phases 7 to 4 ran in order, since a realigned slot may lose records

@@ -4,12 +4,14 @@ package rdg_mcam_pkg;
   import rdg_pkg::*;
 
   localparam int unsigned MC_ADDR_W = (MC_AREA_MAX > 1) ? $clog2(MC_AREA_MAX) : 1;
+  localparam int unsigned MC_COUNT_W = $clog2(MC_AREA_MAX + 1);
 
   // Phases of the pool
   localparam int unsigned PH_CLEAR = 0;
   localparam int unsigned PH_FREE_GROUPS = 5;
   localparam int unsigned PH_FREE_SCAN = 6;
   localparam int unsigned PH_RELEASE = 4;
+  localparam int unsigned PH_REINIT = 3;
 
   // The free-address search looks at groups of 16 addresses first
   localparam int unsigned FREE_GROUP_W = (MC_AREA_MAX < 16) ? MC_AREA_MAX : 16;

@@ -4,7 +4,8 @@
 // so an address lost its last copy in slot u exactly when a departure named it and it is
 // no longer live afterwards. We look up the live bit of each departure's address in
 // phases 1 to 3, a third of the outputs per phase, and the record goes on the lane of the
-// lowest output that departed from that address. The records are valid during phase 4.
+// lowest output that departed from that address. The records are valid during phase 4. A
+// lane that carries no departure's record carries the reinit record offered for it, if any.
 
 `include "rdg_assert.svh"
 
@@ -17,6 +18,7 @@ module rdg_mcam_release
     input  logic          [SLOT_CYCLES-1:0]                  phase_i,
     input  mc_departure_t [NUM_OUTPUTS-1:0]                  departure_i,
     input  logic          [ NUM_INPUTS-1:0][MC_AREA_MAX-1:0] live_i,
+    input  mc_record_t    [NUM_OUTPUTS-1:0]                  reinit_record_i,
     output mc_record_t    [NUM_OUTPUTS-1:0]                  release_o
 );
 
@@ -85,6 +87,9 @@ module rdg_mcam_release
     for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
       record_d[o].valid = departure_i[o].valid && lowest[o] && released_d[o];
       record_d[o].row   = record_d[o].valid ? departure_i[o].row : '0;
+      if (!record_d[o].valid) begin
+        record_d[o] = reinit_record_i[o];
+      end
     end
   end
 
@@ -109,6 +114,12 @@ module rdg_mcam_release
 
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_record_valid
     assign record_valid[o] = record_q[o].valid;
+  end
+
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_lane_check
+    `RDG_ASSERT(a_reinit_on_free_lane,
+                phase_i[LastLookup] && reinit_record_i[o].valid |-> !departure_i[o].valid, clk_i,
+                rst_ni)
   end
 
   `RDG_ASSERT(a_records_after_lookups, |record_valid |-> $past(phase_i[LastLookup]), clk_i, rst_ni)

@@ -6,7 +6,9 @@
 // that is not live in phases 5 and 6, first in each group of 16 addresses and then across
 // the groups, so the allocation in phase 7 only has to decode a registered index.
 // Addresses at or above the area are never taken and so never live, and the pool is empty
-// when the lowest free one is not below the area.
+// when the lowest free one is not below the area. A reinit clears the bits of its outputs
+// in every address, through the same clear inputs at phase 3. We count the live addresses,
+// so that the addresses a reinit emptied are the drop of that count across its clock.
 
 `include "rdg_assert.svh"
 
@@ -23,6 +25,8 @@ module rdg_mcam_row
     input  logic [NUM_OUTPUTS-1:0]                  arrival_fanout_i,
     input  logic [NUM_OUTPUTS-1:0]                  clear_i,
     input  logic [NUM_OUTPUTS-1:0][MC_AREA_MAX-1:0] clear_addr_i,
+    input  logic                                    reinit_i,
+    output logic [ MC_COUNT_W-1:0]                  live_count_o,
     output logic                                    free_valid_o,
     output logic [  MC_ADDR_W-1:0]                  free_addr_o,
     output logic [MC_AREA_MAX-1:0]                  live_o,
@@ -79,6 +83,13 @@ module rdg_mcam_row
   end
 
   assign free = ~live;
+
+  rdg_popcount #(
+      .N(MC_AREA_MAX)
+  ) u_live_count (
+      .in_i   (live),
+      .count_o(live_count_o)
+  );
 
   // Lowest free address of each group, registered in phase 5
   // The group search needs only the index, so its one-hot output stays open.
@@ -149,7 +160,9 @@ module rdg_mcam_row
   assign fanout_o = fanout_q;
 
   // Assertions
-  `RDG_ASSERT(a_clear_only_set_bits, (clear & ~fanout_q) == '0, clk_i, rst_ni)
+  // A reinit's clears (reinit_i) name every address of the row, set or not
+  `RDG_ASSERT(a_clear_only_set_bits, !reinit_i |-> (clear & ~fanout_q) == '0, clk_i, rst_ni)
+  `RDG_ASSERT(a_reinit_alone, reinit_i |-> set == '0, clk_i, rst_ni)
   `RDG_ASSERT(a_alloc_not_live, take && arrival_fanout_i != '0 |-> !live[free_addr_q], clk_i,
               rst_ni)
   `RDG_ASSERT(a_alloc_in_area,

@@ -4,7 +4,8 @@
 // fan-out names its column. Decisions go to every bank of their column, and only the bank
 // of the decided row acts on one. Store commands and arrival events are gathered here and
 // registered at the end of phase 7, so they are valid during phase 0 of the next slot. A
-// drain reinitializes crosspoints at phase 7, and each bank reports the cells it lost.
+// drain reinitializes crosspoints at phase 7, and each bank reports the cells it lost. The
+// ingress credit manager looks up the area counters of one crosspoint per slot.
 
 `include "rdg_assert.svh"
 
@@ -12,56 +13,60 @@ module rdg_qm
   import rdg_pkg::*;
   import rdg_qm_pkg::*;
 (
-    input  logic                                                        clk_i,
-    input  logic                                                        rst_ni,
-    input  logic       [SLOT_CYCLES-1:0]                                phase_i,
-    input  logic                                                        aligned_i,
-    input  arrival_t   [ NUM_INPUTS-1:0]                                arrival_i,
-    input  mc_alloc_t  [ NUM_INPUTS-1:0]                                mc_alloc_i,
-    input  port_mode_e [NUM_OUTPUTS-1:0]                                subport_mode_i,
-    input  logic       [ NUM_INPUTS-1:0][   COUNT_W-1:0]                mc_area_i,
-    input  decision_t  [NUM_OUTPUTS-1:0]                                decision_i,
-    input  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                reinit_i,
-    input  logic                                                        scrub_enable_i,
-    input  inject_t                                                  inject_i,
-    output logic                                                        inject_done_o,
-    output logic                                                        init_done_o,
-    output logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty_o,
-    output logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                fence_o,
-    output store_cmd_t [ NUM_INPUTS-1:0]                                store_o,
-    output dequeue_t   [NUM_OUTPUTS-1:0]                                dequeue_o,
-    output logic       [ NUM_INPUTS-1:0]                                accepted_o,
-    output violation_t [ NUM_INPUTS-1:0]                                violation_o,
-    output logic       [ NUM_INPUTS-1:0]                                fence_drop_o,
-    output logic       [  NUM_BANKS-1:0]                                ram_single_o,
-    output ram_error_t [  NUM_BANKS-1:0]                                ram_double_o,
-    output logic       [  NUM_BANKS-1:0][   COUNT_W+1:0]                cells_lost_o
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    input  logic       [ SLOT_CYCLES-1:0]                                phase_i,
+    input  logic                                                         aligned_i,
+    input  arrival_t   [  NUM_INPUTS-1:0]                                arrival_i,
+    input  mc_alloc_t  [  NUM_INPUTS-1:0]                                mc_alloc_i,
+    input  port_mode_e [ NUM_OUTPUTS-1:0]                                subport_mode_i,
+    input  logic       [  NUM_INPUTS-1:0][   COUNT_W-1:0]                mc_area_i,
+    input  decision_t  [ NUM_OUTPUTS-1:0]                                decision_i,
+    input  logic       [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                reinit_i,
+    input  logic                                                         scrub_enable_i,
+    input  occ_query_t                                                   occ_query_i,
+    input  inject_t                                                      inject_i,
+    output logic                                                         inject_done_o,
+    output logic                                                         init_done_o,
+    output logic       [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty_o,
+    output logic       [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                fence_o,
+    output store_cmd_t [  NUM_INPUTS-1:0]                                store_o,
+    output dequeue_t   [ NUM_OUTPUTS-1:0]                                dequeue_o,
+    output logic       [  NUM_INPUTS-1:0]                                accepted_o,
+    output violation_t [  NUM_INPUTS-1:0]                                violation_o,
+    output logic       [  NUM_INPUTS-1:0]                                fence_drop_o,
+    output logic       [   NUM_BANKS-1:0]                                ram_single_o,
+    output ram_error_t [   NUM_BANKS-1:0]                                ram_double_o,
+    output logic       [   NUM_BANKS-1:0][   COUNT_W+1:0]                cells_lost_o,
+    output logic       [NUM_SUBPORTS-1:0][   COUNT_W-1:0]                uc_occupancy_o
 );
 
   localparam int unsigned LastPhase = SLOT_CYCLES - 1;
 
   // Bank outputs, by row and column
-  logic     [ NUM_INPUTS-1:0][    NUM_OUTPUTS-1:0]             enqueue;
-  logic     [ NUM_INPUTS-1:0][    NUM_OUTPUTS-1:0][ADDR_W-1:0] enqueue_addr;
-  logic     [ NUM_INPUTS-1:0][    NUM_OUTPUTS-1:0]             violation;
-  logic     [ NUM_INPUTS-1:0][    NUM_OUTPUTS-1:0][AREA_W-1:0] violation_area;
-  logic     [ NUM_INPUTS-1:0][    NUM_OUTPUTS-1:0]             fence_drop;
-  logic     [NUM_OUTPUTS-1:0][NUM_BANK_GROUPS-1:0]             bank_init_done;
-  logic     [NUM_OUTPUTS-1:0][NUM_BANK_GROUPS-1:0]             bank_inject_done;
-  dequeue_t [NUM_OUTPUTS-1:0][NUM_BANK_GROUPS-1:0]             bank_dequeue;
+  logic     [ NUM_INPUTS-1:0][    NUM_OUTPUTS-1:0]                                enqueue;
+  logic     [ NUM_INPUTS-1:0][    NUM_OUTPUTS-1:0][      ADDR_W-1:0]              enqueue_addr;
+  logic     [ NUM_INPUTS-1:0][    NUM_OUTPUTS-1:0]                                violation;
+  logic     [ NUM_INPUTS-1:0][    NUM_OUTPUTS-1:0][      AREA_W-1:0]              violation_area;
+  logic     [ NUM_INPUTS-1:0][    NUM_OUTPUTS-1:0]                                fence_drop;
+  logic     [NUM_OUTPUTS-1:0][NUM_BANK_GROUPS-1:0]                                bank_init_done;
+  logic     [NUM_OUTPUTS-1:0][NUM_BANK_GROUPS-1:0]                                bank_inject_done;
+  dequeue_t [NUM_OUTPUTS-1:0][NUM_BANK_GROUPS-1:0]                                bank_dequeue;
+  logic     [NUM_OUTPUTS-1:0][     NUM_INPUTS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] area_count;
 
   for (genvar group = 0; group < NUM_BANK_GROUPS; group++) begin : g_group
     for (genvar column = 0; column < NUM_OUTPUTS; column++) begin : g_column
       localparam int unsigned Base = group * BANK_ROWS;
       localparam int unsigned Bank = group * NUM_OUTPUTS + column;
 
-      logic [BANK_ROWS-1:0]                bank_enqueue;
-      logic [BANK_ROWS-1:0][   ADDR_W-1:0] bank_enqueue_addr;
-      logic [BANK_ROWS-1:0]                bank_violation;
-      logic [BANK_ROWS-1:0][   AREA_W-1:0] bank_violation_area;
-      logic [BANK_ROWS-1:0]                bank_fence_drop;
-      logic [BANK_ROWS-1:0][XP_QUEUES-1:0] bank_nonempty;
-      logic [BANK_ROWS-1:0]                bank_fence;
+      logic [BANK_ROWS-1:0]                                bank_enqueue;
+      logic [BANK_ROWS-1:0][      ADDR_W-1:0]              bank_enqueue_addr;
+      logic [BANK_ROWS-1:0]                                bank_violation;
+      logic [BANK_ROWS-1:0][      AREA_W-1:0]              bank_violation_area;
+      logic [BANK_ROWS-1:0]                                bank_fence_drop;
+      logic [BANK_ROWS-1:0][   XP_QUEUES-1:0]              bank_nonempty;
+      logic [BANK_ROWS-1:0]                                bank_fence;
+      logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] bank_area_count;
 
       rdg_qm_bank #(
           .BANK_GROUP  (group),
@@ -89,6 +94,7 @@ module rdg_qm
           .violation_area_o(bank_violation_area),
           .fence_drop_o    (bank_fence_drop),
           .dequeue_o       (bank_dequeue[column][group]),
+          .area_count_o    (bank_area_count),
           .ram_single_o    (ram_single_o[Bank]),
           .ram_double_o    (ram_double_o[Bank]),
           .cells_lost_o    (cells_lost_o[Bank])
@@ -102,6 +108,7 @@ module rdg_qm
         assign violation[Base+row][column] = bank_violation[row];
         assign violation_area[Base+row][column] = bank_violation_area[row];
         assign fence_drop[Base+row][column] = bank_fence_drop[row];
+        assign area_count[column][Base+row] = bank_area_count[row];
       end
     end
   end
@@ -118,6 +125,17 @@ module rdg_qm
       end
     end
   end
+
+  // Occupancy lookup
+  rdg_qm_occupancy u_occupancy (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .phase_i    (phase_i[3:0]),
+      .aligned_i  (aligned_i),
+      .query_i    (occ_query_i),
+      .count_i    (area_count),
+      .occupancy_o(uc_occupancy_o)
+  );
 
   // Store commands and arrival events of each row
   store_cmd_t [NUM_INPUTS-1:0] store_d, store_q;

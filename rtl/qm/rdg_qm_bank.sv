@@ -2,11 +2,11 @@
 //
 // Queues are linked lists over crosspoint locations. The link memory holds one next
 // pointer per location and row, the pointer memory one head and tail per queue and row,
-// both with SEC-DED per row field. Every slot runs one eight-phase schedule: the
-// enqueues of the previous slot's arrivals at phases 0 to 5, the dequeue of this slot's
-// decision at 4 to 7, and the allocations and free-list push at 7, with the scrubber in
-// the spare phases. Non-empty and last-cell flags live in flops, so the arbiter never
-// waits on a memory.
+// both with SEC-DED per row field (rdg_qm_memories, which also holds the scrubber and the
+// error injector). Every slot runs one eight-phase schedule: the enqueues of the previous
+// slot's arrivals at phases 0 to 5, the dequeue of this slot's decision at 4 to 7, and the
+// allocations and free-list push at 7. Non-empty and last-cell flags live in flops, so the
+// arbiter never waits on a memory.
 
 `include "rdg_assert.svh"
 
@@ -17,54 +17,52 @@ module rdg_qm_bank
     parameter int unsigned BANK_GROUP   = 0,
     parameter int unsigned OUTPUT_INDEX = 0
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic       [SLOT_CYCLES-1:0]                phase_i,
-    input  logic                                        aligned_i,
-    input  arrival_t   [  BANK_ROWS-1:0]                arrival_i,
-    input  mc_alloc_t  [  BANK_ROWS-1:0]                mc_alloc_i,
-    input  port_mode_e                                  subport_mode_i,
-    input  logic       [  BANK_ROWS-1:0][  COUNT_W-1:0] mc_area_i,
-    input  decision_t                                   decision_i,
-    input  logic       [  BANK_ROWS-1:0]                reinit_i,
-    input  logic                                        scrub_enable_i,
-    input  inject_t                                  inject_i,
-    output logic                                        inject_done_o,
-    output logic                                        init_done_o,
-    output logic       [  BANK_ROWS-1:0][XP_QUEUES-1:0] nonempty_o,
-    output logic       [  BANK_ROWS-1:0]                fence_o,
-    output logic       [  BANK_ROWS-1:0]                enqueue_o,
-    output logic       [  BANK_ROWS-1:0][   ADDR_W-1:0] enqueue_addr_o,
-    output logic       [  BANK_ROWS-1:0]                violation_o,
-    output logic       [  BANK_ROWS-1:0][   AREA_W-1:0] violation_area_o,
-    output logic       [  BANK_ROWS-1:0]                fence_drop_o,
-    output dequeue_t                                    dequeue_o,
-    output logic                                        ram_single_o,
-    output ram_error_t                                  ram_double_o,
-    output logic       [    COUNT_W+1:0]                cells_lost_o
+    input  logic                                                        clk_i,
+    input  logic                                                        rst_ni,
+    input  logic       [SLOT_CYCLES-1:0]                                phase_i,
+    input  logic                                                        aligned_i,
+    input  arrival_t   [  BANK_ROWS-1:0]                                arrival_i,
+    input  mc_alloc_t  [  BANK_ROWS-1:0]                                mc_alloc_i,
+    input  port_mode_e                                                  subport_mode_i,
+    input  logic       [  BANK_ROWS-1:0][     COUNT_W-1:0]              mc_area_i,
+    input  decision_t                                                   decision_i,
+    input  logic       [  BANK_ROWS-1:0]                                reinit_i,
+    input  logic                                                        scrub_enable_i,
+    input  inject_t                                                     inject_i,
+    output logic                                                        inject_done_o,
+    output logic                                                        init_done_o,
+    output logic       [  BANK_ROWS-1:0][   XP_QUEUES-1:0]              nonempty_o,
+    output logic       [  BANK_ROWS-1:0]                                fence_o,
+    output logic       [  BANK_ROWS-1:0]                                enqueue_o,
+    output logic       [  BANK_ROWS-1:0][      ADDR_W-1:0]              enqueue_addr_o,
+    output logic       [  BANK_ROWS-1:0]                                violation_o,
+    output logic       [  BANK_ROWS-1:0][      AREA_W-1:0]              violation_area_o,
+    output logic       [  BANK_ROWS-1:0]                                fence_drop_o,
+    output dequeue_t                                                    dequeue_o,
+    output logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] area_count_o,
+    output logic                                                        ram_single_o,
+    output ram_error_t                                                  ram_double_o,
+    output logic       [    COUNT_W+1:0]                                cells_lost_o
 );
 
   localparam int unsigned BankIndex = BANK_GROUP * NUM_OUTPUTS + OUTPUT_INDEX;
-  localparam int unsigned LinkWidth = BANK_ROWS * LINK_CODE_W;
-  localparam int unsigned PtrWidth = BANK_ROWS * PTR_CODE_W;
-  localparam int unsigned InitWidth = $clog2(INIT_WORDS + 1);
   localparam int unsigned PtrAddrWidth = $clog2(XP_QUEUES);
 
   // Phase 7 is the last phase of the slot
   localparam int unsigned LastPhase = SLOT_CYCLES - 1;
 
   // Init sweep
-  logic [InitWidth-1:0] init_word_q;
-  logic                 init_done_q;
-  logic                 active;
+  logic [INIT_W-1:0] init_word_q;
+  logic              init_done_q;
+  logic              active;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_word_q <= '0;
       init_done_q <= 1'b0;
     end else if (!init_done_q) begin
-      init_word_q <= init_word_q + InitWidth'(1);
-      init_done_q <= init_word_q == InitWidth'(INIT_WORDS - 1);
+      init_word_q <= init_word_q + INIT_W'(1);
+      init_done_q <= init_word_q == INIT_W'(INIT_WORDS - 1);
     end
   end
 
@@ -76,13 +74,15 @@ module rdg_qm_bank
   // (in a drain, or before traffic), so the bank works from registered copies one clock
   // late. Their broadcast to every bank of a column or row then ends at these flops, and
   // the allocation starts at a local register and a compare.
-  port_mode_e                        port_mode_q;
+  port_mode_e port_mode_q;
   logic [BANK_ROWS-1:0][COUNT_W-1:0] unicast_size_d, unicast_size_q;
   logic [BANK_ROWS-1:0][COUNT_W-1:0] area_size_d, area_size_q;
+  logic [BANK_ROWS-1:0] area_move;
 
   for (genvar row = 0; row < BANK_ROWS; row++) begin : g_size
     assign unicast_size_d[row] = COUNT_W'(XP_DEPTH) - mc_area_i[row];
     assign area_size_d[row] = area_size(subport_mode_i, mc_area_i[row]);
+    assign area_move[row] = unicast_size_d[row] != unicast_size_q[row];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,118 +114,66 @@ module rdg_qm_bank
   logic [BANK_ROWS-1:0][XP_QUEUES-1:0] last_q, last_d;
   logic [BANK_ROWS-1:0] fence_q, fence_d;
 
-  logic                                       enq_link_valid_q;
-  logic       [  BANK_ROW_W-1:0]              enq_link_row_q;
-  logic       [      ADDR_W-1:0]              enq_link_addr_q;
-  logic       [      ADDR_W-1:0]              enq_link_data_q;
+  logic                                           enq_link_valid_q;
+  logic       [  BANK_ROW_W-1:0]                  enq_link_row_q;
+  logic       [      ADDR_W-1:0]                  enq_link_addr_q;
+  logic       [      ADDR_W-1:0]                  enq_link_data_q;
 
-  logic       [   BANK_ROWS-1:0]              enq_valid_q;
-  logic       [   BANK_ROWS-1:0][QUEUE_W-1:0] enq_queue_q;
-  logic       [   BANK_ROWS-1:0][ ADDR_W-1:0] enq_addr_q;
-  logic       [   BANK_ROWS-1:0]              enq_was_empty_q;
+  logic       [   BANK_ROWS-1:0]                  enq_valid_q;
+  logic       [   BANK_ROWS-1:0][    QUEUE_W-1:0] enq_queue_q;
+  logic       [   BANK_ROWS-1:0][     ADDR_W-1:0] enq_addr_q;
+  logic       [   BANK_ROWS-1:0]                  enq_was_empty_q;
 
-  logic                                       dec_valid_q;
-  logic       [  BANK_ROW_W-1:0]              dec_row_q;
-  logic       [     QUEUE_W-1:0]              dec_queue_q;
-  logic                                       dec_last_q;
-  cell_type_e                                 dec_type_q;
-  logic       [   SUBPORT_W-1:0]              dec_subport_q;
-  logic       [     CLASS_W-1:0]              dec_cls_q;
-  logic                                       deq_ok_q;
-  logic                                       deq_ptr_single_q;
-  logic       [      ADDR_W-1:0]              deq_head_q;
-  logic       [      ADDR_W-1:0]              deq_tail_q;
-  dequeue_t                                   dequeue_q;
+  logic                                           dec_valid_q;
+  logic       [  BANK_ROW_W-1:0]                  dec_row_q;
+  logic       [     QUEUE_W-1:0]                  dec_queue_q;
+  logic                                           dec_last_q;
+  logic                                           dec_discard_q;
+  cell_type_e                                     dec_type_q;
+  logic       [   SUBPORT_W-1:0]                  dec_subport_q;
+  logic       [     CLASS_W-1:0]                  dec_cls_q;
+  logic                                           deq_ok_q;
+  logic                                           deq_ptr_single_q;
+  logic       [      ADDR_W-1:0]                  deq_head_q;
+  logic       [      ADDR_W-1:0]                  deq_tail_q;
+  dequeue_t                                       dequeue_q;
 
-  logic       [   BANK_ROWS-1:0][ ADDR_W-1:0] free_next_q;
+  logic       [   BANK_ROWS-1:0][     ADDR_W-1:0] free_next_q;
 
-  logic       [      ADDR_W-1:0]              link_scrub_word_q;
-  logic       [      ADDR_W-1:0]              link_scrub_addr_q;
-  logic       [PtrAddrWidth-1:0]              ptr_scrub_word_q;
-  logic       [PtrAddrWidth-1:0]              ptr_scrub_addr_q;
+  // Memory ports, decoded read data and scrubber state
+  logic                                           link_rd_en;
+  logic       [      ADDR_W-1:0]                  link_rd_addr;
+  logic                                           link_wr_en;
+  logic       [      ADDR_W-1:0]                  link_wr_addr;
+  logic       [  BANK_ROW_W-1:0]                  link_wr_row;
+  logic       [ LINK_DATA_W-1:0]                  link_wr_data;
+  logic                                           link_rd_valid;
+  logic       [   BANK_ROWS-1:0][LINK_DATA_W-1:0] link_field;
+  logic       [   BANK_ROWS-1:0]                  link_single;
+  logic       [   BANK_ROWS-1:0]                  link_double;
+  logic                                           link_scrub_data;
+  logic                                           link_scrub_write;
+  logic       [      ADDR_W-1:0]                  link_scrub_addr;
 
-  // Memory ports
-  logic link_rd_en, link_rd_en_q;
-  logic [   ADDR_W-1:0] link_rd_addr;
-  logic [LinkWidth-1:0] link_rd_data;
-  logic                 link_wr_en;
-  logic [   ADDR_W-1:0] link_wr_addr;
-  logic [LinkWidth-1:0] link_wr_data;
-  logic [LinkWidth-1:0] link_wr_flipped;
-  logic [BANK_ROWS-1:0] link_wr_mask;
+  logic                                           ptr_rd_en;
+  logic       [PtrAddrWidth-1:0]                  ptr_rd_addr;
+  logic                                           ptr_wr_en;
+  logic       [PtrAddrWidth-1:0]                  ptr_wr_addr;
+  logic       [  BANK_ROW_W-1:0]                  ptr_wr_row;
+  logic       [  PTR_DATA_W-1:0]                  ptr_wr_data;
+  logic                                           ptr_rd_valid;
+  logic       [   BANK_ROWS-1:0][ PTR_DATA_W-1:0] ptr_field;
+  logic       [   BANK_ROWS-1:0]                  ptr_single;
+  logic       [   BANK_ROWS-1:0]                  ptr_double;
+  logic                                           ptr_scrub_data;
+  logic                                           ptr_scrub_write;
+  logic       [PtrAddrWidth-1:0]                  ptr_scrub_addr;
+  logic       [   BANK_ROWS-1:0][     ADDR_W-1:0] ptr_head;
+  logic       [   BANK_ROWS-1:0][     ADDR_W-1:0] ptr_tail;
 
-  logic ptr_rd_en, ptr_rd_en_q;
-  logic [PtrAddrWidth-1:0]                  ptr_rd_addr;
-  logic [    PtrWidth-1:0]                  ptr_rd_data;
-  logic                                     ptr_wr_en;
-  logic [PtrAddrWidth-1:0]                  ptr_wr_addr;
-  logic [    PtrWidth-1:0]                  ptr_wr_data;
-  logic [    PtrWidth-1:0]                  ptr_wr_flipped;
-  logic [   BANK_ROWS-1:0]                  ptr_wr_mask;
-
-  // Read data, every field decoded
-  logic [   BANK_ROWS-1:0][LINK_DATA_W-1:0] link_field;
-  logic [   BANK_ROWS-1:0]                  link_single;
-  logic [   BANK_ROWS-1:0]                  link_double;
-  logic [   BANK_ROWS-1:0][ PTR_DATA_W-1:0] ptr_field;
-  logic [   BANK_ROWS-1:0]                  ptr_single;
-  logic [   BANK_ROWS-1:0]                  ptr_double;
-  logic [   BANK_ROWS-1:0][     ADDR_W-1:0] ptr_head;
-  logic [   BANK_ROWS-1:0][     ADDR_W-1:0] ptr_tail;
-  logic [   LinkWidth-1:0]                  link_scrub_code;
-  logic [    PtrWidth-1:0]                  ptr_scrub_code;
-
-  for (genvar row = 0; row < BANK_ROWS; row++) begin : g_decode
-    logic [LINK_CODE_W-LINK_DATA_W-1:0] link_syndrome_unused;
-    logic [  PTR_CODE_W-PTR_DATA_W-1:0] ptr_syndrome_unused;
-
-    rdg_secded_dec #(
-        .DATA_WIDTH(LINK_DATA_W)
-    ) u_link_dec (
-        .code_i        (link_rd_data[row*LINK_CODE_W+:LINK_CODE_W]),
-        .data_o        (link_field[row]),
-        .single_error_o(link_single[row]),
-        .double_error_o(link_double[row]),
-        .syndrome_o    (link_syndrome_unused)
-    );
-
-    rdg_secded_dec #(
-        .DATA_WIDTH(PTR_DATA_W)
-    ) u_ptr_dec (
-        .code_i        (ptr_rd_data[row*PTR_CODE_W+:PTR_CODE_W]),
-        .data_o        (ptr_field[row]),
-        .single_error_o(ptr_single[row]),
-        .double_error_o(ptr_double[row]),
-        .syndrome_o    (ptr_syndrome_unused)
-    );
-
+  for (genvar row = 0; row < BANK_ROWS; row++) begin : g_ptr_field
     assign ptr_head[row] = ptr_field[row][PTR_DATA_W-1-:ADDR_W];
     assign ptr_tail[row] = ptr_field[row][ADDR_W-1:0];
-
-    // Corrected words for the scrubber write-back
-    rdg_secded_enc #(
-        .DATA_WIDTH(LINK_DATA_W)
-    ) u_link_scrub_enc (
-        .data_i(link_field[row]),
-        .code_o(link_scrub_code[row*LINK_CODE_W+:LINK_CODE_W])
-    );
-
-    rdg_secded_enc #(
-        .DATA_WIDTH(PTR_DATA_W)
-    ) u_ptr_scrub_enc (
-        .data_i(ptr_field[row]),
-        .code_o(ptr_scrub_code[row*PTR_CODE_W+:PTR_CODE_W])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_rd_en_q <= 1'b0;
-      ptr_rd_en_q  <= 1'b0;
-    end else begin
-      link_rd_en_q <= link_rd_en;
-      ptr_rd_en_q  <= ptr_rd_en;
-    end
   end
 
   // Read data of this clock, by the phase of its read
@@ -233,18 +181,14 @@ module rdg_qm_bank
   logic [BANK_ROWS-1:0] prefetch_data;
   logic                 deq_ptr_data;
   logic                 deq_link_data;
-  logic                 link_scrub_data;
-  logic                 ptr_scrub_data;
 
   for (genvar row = 0; row < BANK_ROWS; row++) begin : g_data
-    assign enq_data[row] = phase_i[row+1] && ptr_rd_en_q;
-    assign prefetch_data[row] = phase_i[row+1] && link_rd_en_q;
+    assign enq_data[row] = phase_i[row+1] && ptr_rd_valid;
+    assign prefetch_data[row] = phase_i[row+1] && link_rd_valid;
   end
 
-  assign deq_ptr_data = phase_i[5] && ptr_rd_en_q;
-  assign deq_link_data = phase_i[LastPhase] && link_rd_en_q;
-  assign link_scrub_data = (phase_i[6] || phase_i[0]) && link_rd_en_q;
-  assign ptr_scrub_data = (phase_i[6] || phase_i[0]) && ptr_rd_en_q;
+  assign deq_ptr_data  = phase_i[5] && ptr_rd_valid;
+  assign deq_link_data = phase_i[LastPhase] && link_rd_valid;
 
   // Arrivals at phase 7
   logic                                alloc;
@@ -293,6 +237,7 @@ module rdg_qm_bank
 
   logic [ BANK_ROWS-1:0][COUNT_W+1:0] occupancy;
 
+  // A discarded cell leaves and frees its location like any other
   assign departure_push = phase_i[LastPhase] && active && dequeue_q.valid
                 && dequeue_q.cell_type == CELL_UNICAST;
 
@@ -306,7 +251,9 @@ module rdg_qm_bank
       .area_size_i      (area_size_q),
       .fence_i          (closed),
       .reinit_i         (reinit_i),
+      .area_move_i      (area_move),
       .occupancy_o      (occupancy),
+      .area_count_o     (area_count_o),
       .request_i        (uc_request),
       .request_subport_i(uc_subport),
       .grant_o          (uc_grant),
@@ -351,6 +298,7 @@ module rdg_qm_bank
   logic [BANK_ROW_W-1:0] enq_row;
   logic                  enq_ptr_bad;
   logic [    ADDR_W-1:0] enq_head;
+  logic                  enq_links;
 
   always_comb begin
     enq_row = '0;
@@ -364,13 +312,14 @@ module rdg_qm_bank
   assign enq_write = active && |phase_i[BANK_ROWS:1] && enq_valid_q[enq_row];
   assign enq_ptr_bad = !enq_was_empty_q[enq_row] && enq_data[enq_row] && ptr_double[enq_row];
   assign enq_head = enq_was_empty_q[enq_row] ? enq_addr_q[enq_row] : ptr_head[enq_row];
+  assign enq_links = active && |phase_i[BANK_ROWS+1:2] && enq_link_valid_q;
 
   // Dequeue: link read at 6 from the registered head, new head written at 7. A pointer
   // or link word with a double error is still written, so that no decode result
   // reaches a write enable; its crosspoint is fenced in the same clock.
-  logic deq_follow;
-  logic deq_rewrite;
-  logic deq_refresh;
+  logic              deq_follow;
+  logic              deq_rewrite;
+  logic              deq_refresh;
   logic [ADDR_W-1:0] deq_next;
 
   assign deq_follow = phase_i[6] && active && deq_ok_q && !dec_last_q;
@@ -378,191 +327,90 @@ module rdg_qm_bank
   assign deq_rewrite = phase_i[LastPhase] && active && deq_ok_q && !dec_last_q;
   assign deq_refresh = deq_rewrite && deq_link_data && !link_double[dec_row_q];
 
-  // Scrubber write-back of every field, corrected, in the clock after its read
-  logic link_scrub_write;
-  logic ptr_scrub_write;
-
-  assign link_scrub_write = (phase_i[6] || phase_i[0]) && link_rd_en_q && scrub_enable_i && active;
-  assign ptr_scrub_write  = (phase_i[6] || phase_i[0]) && ptr_rd_en_q && scrub_enable_i && active;
-
-  // Pointer memory ports
+  // Functional memory requests
   // Decoded read data reaches only write data, never an address or write enable, because
   // the path through the decoder and the memory wrapper's write control would not fit
   // one clock.
-  logic [PTR_DATA_W-1:0] ptr_field_data;
-  logic [PTR_CODE_W-1:0] ptr_field_code;
-
   always_comb begin
     ptr_rd_en   = 1'b0;
     ptr_rd_addr = '0;
-    if (active) begin
-      for (int row = 0; row < BANK_ROWS; row++) begin
-        if (phase_i[row] && enq_valid_q[row] && !enq_was_empty_q[row]) begin
-          ptr_rd_en   = 1'b1;
-          ptr_rd_addr = PtrAddrWidth'(enq_queue_q[row]);
-        end
-      end
-      if (decide_here) begin
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      if (phase_i[row] && enq_valid_q[row] && !enq_was_empty_q[row]) begin
         ptr_rd_en   = 1'b1;
-        ptr_rd_addr = PtrAddrWidth'(decide_queue);
+        ptr_rd_addr = PtrAddrWidth'(enq_queue_q[row]);
       end
-      if ((phase_i[5] || phase_i[LastPhase]) && scrub_enable_i) begin
-        ptr_rd_en   = 1'b1;
-        ptr_rd_addr = ptr_scrub_word_q;
-      end
+    end
+    if (decide_here) begin
+      ptr_rd_en   = 1'b1;
+      ptr_rd_addr = PtrAddrWidth'(decide_queue);
     end
   end
 
-  assign ptr_field_data = deq_rewrite ? {deq_next, deq_tail_q} : {enq_head, enq_addr_q[enq_row]};
-
-  rdg_secded_enc #(
-      .DATA_WIDTH(PTR_DATA_W)
-  ) u_ptr_enc (
-      .data_i(ptr_field_data),
-      .code_o(ptr_field_code)
-  );
-
-  always_comb begin
-    ptr_wr_en   = 1'b0;
-    ptr_wr_addr = '0;
-    ptr_wr_data = {BANK_ROWS{ptr_field_code}};
-    ptr_wr_mask = '0;
-    if (!init_done_q) begin
-      // An all-zero field is a valid code word
-      ptr_wr_en   = 32'(init_word_q) < XP_QUEUES;
-      ptr_wr_addr = PtrAddrWidth'(init_word_q);
-      ptr_wr_data = '0;
-      ptr_wr_mask = '1;
-    end else if (enq_write) begin
-      ptr_wr_en   = 1'b1;
-      ptr_wr_addr = PtrAddrWidth'(enq_queue_q[enq_row]);
-      ptr_wr_mask = BANK_ROWS'(1) << enq_row;
-    end else if (deq_rewrite) begin
-      ptr_wr_en   = 1'b1;
-      ptr_wr_addr = PtrAddrWidth'(dec_queue_q);
-      ptr_wr_mask = BANK_ROWS'(1) << dec_row_q;
-    end else if (ptr_scrub_write) begin
-      ptr_wr_en   = 1'b1;
-      ptr_wr_addr = ptr_scrub_addr_q;
-      ptr_wr_data = ptr_scrub_code;
-      ptr_wr_mask = '1;
-    end
-  end
-
-  // Link memory ports
-  logic [LINK_DATA_W-1:0] link_field_data;
-  logic [LINK_CODE_W-1:0] link_field_code;
-  logic                   enq_links;
-
-  assign enq_links = active && |phase_i[BANK_ROWS+1:2] && enq_link_valid_q;
+  assign ptr_wr_en = enq_write || deq_rewrite;
+  assign ptr_wr_addr = deq_rewrite ? PtrAddrWidth'(dec_queue_q)
+                                   : PtrAddrWidth'(enq_queue_q[enq_row]);
+  assign ptr_wr_row = deq_rewrite ? dec_row_q : enq_row;
+  assign ptr_wr_data = deq_rewrite ? {deq_next, deq_tail_q} : {enq_head, enq_addr_q[enq_row]};
 
   always_comb begin
     link_rd_en   = 1'b0;
     link_rd_addr = '0;
-    if (active) begin
-      for (int row = 0; row < BANK_ROWS; row++) begin
-        if (phase_i[row] && prefetch[row]) begin
-          link_rd_en   = 1'b1;
-          link_rd_addr = free_head[row];
-        end
-      end
-      if (deq_follow) begin
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      if (phase_i[row] && prefetch[row]) begin
         link_rd_en   = 1'b1;
-        link_rd_addr = deq_head_q;
+        link_rd_addr = free_head[row];
       end
-      if ((phase_i[5] || phase_i[LastPhase]) && scrub_enable_i) begin
-        link_rd_en   = 1'b1;
-        link_rd_addr = link_scrub_word_q;
-      end
+    end
+    if (deq_follow) begin
+      link_rd_en   = 1'b1;
+      link_rd_addr = deq_head_q;
     end
   end
 
-  assign link_field_data = push_write ? push_data : enq_link_data_q;
-
-  rdg_secded_enc #(
-      .DATA_WIDTH(LINK_DATA_W)
-  ) u_link_enc (
-      .data_i(link_field_data),
-      .code_o(link_field_code)
-  );
-
-  always_comb begin
-    link_wr_en   = 1'b0;
-    link_wr_addr = '0;
-    link_wr_data = {BANK_ROWS{link_field_code}};
-    link_wr_mask = '0;
-    if (!init_done_q) begin
-      link_wr_en   = 32'(init_word_q) < XP_DEPTH;
-      link_wr_addr = ADDR_W'(init_word_q);
-      link_wr_data = '0;
-      link_wr_mask = '1;
-    end else if (enq_links) begin
-      link_wr_en   = 1'b1;
-      link_wr_addr = enq_link_addr_q;
-      link_wr_mask = BANK_ROWS'(1) << enq_link_row_q;
-    end else if (push_write) begin
-      link_wr_en   = 1'b1;
-      link_wr_addr = push_addr;
-      link_wr_mask = BANK_ROWS'(1) << push_row;
-    end else if (link_scrub_write) begin
-      link_wr_en   = 1'b1;
-      link_wr_addr = link_scrub_addr_q;
-      link_wr_data = link_scrub_code;
-      link_wr_mask = '1;
-    end
-  end
-
-  // Error injection into the next write of the chosen memory
-  rdg_qm_inject #(
-      .BANK_INDEX(BankIndex)
-  ) u_inject (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .inject_i      (inject_i),
-      .inject_done_o (inject_done_o),
-      .link_wr_en_i  (link_wr_en),
-      .link_wr_mask_i(link_wr_mask),
-      .link_wr_data_i(link_wr_data),
-      .link_wr_data_o(link_wr_flipped),
-      .ptr_wr_en_i   (ptr_wr_en),
-      .ptr_wr_mask_i (ptr_wr_mask),
-      .ptr_wr_data_i (ptr_wr_data),
-      .ptr_wr_data_o (ptr_wr_flipped)
-  );
+  assign link_wr_en   = enq_links || push_write;
+  assign link_wr_addr = push_write ? push_addr : enq_link_addr_q;
+  assign link_wr_row  = push_write ? push_row : enq_link_row_q;
+  assign link_wr_data = push_write ? push_data : enq_link_data_q;
 
   // Memories
-  rdg_ram_1r1w #(
-      .DEPTH      (XP_DEPTH),
-      .WIDTH      (LinkWidth),
-      .FIELD_WIDTH(LINK_CODE_W),
-      .MACRO      (1'b1)
-  ) u_link_ram (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .rd_en_i  (link_rd_en),
-      .rd_addr_i(link_rd_addr),
-      .rd_data_o(link_rd_data),
-      .wr_en_i  (link_wr_en),
-      .wr_addr_i(link_wr_addr),
-      .wr_data_i(link_wr_flipped),
-      .wr_mask_i(link_wr_mask)
-  );
-
-  rdg_ram_1r1w #(
-      .DEPTH      (XP_QUEUES),
-      .WIDTH      (PtrWidth),
-      .FIELD_WIDTH(PTR_CODE_W),
-      .MACRO      (1'b1)
-  ) u_ptr_ram (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .rd_en_i  (ptr_rd_en),
-      .rd_addr_i(ptr_rd_addr),
-      .rd_data_o(ptr_rd_data),
-      .wr_en_i  (ptr_wr_en),
-      .wr_addr_i(ptr_wr_addr),
-      .wr_data_i(ptr_wr_flipped),
-      .wr_mask_i(ptr_wr_mask)
+  rdg_qm_memories #(
+      .BANK_INDEX(BankIndex)
+  ) u_memories (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .phase_i           (phase_i),
+      .active_i          (active),
+      .scrub_enable_i    (scrub_enable_i),
+      .init_done_i       (init_done_q),
+      .init_word_i       (init_word_q),
+      .inject_i          (inject_i),
+      .inject_done_o     (inject_done_o),
+      .ptr_rd_en_i       (ptr_rd_en),
+      .ptr_rd_addr_i     (ptr_rd_addr),
+      .ptr_wr_en_i       (ptr_wr_en),
+      .ptr_wr_addr_i     (ptr_wr_addr),
+      .ptr_wr_row_i      (ptr_wr_row),
+      .ptr_wr_data_i     (ptr_wr_data),
+      .ptr_rd_valid_o    (ptr_rd_valid),
+      .ptr_field_o       (ptr_field),
+      .ptr_single_o      (ptr_single),
+      .ptr_double_o      (ptr_double),
+      .ptr_scrub_data_o  (ptr_scrub_data),
+      .ptr_scrub_write_o (ptr_scrub_write),
+      .ptr_scrub_addr_o  (ptr_scrub_addr),
+      .link_rd_en_i      (link_rd_en),
+      .link_rd_addr_i    (link_rd_addr),
+      .link_wr_en_i      (link_wr_en),
+      .link_wr_addr_i    (link_wr_addr),
+      .link_wr_row_i     (link_wr_row),
+      .link_wr_data_i    (link_wr_data),
+      .link_rd_valid_o   (link_rd_valid),
+      .link_field_o      (link_field),
+      .link_single_o     (link_single),
+      .link_double_o     (link_double),
+      .link_scrub_data_o (link_scrub_data),
+      .link_scrub_write_o(link_scrub_write),
+      .link_scrub_addr_o (link_scrub_addr)
   );
 
   // Pipeline registers
@@ -576,6 +424,7 @@ module rdg_qm_bank
       dec_row_q <= '0;
       dec_queue_q <= '0;
       dec_last_q <= 1'b0;
+      dec_discard_q <= 1'b0;
       dec_type_q <= CELL_UNICAST;
       dec_subport_q <= '0;
       dec_cls_q <= '0;
@@ -610,6 +459,7 @@ module rdg_qm_bank
         dec_row_q <= decide_row;
         dec_queue_q <= decide_queue;
         dec_last_q <= flag_of(last_q[decide_row], decide_queue);
+        dec_discard_q <= decision_i.discard;
         dec_type_q <= decision_i.cell_type;
         dec_subport_q <= (decision_i.cell_type == CELL_MULTICAST) ? '0 : decide_subport;
         dec_cls_q <= decision_i.cls;
@@ -627,6 +477,7 @@ module rdg_qm_bank
         dequeue_q <= '0;
         if (deq_ok_q) begin
           dequeue_q.valid <= 1'b1;
+          dequeue_q.discard <= dec_discard_q;
           dequeue_q.cell_type <= dec_type_q;
           dequeue_q.row <= INPUT_W'(BANK_GROUP * BANK_ROWS) + INPUT_W'(dec_row_q);
           dequeue_q.subport <= dec_subport_q;
@@ -672,84 +523,48 @@ module rdg_qm_bank
     end
   end
 
-  // Scrubber addresses
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_scrub_word_q <= '0;
-      link_scrub_addr_q <= '0;
-      ptr_scrub_word_q  <= '0;
-      ptr_scrub_addr_q  <= '0;
-    end else if (active && scrub_enable_i) begin
-      if (phase_i[5] || phase_i[LastPhase]) begin
-        link_scrub_addr_q <= link_scrub_word_q;
-        link_scrub_word_q <= (32'(link_scrub_word_q) == XP_DEPTH - 1)
-                           ? '0 : link_scrub_word_q + ADDR_W'(1);
-      end
-      if (phase_i[5] || phase_i[LastPhase]) begin
-        ptr_scrub_addr_q <= ptr_scrub_word_q;
-        ptr_scrub_word_q <= (32'(ptr_scrub_word_q) == XP_QUEUES - 1)
-                          ? '0 : ptr_scrub_word_q + PtrAddrWidth'(1);
-      end
-    end
-  end
-
   // Errors found in this clock
   logic [BANK_ROWS-1:0] ptr_bad;
   logic [BANK_ROWS-1:0] link_bad;
-  logic [     ADDR_W:0] ptr_bad_word;
-  logic [     ADDR_W:0] link_bad_word;
-  logic [          1:0] single_events;
+  logic [          3:0] single_found;
 
-  always_comb begin
-    ptr_bad = '0;
-    link_bad = '0;
-    ptr_bad_word = '0;
-    link_bad_word = '0;
-    single_events = '0;
+  // A single error counts when its field is written back
+  assign single_found[0] = enq_write && !enq_was_empty_q[enq_row] && enq_data[enq_row]
+                        && ptr_single[enq_row] && !ptr_double[enq_row];
+  assign single_found[1] = deq_rewrite && deq_ptr_single_q;
+  assign single_found[2] = ptr_scrub_write && |(ptr_single & ~ptr_double);
+  assign single_found[3] = link_scrub_write && |(link_single & ~link_double);
 
-    if (enq_ptr_bad) begin
-      ptr_bad[enq_row] = 1'b1;
-      ptr_bad_word = (ADDR_W + 1)'(enq_queue_q[enq_row]);
-    end
-    if (deq_ptr_data && dec_valid_q && ptr_double[dec_row_q]) begin
-      ptr_bad[dec_row_q] = 1'b1;
-      ptr_bad_word = (ADDR_W + 1)'(dec_queue_q);
-    end
-    if (ptr_scrub_data) begin
-      ptr_bad = ptr_double;
-      ptr_bad_word = (ADDR_W + 1)'(ptr_scrub_addr_q);
-    end
-
-    for (int row = 0; row < BANK_ROWS; row++) begin
-      if (prefetch_data[row] && link_double[row]) begin
-        link_bad[row] = 1'b1;
-        link_bad_word = (ADDR_W + 1)'(free_head[row]);
-      end
-    end
-    if (deq_link_data && deq_ok_q && !dec_last_q && link_double[dec_row_q]) begin
-      link_bad[dec_row_q] = 1'b1;
-      link_bad_word = (ADDR_W + 1)'(deq_head_q);
-    end
-    if (link_scrub_data) begin
-      link_bad = link_double;
-      link_bad_word = (ADDR_W + 1)'(link_scrub_addr_q);
-    end
-
-    // A single error counts when its field is written back
-    if (enq_write && !enq_was_empty_q[enq_row] && enq_data[enq_row]
-        && ptr_single[enq_row] && !ptr_double[enq_row]) begin
-      single_events = single_events + 2'd1;
-    end
-    if (deq_rewrite && deq_ptr_single_q) begin
-      single_events = single_events + 2'd1;
-    end
-    if (ptr_scrub_write && |(ptr_single & ~ptr_double)) begin
-      single_events = single_events + 2'd1;
-    end
-    if (link_scrub_write && |(link_single & ~link_double)) begin
-      single_events = single_events + 2'd1;
-    end
-  end
+  rdg_qm_report #(
+      .BANK_GROUP  (BANK_GROUP),
+      .OUTPUT_INDEX(OUTPUT_INDEX)
+  ) u_report (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .active_i         (active),
+      .fence_i          (fence_q),
+      .enq_ptr_bad_i    (enq_ptr_bad),
+      .enq_row_i        (enq_row),
+      .enq_queue_i      (enq_queue_q[enq_row]),
+      .deq_ptr_bad_i    (deq_ptr_data && dec_valid_q && ptr_double[dec_row_q]),
+      .deq_link_bad_i   (deq_link_data && deq_ok_q && !dec_last_q && link_double[dec_row_q]),
+      .dec_row_i        (dec_row_q),
+      .dec_queue_i      (dec_queue_q),
+      .deq_head_i       (deq_head_q),
+      .prefetch_bad_i   (prefetch_data & link_double),
+      .free_head_i      (free_head),
+      .ptr_scrub_data_i (ptr_scrub_data),
+      .ptr_scrub_addr_i (ptr_scrub_addr),
+      .ptr_double_i     (ptr_double),
+      .link_scrub_data_i(link_scrub_data),
+      .link_scrub_addr_i(link_scrub_addr),
+      .link_double_i    (link_double),
+      .single_found_i   (single_found),
+      .ptr_bad_o        (ptr_bad),
+      .link_bad_o       (link_bad),
+      .ram_single_o     (ram_single_o),
+      .ram_double_o     (ram_double_o)
+  );
 
   assign fence_d = (fence_q | ((ptr_bad | link_bad) & {BANK_ROWS{active}})) & ~reinit_i;
 
@@ -768,10 +583,12 @@ module rdg_qm_bank
                      && dequeue_q.cell_type == CELL_MULTICAST && dec_row_q == BANK_ROW_W'(row);
       mc_cells_d[row] = mc_cells_q[row] + COUNT_W'(mc_grant[row]) - COUNT_W'(mc_leaving[row]);
       if (reinit_i[row]) begin
-        // A cell that departs in this clock is not lost
-        cells_lost_d = cells_lost_d + (COUNT_W + 2)'(occupancy[row])
-                     - (COUNT_W + 2)'(uc_leaving[row]) + (COUNT_W + 2)'(mc_cells_q[row])
-                     - (COUNT_W + 2)'(mc_leaving[row]);
+        // Only a fenced crosspoint loses cells. A cell that departs in this clock is not lost.
+        if (fence_q[row]) begin
+          cells_lost_d = cells_lost_d + (COUNT_W + 2)'(occupancy[row])
+                       - (COUNT_W + 2)'(uc_leaving[row]) + (COUNT_W + 2)'(mc_cells_q[row])
+                       - (COUNT_W + 2)'(mc_leaving[row]);
+        end
         mc_cells_d[row] = '0;
       end
     end
@@ -788,23 +605,6 @@ module rdg_qm_bank
   end
 
   assign cells_lost_o = cells_lost_q;
-
-  rdg_qm_report #(
-      .BANK_GROUP  (BANK_GROUP),
-      .OUTPUT_INDEX(OUTPUT_INDEX)
-  ) u_report (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .active_i       (active),
-      .fence_i        (fence_q),
-      .ptr_bad_i      (ptr_bad),
-      .ptr_word_i     (ptr_bad_word),
-      .link_bad_i     (link_bad),
-      .link_word_i    (link_bad_word),
-      .single_events_i(single_events),
-      .ram_single_o   (ram_single_o),
-      .ram_double_o   (ram_double_o)
-  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -834,25 +634,24 @@ module rdg_qm_bank
   logic [BANK_ROWS-1:0] size_settling;
   logic [BANK_ROWS-1:0] uc_open_request;
 
-  assign mode_settling = subport_mode_i != port_mode_q;
+  assign mode_settling   = subport_mode_i != port_mode_q;
   assign uc_open_request = {BANK_ROWS{alloc}} & uc_request & ~closed;
 
-  `RDG_ASSERT(a_mode_idle,
-              mode_settling |-> uc_open_request == '0 && !departure_push
-                                && !(decide_here && decision_i.cell_type == CELL_UNICAST),
-              clk_i, rst_ni)
+  `RDG_ASSERT(
+      a_mode_idle,
+      mode_settling |-> uc_open_request == '0 && !departure_push && !(decide_here && decision_i.cell_type == CELL_UNICAST),
+      clk_i, rst_ni)
 
   for (genvar row = 0; row < BANK_ROWS; row++) begin : g_size_check
-    assign size_settling[row] = unicast_size_d[row] != unicast_size_q[row]
-                             || area_size_d[row] != area_size_q[row];
+    assign size_settling[row] = area_move[row] || area_size_d[row] != area_size_q[row];
     `RDG_ASSERT(a_size_idle, size_settling[row] |-> !uc_open_request[row], clk_i, rst_ni)
   end
 
   `RDG_ASSERT(a_decision_nonempty, decide_here |-> decide, clk_i, rst_ni)
   `RDG_ASSERT(a_phase_onehot, active |-> $onehot(phase_i), clk_i, rst_ni)
   `RDG_ASSERT(a_reinit_at_phase7, reinit_i != '0 |-> phase_i[LastPhase], clk_i, rst_ni)
-  `RDG_ASSERT(a_one_link_writer, $onehot0({enq_links, push_write, link_scrub_write}), clk_i, rst_ni)
-  `RDG_ASSERT(a_one_ptr_writer, $onehot0({enq_write, deq_rewrite, ptr_scrub_write}), clk_i, rst_ni)
+  `RDG_ASSERT(a_one_link_writer, !(enq_links && push_write), clk_i, rst_ni)
+  `RDG_ASSERT(a_one_ptr_writer, !(enq_write && deq_rewrite), clk_i, rst_ni)
   `RDG_ASSERT(a_dequeue_link_back, deq_rewrite |-> deq_link_data, clk_i, rst_ni)
   `RDG_ASSERT(a_last_means_head_is_tail,
               last_cell_read |-> ptr_head[dec_row_q] == ptr_tail[dec_row_q], clk_i, rst_ni)
@@ -863,5 +662,6 @@ module rdg_qm_bank
   `RDG_COVER(c_enqueue_meets_dequeue, enqueue_meets_dequeue, clk_i, rst_ni)
   `RDG_COVER(c_ptr_scrub_fix, ptr_scrub_write && |ptr_single, clk_i, rst_ni)
   `RDG_COVER(c_link_scrub_fix, link_scrub_write && |link_single, clk_i, rst_ni)
+  `RDG_COVER(c_discard, dequeue_q.valid && dequeue_q.discard, clk_i, rst_ni)
 
 endmodule

@@ -11,5 +11,6 @@ package rdg_qm_pkg;
 
   // Init sweep covers the deeper of the two memories
   localparam int unsigned INIT_WORDS = (XP_DEPTH > XP_QUEUES) ? XP_DEPTH : XP_QUEUES;
+  localparam int unsigned INIT_W = $clog2(INIT_WORDS + 1);
 
 endpackage

@@ -4,42 +4,46 @@
 // fresh pointer and then from a free list threaded through the bank's link memory. The
 // bank prefetches the link of the free head every slot, so a pop at phase 7 needs no
 // memory read. Departures push at phase 7 after that phase's allocations, and the area
-// counters see them only from the next slot on. A reinit empties the crosspoint's pool.
-// The mode and the area sizes come from the bank's registered copies of the configuration.
+// counters see them only from the next slot on. A reinit empties the crosspoint's pool, and
+// so does a change of the row's multicast area, which moves the fresh pointer to the new
+// area. The mode and the area sizes come from the bank's registered copies of the
+// configuration.
 
 `include "rdg_assert.svh"
 
 module rdg_ucam
   import rdg_pkg::*;
 (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       alloc_i,
-    input  port_mode_e                                 subport_mode_i,
-    input  logic       [ BANK_ROWS-1:0][  COUNT_W-1:0] mc_area_i,
-    input  logic       [ BANK_ROWS-1:0][  COUNT_W-1:0] unicast_size_i,
-    input  logic       [ BANK_ROWS-1:0][  COUNT_W-1:0] area_size_i,
-    input  logic       [ BANK_ROWS-1:0]                fence_i,
-    input  logic       [ BANK_ROWS-1:0]                reinit_i,
-    output logic       [ BANK_ROWS-1:0][  COUNT_W+1:0] occupancy_o,
-    input  logic       [ BANK_ROWS-1:0]                request_i,
-    input  logic       [ BANK_ROWS-1:0][SUBPORT_W-1:0] request_subport_i,
-    output logic       [ BANK_ROWS-1:0]                grant_o,
-    output logic       [ BANK_ROWS-1:0][   ADDR_W-1:0] grant_addr_o,
-    output logic       [ BANK_ROWS-1:0]                violation_o,
-    output logic       [ BANK_ROWS-1:0][   AREA_W-1:0] violation_area_o,
-    output logic       [ BANK_ROWS-1:0]                fence_drop_o,
-    output logic       [ BANK_ROWS-1:0]                prefetch_o,
-    output logic       [ BANK_ROWS-1:0][   ADDR_W-1:0] free_head_o,
-    input  logic       [ BANK_ROWS-1:0][   ADDR_W-1:0] free_next_i,
-    input  logic                                       release_i,
-    input  logic       [BANK_ROW_W-1:0]                release_row_i,
-    input  logic       [ SUBPORT_W-1:0]                release_subport_i,
-    input  logic       [    ADDR_W-1:0]                release_addr_i,
-    output logic                                       link_write_o,
-    output logic       [BANK_ROW_W-1:0]                link_write_row_o,
-    output logic       [    ADDR_W-1:0]                link_write_addr_o,
-    output logic       [    ADDR_W-1:0]                link_write_data_o
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  logic                                                       alloc_i,
+    input  port_mode_e                                                 subport_mode_i,
+    input  logic       [ BANK_ROWS-1:0][     COUNT_W-1:0]              mc_area_i,
+    input  logic       [ BANK_ROWS-1:0][     COUNT_W-1:0]              unicast_size_i,
+    input  logic       [ BANK_ROWS-1:0][     COUNT_W-1:0]              area_size_i,
+    input  logic       [ BANK_ROWS-1:0]                                fence_i,
+    input  logic       [ BANK_ROWS-1:0]                                reinit_i,
+    input  logic       [ BANK_ROWS-1:0]                                area_move_i,
+    output logic       [ BANK_ROWS-1:0][     COUNT_W+1:0]              occupancy_o,
+    output logic       [ BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] area_count_o,
+    input  logic       [ BANK_ROWS-1:0]                                request_i,
+    input  logic       [ BANK_ROWS-1:0][   SUBPORT_W-1:0]              request_subport_i,
+    output logic       [ BANK_ROWS-1:0]                                grant_o,
+    output logic       [ BANK_ROWS-1:0][      ADDR_W-1:0]              grant_addr_o,
+    output logic       [ BANK_ROWS-1:0]                                violation_o,
+    output logic       [ BANK_ROWS-1:0][      AREA_W-1:0]              violation_area_o,
+    output logic       [ BANK_ROWS-1:0]                                fence_drop_o,
+    output logic       [ BANK_ROWS-1:0]                                prefetch_o,
+    output logic       [ BANK_ROWS-1:0][      ADDR_W-1:0]              free_head_o,
+    input  logic       [ BANK_ROWS-1:0][      ADDR_W-1:0]              free_next_i,
+    input  logic                                                       release_i,
+    input  logic       [BANK_ROW_W-1:0]                                release_row_i,
+    input  logic       [ SUBPORT_W-1:0]                                release_subport_i,
+    input  logic       [    ADDR_W-1:0]                                release_addr_i,
+    output logic                                                       link_write_o,
+    output logic       [BANK_ROW_W-1:0]                                link_write_row_o,
+    output logic       [    ADDR_W-1:0]                                link_write_addr_o,
+    output logic       [    ADDR_W-1:0]                                link_write_data_o
 );
 
   logic [BANK_ROWS-1:0][ADDR_W-1:0] free_head_q, free_head_d;
@@ -118,6 +122,13 @@ module rdg_ucam
         occupancy_d[row][release_area] = occupancy_d[row][release_area] - COUNT_W'(1);
       end
 
+      // A new multicast area moves the fresh pointer to it. The row holds no unicast cell
+      // then (its input is disabled, or a resize drained it and reinitializes it at phase 7).
+      if (area_move_i[row]) begin
+        free_count_d[row] = '0;
+        fresh_used_d[row] = '0;
+      end
+
       // Reinit: empty free list, fresh pointer back at the multicast area
       if (reinit_i[row]) begin
         free_count_d[row] = '0;
@@ -126,6 +137,8 @@ module rdg_ucam
       end
     end
   end
+
+  assign area_count_o = occupancy_q;
 
   // Cells of every area
   always_comb begin
@@ -178,6 +191,10 @@ module rdg_ucam
                 rst_ni)
     `RDG_COVER(c_pop_and_push, pop[row] && push[row], clk_i, rst_ni)
     `RDG_COVER(c_violation, violation_o[row], clk_i, rst_ni)
+  end
+
+  for (genvar row = 0; row < BANK_ROWS; row++) begin : g_move_check
+    `RDG_ASSERT(a_area_moves_alone, area_move_i[row] |-> !grant_o[row] && !push[row], clk_i, rst_ni)
   end
 
   `RDG_ASSERT(a_release_row_known, release_i |-> !$isunknown({release_row_i, release_addr_i}),

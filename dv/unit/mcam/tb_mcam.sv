@@ -5,6 +5,12 @@
 // and departs them in order. A directed part runs the cases where requests meet, then
 // random traffic runs in epochs of different load, with a reset in mid-traffic, and at the
 // end we drain everything and refill each row's whole pool.
+//
+// Reinits of crosspoints, rows and columns come now and then at phase 7. The model clears
+// their bits after the slot's departures and counts, per row, the addresses they emptied;
+// their records may come on any lane whose output has no departure record due, in any
+// later slot. Every slot one row's occupancy is looked up and checked against the live
+// addresses plus the reinit records not yet seen, counting those seen in that slot.
 
 module tb_mcam;
 
@@ -32,6 +38,9 @@ module tb_mcam;
   logic       [         NI-1:0]              fence_release;
   logic       [         NI-1:0]              fence_drop;
   mc_record_t [         NO-1:0]              mc_release;
+  logic       [         NO-1:0][     NI-1:0] reinit;
+  occ_query_t                                occ_query;
+  logic       [    COUNT_W-1:0]              mc_occupancy;
 
   always #5 clk = ~clk;
 
@@ -44,80 +53,103 @@ module tb_mcam;
       .fence_i        (fence),
       .mc_area_i      (mc_area),
       .dequeue_i      (dequeue),
+      .reinit_i       (reinit),
+      .occ_query_i    (occ_query),
       .mc_alloc_o     (mc_alloc),
       .violation_o    (violation),
       .fence_release_o(fence_release),
       .fence_drop_o   (fence_drop),
-      .mc_release_o   (mc_release)
+      .mc_release_o   (mc_release),
+      .mc_occupancy_o (mc_occupancy)
   );
 
   // Slot timing as the slot timer gives it
-  int unsigned          cycle;
-  int unsigned          slot_phase;
-  bit                   slot_aligned;
-  bit                   strobe_request;
-  bit                   strobe_now;
-  bit                   in_reset;
-  int unsigned          realign_permille;
-  int unsigned          loose_slots;
+  int unsigned                  cycle;
+  int unsigned                  slot_phase;
+  bit                           slot_aligned;
+  bit                           strobe_request;
+  bit                           strobe_now;
+  bit                           in_reset;
+  int unsigned                  realign_permille;
+  int unsigned                  loose_slots;
 
   // Pool model: fan-out bits per row and address, and the queued copies
-  logic        [NO-1:0] pool                    [NI] [AreaMax];
-  int unsigned          copies                  [NO] [     NI] [NUM_CLASSES][$];
-  int unsigned          area                    [NI];
+  logic        [NO-1:0]         pool                    [NI] [AreaMax];
+  int unsigned                  copies                  [NO] [     NI] [NUM_CLASSES][$];
+  int unsigned                  area                    [NI];
+
+  // Reinit records still to come, per row
+  int unsigned                  reinit_pending          [NI];
+
+  // Occupancy lookup of this slot
+  bit                           lookup_valid;
+  int unsigned                  lookup_row;
+  int unsigned                  lookup_answer;
 
   // Expectations
-  bit                   expect_violation        [NI];
-  bit                   expect_fence_drop       [NI];
-  bit                   next_violation          [NI];
-  bit                   next_fence_drop         [NI];
-  bit                   pending_release         [NO];
-  int unsigned          pending_release_row     [NO];
-  int unsigned          released_last_slot      [NI] [      $];
-  bit                   step_alloc              [NI];
-  int unsigned          step_addr               [NI];
-  logic        [NO-1:0] step_bits               [NI];
+  bit                           expect_violation        [NI];
+  bit                           expect_fence_drop       [NI];
+  bit                           next_violation          [NI];
+  bit                           next_fence_drop         [NI];
+  bit                           pending_release         [NO];
+  int unsigned                  pending_release_row     [NO];
+  int unsigned                  released_last_slot      [NI] [      $];
+  bit                           step_alloc              [NI];
+  int unsigned                  step_addr               [NI];
+  logic        [NO-1:0]         step_bits               [NI];
 
   // What the DUT gave in the last slot, for the directed checks
-  bit                   seen_alloc              [NI];
-  int unsigned          seen_alloc_addr         [NI];
-  bit                   seen_violation          [NI];
-  bit                   seen_fence_release      [NI];
-  bit                   seen_release            [NO];
-  int unsigned          seen_release_row        [NO];
+  bit                           seen_alloc              [NI];
+  int unsigned                  seen_alloc_addr         [NI];
+  bit                           seen_violation          [NI];
+  bit                           seen_fence_release      [NI];
+  bit                           seen_release            [NO];
+  int unsigned                  seen_release_row        [NO];
 
   // Traffic settings
-  int unsigned          arrival_permille;
-  int unsigned          multicast_percent;
-  int unsigned          departure_percent;
-  int unsigned          fence_permille;
-  int unsigned          area_change_percent;
-  int unsigned          fanout_style;
-  bit                   lockstep;
-  bit                   junk;
-  bit                   directed;
-  bit                   first_slot_check;
-  arrival_t             directed_arrival        [NI];
-  dequeue_t             directed_dequeue        [NO];
+  int unsigned                  arrival_permille;
+  int unsigned                  multicast_percent;
+  int unsigned                  departure_percent;
+  int unsigned                  fence_permille;
+  int unsigned                  reinit_permille;
+  int unsigned                  area_change_percent;
+  int unsigned                  fanout_style;
+  bit                           lockstep;
+  bit                           junk;
+  bit                           directed;
+  bit                           first_slot_check;
+  arrival_t                     directed_arrival        [NI];
+  logic        [NO-1:0][NI-1:0] directed_reinit;
+  dequeue_t                     directed_dequeue        [NO];
 
   // Counts
-  int unsigned          errors;
-  int unsigned          reports;
-  int unsigned          count_alloc;
-  int unsigned          count_violation;
-  int unsigned          count_violation_no_area;
-  int unsigned          count_fence_release;
-  int unsigned          count_partial_fence;
-  int unsigned          count_release;
-  int unsigned          count_shared_release;
-  int unsigned          count_shared_upper_lane;
-  int unsigned          count_same_slot;
-  int unsigned          count_reuse;
-  int unsigned          count_first_slot;
-  int unsigned          count_refill;
-  int unsigned          count_resets;
-  int unsigned          count_realigns;
-  int unsigned          count_realign_lost;
+  int unsigned                  errors;
+  int unsigned                  reports;
+  int unsigned                  count_alloc;
+  int unsigned                  count_violation;
+  int unsigned                  count_violation_no_area;
+  int unsigned                  count_fence_release;
+  int unsigned                  count_partial_fence;
+  int unsigned                  count_release;
+  int unsigned                  count_shared_release;
+  int unsigned                  count_shared_upper_lane;
+  int unsigned                  count_same_slot;
+  int unsigned                  count_reuse;
+  int unsigned                  count_first_slot;
+  int unsigned                  count_refill;
+  int unsigned                  count_resets;
+  int unsigned                  count_realigns;
+  int unsigned                  count_realign_lost;
+  int unsigned                  count_reinit;
+  int unsigned                  count_reinit_release;
+  int unsigned                  count_reinit_record;
+  int unsigned                  count_reinit_multi;
+  int unsigned                  count_reinit_spread;
+  int unsigned                  count_reinit_departure;
+  int unsigned                  count_reinit_shared;
+  int unsigned                  count_reinit_arrival;
+  int unsigned                  count_lookup;
+  int unsigned                  count_lookup_pending;
 
   function automatic void fail(input string text);
     errors++;
@@ -252,9 +284,25 @@ module tb_mcam;
       next_violation[row] = 1'b0;
       next_fence_drop[row] = 1'b0;
       released_last_slot[row].delete();
+      reinit_pending[row] = 0;
     end
     for (int unsigned o = 0; o < NO; o++) pending_release[o] = 1'b0;
+    lookup_valid = 1'b0;
   endtask
+
+  function automatic int unsigned live_count(input int unsigned row);
+    int unsigned count = 0;
+    for (int unsigned addr = 0; addr < AreaMax; addr++) begin
+      if (pool[row][addr] != '0) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic logic [NO-1:0] reinit_column(input int unsigned row);
+    logic [NO-1:0] column;
+    for (int unsigned o = 0; o < NO; o++) column[o] = reinit[o][row];
+    return column;
+  endfunction
 
   // Inputs of one clock
   task automatic drive_inputs();
@@ -293,6 +341,33 @@ module tb_mcam;
           dequeue[o].cell_type = CELL_UNICAST;
         end
       end
+    end
+
+    // Reinit of a crosspoint, a row or a column, only at phase 7
+    reinit = '0;
+    if (arrival_clock && !directed && $urandom_range(999) < reinit_permille) begin
+      int unsigned o = $urandom_range(NO - 1);
+      int unsigned row = $urandom_range(NI - 1);
+      case ($urandom_range(
+          2
+      ))
+        0: reinit[o][row] = 1'b1;
+        1: for (int unsigned column = 0; column < NO; column++) reinit[column][row] = 1'b1;
+        default: reinit[o] = '1;
+      endcase
+    end
+    if (arrival_clock && directed) begin
+      reinit = directed_reinit;
+      directed_reinit = '0;
+    end
+
+    // Occupancy query at phase 0
+    occ_query = junk ? occ_query_t'($urandom()) : '0;
+    occ_query.valid = 1'b0;
+    if (rst_n && slot_aligned && slot_phase == 0 && $urandom_range(9) != 0) begin
+      occ_query.valid = 1'b1;
+      occ_query.row = INPUT_W'($urandom_range(NI - 1));
+      occ_query.output_index = OUTPUT_W'($urandom());
     end
 
     // Fences may change in any clock
@@ -340,14 +415,24 @@ module tb_mcam;
     for (int unsigned o = 0; o < NO; o++) begin
       bit expected;
       expected = rst_n && slot_phase == ReleasePhase && pending_release[o];
-      if (loose_slots > 0) begin
-        if (mc_release[o].valid === 1'b1) begin
-          if (!pending_release[o] || mc_release[o].row !== INPUT_W'(pending_release_row[o])) begin
-            fail($sformatf(
-                 "lane %0d release of row %0d after a strobe, none due", o, mc_release[o].row));
-          end
-          pending_release[o] = 1'b0;
+      if (mc_release[o].valid === 1'b1 && !(pending_release[o]
+          && mc_release[o].row === INPUT_W'(pending_release_row[o]))) begin
+        // A record that is not the departure's due one releases an address of a reinit
+        if (mc_release[o].row >= NI || reinit_pending[mc_release[o].row] == 0) begin
+          fail($sformatf("lane %0d record of row %0d, no release due", o, mc_release[o].row));
+        end else begin
+          reinit_pending[mc_release[o].row]--;
+          count_reinit_record++;
+          if (reinit_pending[mc_release[o].row] > 0) count_reinit_spread++;
         end
+        if (pending_release[o] && loose_slots == 0 && slot_phase == ReleasePhase) begin
+          fail($sformatf("lane %0d carries a reinit record where a departure's is due", o));
+        end
+        if (loose_slots == 0 && slot_phase != ReleasePhase) begin
+          fail($sformatf("lane %0d record outside phase 4", o));
+        end
+      end else if (loose_slots > 0) begin
+        if (mc_release[o].valid === 1'b1) pending_release[o] = 1'b0;
       end else if (mc_release[o].valid !== expected) begin
         fail($sformatf("lane %0d release %b, expected %b", o, mc_release[o].valid, expected));
       end else if (expected && mc_release[o].row !== INPUT_W'(pending_release_row[o])) begin
@@ -365,6 +450,33 @@ module tb_mcam;
       if (rst_n && slot_phase == ReleasePhase && loose_slots == 0) pending_release[o] = 1'b0;
     end
 
+    // Occupancy answer of phase 3, checked once this slot's records are in
+    if (rst_n && slot_aligned && slot_phase == 3) begin
+      lookup_answer = mc_occupancy;
+    end else if (mc_occupancy !== '0) begin
+      fail($sformatf("occupancy %0d outside phase 3", mc_occupancy));
+    end
+    if (rst_n && slot_phase == 0) begin
+      lookup_valid = slot_aligned && occ_query.valid;
+      lookup_row   = occ_query.row;
+    end
+    if (rst_n && slot_phase == ReleasePhase) begin
+      int unsigned expect_count;
+      expect_count = lookup_valid ? live_count(lookup_row) + reinit_pending[lookup_row] : 0;
+      if (loose_slots == 0 && lookup_answer != expect_count) begin
+        fail($sformatf(
+             "row %0d occupancy %0d, expected %0d (%0d reinit records due)",
+             lookup_row,
+             lookup_answer,
+             expect_count,
+             lookup_valid ? reinit_pending[lookup_row] : 0
+             ));
+      end
+      if (lookup_valid) count_lookup++;
+      if (lookup_valid && reinit_pending[lookup_row] > 0) count_lookup_pending++;
+      lookup_valid = 1'b0;
+    end
+
     // Allocations, violations and fence releases of phase 7
     for (int unsigned row = 0; row < NI; row++) begin
       bit            expect_alloc;
@@ -379,7 +491,8 @@ module tb_mcam;
       next_violation[row] = 1'b0;
       next_fence_drop[row] = 1'b0;
       if (arrival_clock && arrival[row].valid && arrival[row].cell_type == CELL_MULTICAST) begin
-        bits = arrival[row].fanout & ~fence_column(row);
+        bits = arrival[row].fanout & ~fence_column(row) & ~reinit_column(row);
+        if (reinit_column(row) != '0) count_reinit_arrival++;
         if (bits == '0) begin
           expect_release = 1'b1;
           next_fence_drop[row] = 1'b1;
@@ -490,6 +603,40 @@ module tb_mcam;
         end
       end
 
+      // Then the reinit: its crosspoints lose their queued copies and their bits, and an
+      // address left with no bit is released by the reinit
+      for (int unsigned row = 0; row < NI; row++) begin
+        logic [NO-1:0] cleared;
+        int unsigned released;
+        cleared = reinit_column(row);
+        if (cleared == '0) continue;
+        count_reinit++;
+        released = 0;
+        for (int unsigned o = 0; o < NO; o++) begin
+          if (!cleared[o]) continue;
+          for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) copies[o][row][cls].delete();
+          if (dequeue[o].valid && dequeue[o].cell_type == CELL_MULTICAST
+              && dequeue[o].row == row) begin
+            count_reinit_departure++;
+          end
+        end
+        for (int unsigned addr = 0; addr < AreaMax; addr++) begin
+          if (pool[row][addr] != '0 && (pool[row][addr] & ~cleared) == '0) begin
+            released++;
+            for (int unsigned o = 0; o < NO; o++) begin
+              if (dequeue[o].valid && dequeue[o].cell_type == CELL_MULTICAST
+                  && dequeue[o].row == row && dequeue[o].addr == addr) begin
+                count_reinit_shared++;
+              end
+            end
+          end
+          pool[row][addr] &= ~cleared;
+        end
+        reinit_pending[row] += released;
+        count_reinit_release += released;
+        if (released >= 2) count_reinit_multi++;
+      end
+
       // Copies of this slot's cells join their queues after the slot's departures
       for (int unsigned row = 0; row < NI; row++) begin
         if (step_alloc[row]) begin
@@ -573,6 +720,7 @@ module tb_mcam;
 
   task automatic directed_cases();
     directed = 1'b1;
+    directed_reinit = '0;
     for (int unsigned row = 0; row < NI; row++) area[row] = 0;
     area[0] = 1;
     area[1] = 2;
@@ -651,6 +799,32 @@ module tb_mcam;
     next_slot();
     fence = '0;
     slots(2);
+
+    // Reinit of (3, 0) meets a departure of (3, 1) and an arrival of row 3 in one slot
+    for (int unsigned count = 0; count < 4; count++) begin
+      logic [NO-1:0] bits[4] = '{NO'(1), NO'(3), NO'(2), NO'(5)};
+      directed_arrival[3] = multicast_arrival(bits[count]);
+      directed_arrival[3].cls = '0;
+      next_slot();
+      check("row 3 allocation before the reinit", seen_alloc[3] && seen_alloc_addr[3] == count);
+    end
+    directed_dequeue[1] = directed_copy(1, 3);
+    check("departure of address 1", directed_dequeue[1].addr == 1);
+    directed_arrival[3] = multicast_arrival(NO'(3));
+    directed_arrival[3].cls = '0;
+    directed_reinit[0][3] = 1'b1;
+    seen_release = '{default: 1'b0};
+    next_slot();
+    check("arrival beside the reinit takes address 4", seen_alloc[3] && seen_alloc_addr[3] == 4);
+    check("addresses 0 and 1 wait for reinit records", reinit_pending[3] == 2);
+    check("the new copy skips the reinitialized output", pool[3][4] == NO'(2));
+    slots(4);
+    check("reinit records of row 3 sent", reinit_pending[3] == 0);
+    directed_dequeue[1] = directed_copy(1, 3);
+    directed_dequeue[2] = directed_copy(2, 3);
+    next_slot();
+    directed_dequeue[1] = directed_copy(1, 3);
+    slots(3);
     check("directed cases leave no copies", queued_total() == 0);
     directed = 1'b0;
   endtask
@@ -700,6 +874,10 @@ module tb_mcam;
     end
     check("copies left after the drain", queued_total() == 0);
     slots(2);
+    for (int unsigned row = 0; row < NI; row++) begin
+      check($sformatf("row %0d still waits for %0d reinit records", row, reinit_pending[row]),
+            reinit_pending[row] == 0);
+    end
     for (int unsigned row = 0; row < NI; row++) begin
       check($sformatf("row %0d holds addresses after the drain", row), row_empty(row));
     end
@@ -787,6 +965,10 @@ module tb_mcam;
     fanout_style = 0;
     lockstep = 1'b0;
     fence_permille = 0;
+    reinit_permille = 0;
+    reinit = '0;
+    occ_query = '0;
+    directed_reinit = '0;
     fence = '0;
     phase = '0;
     aligned = 1'b0;
@@ -812,6 +994,7 @@ module tb_mcam;
 
     for (int unsigned row = 0; row < NI; row++) area[row] = random_area();
     area_change_percent = 20;
+    reinit_permille = 30;
     epoch("light", slot_count, 50, 100, 0, 1'b0, 5);
     epoch("overload", slot_count / 2, 300, 60, 0, 1'b0, 5);
     epoch("drain", slot_count, 30, 100, 2, 1'b0, 5);
@@ -821,6 +1004,7 @@ module tb_mcam;
     epoch("pairs", slot_count, 90, 100, 3, 1'b1, 10);
     epoch("balanced", slot_count, 90, 100, 0, 1'b0, 2);
     realign_permille = 60;
+    reinit_permille  = 0;
     epoch("strobes out of phase", slot_count / 2, 90, 100, 0, 1'b0, 2);
     realign_permille = 0;
     slots(2);
@@ -835,12 +1019,21 @@ module tb_mcam;
              count_same_slot, count_reuse, count_first_slot);
     $display("refilled addresses %0d, resets %0d, strobes out of phase %0d (%0d records lost)",
              count_refill, count_resets, count_realigns, count_realign_lost);
+    $display(
+        "rows reinitialized %0d, releasing %0d addresses (%0d records, %0d while more were due),",
+        count_reinit, count_reinit_release, count_reinit_record, count_reinit_spread);
+    $display("several addresses in one reinit %0d, beside a departure %0d (%0d addresses emptied",
+             count_reinit_multi, count_reinit_departure, count_reinit_shared);
+    $display("by both), beside an arrival %0d; lookups %0d (%0d with reinit records due)",
+             count_reinit_arrival, count_lookup, count_lookup_pending);
     check("every case was seen",
           count_alloc > 0 && count_violation > 0 && count_violation_no_area > 0 &&
           count_fence_release > 0 && count_partial_fence > 0 && count_release > 0 &&
           count_shared_release > 0 && count_shared_upper_lane > 0 && count_same_slot > 0 &&
           count_reuse > 0 && count_first_slot > 0 && count_refill > 0 && count_resets > 0 &&
-          count_realigns > 0);
+          count_realigns > 0 && count_reinit_multi > 0 && count_reinit_spread > 0 &&
+          count_reinit_departure > 0 && count_reinit_shared > 0 && count_reinit_arrival > 0 &&
+          count_lookup_pending > 0);
 
     if (errors == 0) begin
       $display("TEST PASSED");

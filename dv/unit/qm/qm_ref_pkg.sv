@@ -22,6 +22,8 @@ package qm_ref_pkg;
     bit used[int][int];
     int occupancy[int][4];
     bit fenced[int];
+    // Locations the fresh pointer has handed out since the crosspoint's pool was emptied
+    int fresh_used[int];
 
     int errors;
 
@@ -39,11 +41,13 @@ package qm_ref_pkg;
       used.delete();
       occupancy.delete();
       fenced.delete();
+      fresh_used.delete();
       for (int row = 0; row < rows; row++) begin
         for (int column = 0; column < columns; column++) begin
           int x;
           x = xp(row, column);
           fenced[x] = 1'b0;
+          fresh_used[x] = 0;
           for (int area = 0; area < 4; area++) occupancy[x][area] = 0;
           for (int queue = 0; queue < XP_QUEUES; queue++) cells[x*XP_QUEUES+queue] = {};
         end
@@ -137,6 +141,19 @@ package qm_ref_pkg;
                ));
         end
         occupancy[x][area_of(column, subport)]++;
+        // The fresh pointer runs from the multicast area up to XP_DEPTH before the free list
+        if (mc_area[row] + fresh_used[x] < XP_DEPTH) begin
+          if (addr != mc_area[row] + fresh_used[x]) begin
+            fail($sformatf(
+                 "row %0d column %0d: unicast location %0d, fresh pointer at %0d",
+                 row,
+                 column,
+                 addr,
+                 mc_area[row] + fresh_used[x]
+                 ));
+          end
+          fresh_used[x]++;
+        end
       end
       if (is_live(row, column, addr)) begin
         fail($sformatf("row %0d column %0d: location %0d allocated while live", row, column, addr));
@@ -165,7 +182,34 @@ package qm_ref_pkg;
       used.delete(x);
       for (int area = 0; area < 4; area++) occupancy[x][area] = 0;
       fenced[x] = 1'b0;
+      fresh_used[x] = 0;
       return lost;
+    endfunction
+
+    // A direct change of the multicast area of an empty row moves its fresh pointers
+    function void move_area(int row, int area);
+      mc_area[row] = area;
+      for (int column = 0; column < columns; column++) begin
+        int x;
+        x = xp(row, column);
+        if (used.exists(
+                x
+            ) && used[x].size() > 0 ||
+                occupancy[x][0] + occupancy[x][1] + occupancy[x][2] + occupancy[x][3] != 0) begin
+          fail($sformatf("row %0d: multicast area moved while column %0d holds cells", row, column
+               ));
+        end
+        fresh_used[x] = 0;
+      end
+    endfunction
+
+    function int row_cells(int row);
+      int total;
+      total = 0;
+      for (int column = 0; column < columns; column++) begin
+        for (int queue = 0; queue < XP_QUEUES; queue++) total += length(row, column, queue);
+      end
+      return total;
     endfunction
 
     function void free_cell(int row, int column, int queue, int addr);

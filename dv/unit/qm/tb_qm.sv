@@ -1,4 +1,7 @@
 // Queue manager testbench through the unit's ports (+test=NAME, +slots=N)
+//
+// The random test also reinitializes crosspoints, rows and columns now and then, and looks
+// up one crosspoint's area counts every slot.
 
 `timescale 1ns / 1ps
 
@@ -15,25 +18,28 @@ module tb_qm;
 
   always #1 clk = ~clk;
 
-  logic       [SLOT_CYCLES-1:0]                                phase;
-  logic                                                        aligned;
-  arrival_t   [ NUM_INPUTS-1:0]                                arrival;
-  mc_alloc_t  [ NUM_INPUTS-1:0]                                mc_alloc;
-  port_mode_e [NUM_OUTPUTS-1:0]                                mode;
-  logic       [ NUM_INPUTS-1:0][   COUNT_W-1:0]                mc_area;
-  decision_t  [NUM_OUTPUTS-1:0]                                decision;
-  logic                                                        inject_done;
-  logic                                                        init_done;
-  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty;
-  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                fence;
-  store_cmd_t [ NUM_INPUTS-1:0]                                store;
-  dequeue_t   [NUM_OUTPUTS-1:0]                                dequeue;
-  logic       [ NUM_INPUTS-1:0]                                accepted;
-  violation_t [ NUM_INPUTS-1:0]                                violation;
-  logic       [ NUM_INPUTS-1:0]                                fence_drop;
-  logic       [  NUM_BANKS-1:0]                                ram_single;
-  ram_error_t [  NUM_BANKS-1:0]                                ram_double;
-  logic       [  NUM_BANKS-1:0][   COUNT_W+1:0]                cells_lost;
+  logic       [ SLOT_CYCLES-1:0]                                phase;
+  logic                                                         aligned;
+  arrival_t   [  NUM_INPUTS-1:0]                                arrival;
+  mc_alloc_t  [  NUM_INPUTS-1:0]                                mc_alloc;
+  port_mode_e [ NUM_OUTPUTS-1:0]                                mode;
+  logic       [  NUM_INPUTS-1:0][   COUNT_W-1:0]                mc_area;
+  decision_t  [ NUM_OUTPUTS-1:0]                                decision;
+  logic                                                         inject_done;
+  logic                                                         init_done;
+  logic       [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty;
+  logic       [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                fence;
+  store_cmd_t [  NUM_INPUTS-1:0]                                store;
+  dequeue_t   [ NUM_OUTPUTS-1:0]                                dequeue;
+  logic       [  NUM_INPUTS-1:0]                                accepted;
+  violation_t [  NUM_INPUTS-1:0]                                violation;
+  logic       [  NUM_INPUTS-1:0]                                fence_drop;
+  logic       [   NUM_BANKS-1:0]                                ram_single;
+  ram_error_t [   NUM_BANKS-1:0]                                ram_double;
+  logic       [   NUM_BANKS-1:0][   COUNT_W+1:0]                cells_lost;
+  logic       [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                reinit;
+  occ_query_t                                                   occ_query;
+  logic       [NUM_SUBPORTS-1:0][   COUNT_W-1:0]                uc_occupancy;
 
   rdg_qm u_dut (
       .clk_i         (clk),
@@ -45,8 +51,9 @@ module tb_qm;
       .subport_mode_i(mode),
       .mc_area_i     (mc_area),
       .decision_i    (decision),
-      .reinit_i      ('0),
+      .reinit_i      (reinit),
       .scrub_enable_i(1'b1),
+      .occ_query_i   (occ_query),
       .inject_i      ('0),
       .inject_done_o (inject_done),
       .init_done_o   (init_done),
@@ -59,38 +66,49 @@ module tb_qm;
       .fence_drop_o  (fence_drop),
       .ram_single_o  (ram_single),
       .ram_double_o  (ram_double),
-      .cells_lost_o  (cells_lost)
+      .cells_lost_o  (cells_lost),
+      .uc_occupancy_o(uc_occupancy)
   );
 
-  qm_ref                      model;
-  string                      test_name;
-  int                         slots_wanted;
-  int                         cycle;
-  int                         phase_now;
-  int                         slot_count;
+  qm_ref                                        model;
+  string                                        test_name;
+  int                                           slots_wanted;
+  int                                           cycle;
+  int                                           phase_now;
+  int                                           slot_count;
 
-  arrival_t  [NUM_INPUTS-1:0] slot_arrival;
-  mc_alloc_t [NUM_INPUTS-1:0] slot_mc_alloc;
+  arrival_t   [ NUM_INPUTS-1:0]                 slot_arrival;
+  mc_alloc_t  [ NUM_INPUTS-1:0]                 slot_mc_alloc;
 
-  bit                         dec_pending        [NUM_OUTPUTS];
-  int                         dec_row            [NUM_OUTPUTS];
-  int                         dec_queue          [NUM_OUTPUTS];
-  int                         dec_addr           [NUM_OUTPUTS];
-  decision_t                  dec_record         [NUM_OUTPUTS];
+  bit                                           dec_pending        [ NUM_OUTPUTS];
+  int                                           dec_row            [ NUM_OUTPUTS];
+  int                                           dec_queue          [ NUM_OUTPUTS];
+  int                                           dec_addr           [ NUM_OUTPUTS];
+  decision_t                                    dec_record         [ NUM_OUTPUTS];
 
   // Releases of this slot's departures, applied after the next arrivals are taken
-  int                         release_row        [          $];
-  int                         release_column     [          $];
-  int                         release_queue      [          $];
-  int                         release_addr       [          $];
+  int                                           release_row        [           $];
+  int                                           release_column     [           $];
+  int                                           release_queue      [           $];
+  int                                           release_addr       [           $];
 
-  int                         enqueues;
-  int                         arrivals;
-  int                         dequeues;
-  int                         violations;
-  int                         multicast_slots;
-  int                         measured_slots;
-  int                         full_dequeue_slots;
+  // Reinit of the last phase 7, applied after its arrivals and departures
+  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] slot_reinit;
+  occ_query_t                                   slot_query;
+  int                                           expected_count     [NUM_SUBPORTS];
+  int                                           reinits;
+  int                                           reinit_drops;
+  int                                           discards;
+  int                                           lookups;
+  int                                           nonzero_lookups;
+
+  int                                           enqueues;
+  int                                           arrivals;
+  int                                           dequeues;
+  int                                           violations;
+  int                                           multicast_slots;
+  int                                           measured_slots;
+  int                                           full_dequeue_slots;
 
   function automatic logic [SLOT_CYCLES-1:0] onehot(int index);
     return SLOT_CYCLES'(1) << index;
@@ -135,10 +153,12 @@ module tb_qm;
       bit                         expect_violation;
       int                         violation_column;
       int                         subport;
+      bit                         expect_fence_drop;
       item = slot_arrival[row];
       subport = int'(item.subport);
       expect_fanout = '0;
       expect_violation = 1'b0;
+      expect_fence_drop = 1'b0;
       violation_column = 0;
       if (item.valid) arrivals++;
       if (!(item.valid && item.cell_type == CELL_MULTICAST && slot_mc_alloc[row].valid)) begin
@@ -147,6 +167,13 @@ module tb_qm;
 
       for (int column = 0; column < NUM_OUTPUTS; column++) begin
         if (!(item.valid && item.fanout[column])) continue;
+        if (slot_reinit[column][row] && (item.cell_type == CELL_UNICAST
+                                         || slot_mc_alloc[row].valid)) begin
+          // A crosspoint reinitialized in the arrival's phase refuses it, as if fenced
+          expect_fence_drop = 1'b1;
+          reinit_drops++;
+          continue;
+        end
         if (item.cell_type == CELL_UNICAST) begin
           outcome_e outcome;
           outcome = model.unicast_outcome(row, column, subport);
@@ -180,7 +207,10 @@ module tb_qm;
           )))) begin
         model.fail($sformatf("slot %0d row %0d: violation %p", slot_count, row, violation[row]));
       end
-      if (fence_drop[row] !== 1'b0) model.fail($sformatf("row %0d: fence drop", row));
+      if (fence_drop[row] !== expect_fence_drop) begin
+        model.fail($sformatf(
+                   "row %0d: fence drop %b, expected %b", row, fence_drop[row], expect_fence_drop));
+      end
       if (expect_violation) violations++;
 
       if (expect_fanout != '0 && item.cell_type == CELL_MULTICAST
@@ -209,6 +239,17 @@ module tb_qm;
       model.free_cell(release_row.pop_front(), release_column.pop_front(),
                       release_queue.pop_front(), release_addr.pop_front());
     end
+
+    // Then the reinit, whose crosspoints are neither fenced nor count lost cells here
+    for (int column = 0; column < NUM_OUTPUTS; column++) begin
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        if (slot_reinit[column][row]) begin
+          void'(model.reinit(row, column));
+          reinits++;
+        end
+      end
+    end
+    slot_reinit = '0;
 
     if (test_name == "throughput" && slot_count > 0 && all_multicast) begin
       multicast_slots++;
@@ -272,7 +313,8 @@ module tb_qm;
         if (dequeue[column].valid !== 1'b1 || dequeue[column].addr != ADDR_W'(dec_addr[column])
             || dequeue[column].row != INPUT_W'(dec_row[column])
             || dequeue[column].cell_type != dec_record[column].cell_type
-            || dequeue[column].cls != dec_record[column].cls) begin
+            || dequeue[column].cls != dec_record[column].cls
+            || dequeue[column].discard != dec_record[column].discard) begin
           model.fail($sformatf(
                      "slot %0d output %0d: dequeue %p, expected row %0d addr %0d",
                      slot_count,
@@ -284,6 +326,7 @@ module tb_qm;
         end
         dequeues++;
         slot_dequeues++;
+        if (dequeue[column].discard) discards++;
         release_row.push_back(dec_row[column]);
         release_column.push_back(column);
         release_queue.push_back(dec_queue[column]);
@@ -297,6 +340,51 @@ module tb_qm;
       if (slot_dequeues == NUM_OUTPUTS) full_dequeue_slots++;
     end
   endtask
+
+  // Area counts of the queried crosspoint before this slot's departures, valid during phase 3
+  task automatic note_lookup();
+    for (int area = 0; area < NUM_SUBPORTS; area++) begin
+      expected_count[area] = slot_query.valid ?
+          model.occupancy[model.xp(slot_query.row, slot_query.output_index)][area] : 0;
+    end
+  endtask
+
+  task automatic check_lookup();
+    for (int area = 0; area < NUM_SUBPORTS; area++) begin
+      if (int'(uc_occupancy[area]) !== expected_count[area]) begin
+        model.fail($sformatf(
+                   "slot %0d lookup (%0d, %0d) area %0d: %0d, expected %0d",
+                   slot_count,
+                   slot_query.row,
+                   slot_query.output_index,
+                   area,
+                   uc_occupancy[area],
+                   expected_count[area]
+                   ));
+      end
+    end
+    if (slot_query.valid) lookups++;
+    if (slot_query.valid && expected_count.sum() != 0) nonzero_lookups++;
+  endtask
+
+  // Reinit of a crosspoint, a row or a column, now and then
+  function automatic logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] random_reinit();
+    logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] result;
+    int row;
+    int column;
+    result = '0;
+    if (test_name != "random" || $urandom_range(99) >= 3) return result;
+    row = $urandom_range(NUM_INPUTS - 1);
+    column = $urandom_range(NUM_OUTPUTS - 1);
+    case ($urandom_range(
+        2
+    ))
+      0: result[column][row] = 1'b1;
+      1: for (int o = 0; o < NUM_OUTPUTS; o++) result[o][row] = 1'b1;
+      default: result[column] = '1;
+    endcase
+    return result;
+  endfunction
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -321,6 +409,11 @@ module tb_qm;
     arrival = '0;
     mc_alloc = '0;
     decision = '0;
+    reinit = '0;
+    slot_reinit = '0;
+    occ_query = '0;
+    slot_query = '0;
+    for (int area = 0; area < NUM_SUBPORTS; area++) expected_count[area] = 0;
     slot_arrival = '0;
     slot_count = 0;
     cycle = 0;
@@ -342,8 +435,10 @@ module tb_qm;
 
       if (phase_now == 0 && init_done) begin
         check_arrivals();
+        note_lookup();
         check_flags_and_decide();
       end
+      if (phase_now == 3 && init_done) check_lookup();
       if (phase_now == SLOT_CYCLES - 1 && init_done) begin
         check_dequeues();
         slot_count++;
@@ -355,9 +450,23 @@ module tb_qm;
         make_arrivals();
         arrival  <= slot_arrival;
         mc_alloc <= slot_mc_alloc;
+        slot_reinit = random_reinit();
+        reinit <= slot_reinit;
       end else begin
         arrival  <= '0;
         mc_alloc <= '0;
+        reinit   <= '0;
+      end
+      if (phase_now == 0 && init_done) begin
+        slot_query = occ_query_t'($urandom());
+        slot_query.valid = $urandom_range(9) != 0;
+        if (!slot_query.valid) slot_query = '0;
+        occ_query <= slot_query;
+      end else begin
+        occ_query_t junk;
+        junk = occ_query_t'($urandom());
+        junk.valid = 1'b0;
+        occ_query <= junk;
       end
       for (int column = 0; column < NUM_OUTPUTS; column++) begin
         decision[column] <= (phase_now == 4 && dec_pending[column]) ? dec_record[column] : '0;
@@ -376,8 +485,17 @@ module tb_qm;
         model.fail("throughput");
       end
     end
+    $display("reinitialized crosspoints %0d, arrivals refused by a reinit %0d, discards %0d",
+             reinits, reinit_drops, discards);
+    $display("occupancy lookups %0d (%0d with cells)", lookups, nonzero_lookups);
     if (test_name == "random" && (violations == 0 || dequeues < slot_count)) begin
       model.fail("random test saw no violation or too few dequeues");
+    end
+    if (test_name == "random" && (reinits == 0 || reinit_drops == 0 || discards == 0)) begin
+      model.fail("random test saw no reinit, no arrival refused by one, or no discard");
+    end
+    if (lookups < slot_count / 2 || (test_name == "random" && nonzero_lookups == 0)) begin
+      model.fail("too few lookups");
     end
 
     if (model.errors == 0) begin

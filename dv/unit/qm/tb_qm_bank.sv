@@ -1,4 +1,8 @@
 // Queue bank testbench against reference queues (+test=NAME, +slots=N, +no_scrub)
+//
+// Besides the queues, the reference follows each crosspoint's fresh pointer and area
+// counts. Random runs also take rows out of traffic now and then, as a disable would:
+// the row drains, is reinitialized and gets a new multicast area directly.
 
 `timescale 1ns / 1ps
 
@@ -20,29 +24,30 @@ module tb_qm_bank;
 
   always #1 clk = ~clk;
 
-  logic       [SLOT_CYCLES-1:0]                phase;
-  logic                                        aligned;
-  arrival_t   [  BANK_ROWS-1:0]                arrival;
-  mc_alloc_t  [  BANK_ROWS-1:0]                mc_alloc;
-  port_mode_e                                  mode;
-  logic       [  BANK_ROWS-1:0][  COUNT_W-1:0] mc_area;
-  decision_t                                   decision;
-  logic       [  BANK_ROWS-1:0]                reinit;
-  logic       [    COUNT_W+1:0]                cells_lost;
-  logic                                        scrub_enable;
-  inject_t                                  inject;
-  logic                                        inject_done;
-  logic                                        init_done;
-  logic       [  BANK_ROWS-1:0][XP_QUEUES-1:0] nonempty;
-  logic       [  BANK_ROWS-1:0]                fence;
-  logic       [  BANK_ROWS-1:0]                enqueue;
-  logic       [  BANK_ROWS-1:0][   ADDR_W-1:0] enqueue_addr;
-  logic       [  BANK_ROWS-1:0]                violation;
-  logic       [  BANK_ROWS-1:0][   AREA_W-1:0] violation_area;
-  logic       [  BANK_ROWS-1:0]                fence_drop;
-  dequeue_t                                    dequeue;
-  logic                                        ram_single;
-  ram_error_t                                  ram_double;
+  logic       [SLOT_CYCLES-1:0]                                phase;
+  logic                                                        aligned;
+  arrival_t   [  BANK_ROWS-1:0]                                arrival;
+  mc_alloc_t  [  BANK_ROWS-1:0]                                mc_alloc;
+  port_mode_e                                                  mode;
+  logic       [  BANK_ROWS-1:0][     COUNT_W-1:0]              mc_area;
+  decision_t                                                   decision;
+  logic       [  BANK_ROWS-1:0]                                reinit;
+  logic       [    COUNT_W+1:0]                                cells_lost;
+  logic                                                        scrub_enable;
+  inject_t                                                     inject;
+  logic                                                        inject_done;
+  logic                                                        init_done;
+  logic       [  BANK_ROWS-1:0][   XP_QUEUES-1:0]              nonempty;
+  logic       [  BANK_ROWS-1:0]                                fence;
+  logic       [  BANK_ROWS-1:0]                                enqueue;
+  logic       [  BANK_ROWS-1:0][      ADDR_W-1:0]              enqueue_addr;
+  logic       [  BANK_ROWS-1:0]                                violation;
+  logic       [  BANK_ROWS-1:0][      AREA_W-1:0]              violation_area;
+  logic       [  BANK_ROWS-1:0]                                fence_drop;
+  dequeue_t                                                    dequeue;
+  logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] area_count;
+  logic                                                        ram_single;
+  ram_error_t                                                  ram_double;
 
   rdg_qm_bank #(
       .BANK_GROUP  (GROUP),
@@ -70,6 +75,7 @@ module tb_qm_bank;
       .violation_area_o(violation_area),
       .fence_drop_o    (fence_drop),
       .dequeue_o       (dequeue),
+      .area_count_o    (area_count),
       .ram_single_o    (ram_single),
       .ram_double_o    (ram_double),
       .cells_lost_o    (cells_lost)
@@ -118,6 +124,19 @@ module tb_qm_bank;
   int                        suppressed           [BANK_ROWS];
   int                        fenced_since         [BANK_ROWS];
   logic      [BANK_ROWS-1:0] slot_reinit;
+  int                        discards;
+  int                        dropped_cells;
+  int                        reinit_departures;
+  int                        reinit_arrivals;
+  int                        area_moves;
+  int                        moved_allocations;
+  int                        count_checks;
+
+  // Row taken out of traffic: 0 none, 1 draining, 2 reinitialized, 3 area moved
+  int                        held_row;
+  int                        held_state;
+  int                        held_since;
+  bit                        moved                [BANK_ROWS];
 
   // Directed test controls
   int                        directed_row;
@@ -168,6 +187,8 @@ module tb_qm_bank;
           item.cls = CLASS_W'(directed_cls);
           item.subport = '0;
         end
+      end else if (held_state != 0 && row == held_row) begin
+        item.valid = 1'b0;
       end else if (force_all_rows || random_percent() < p_arrive) begin
         int addr;
         bit throughput;
@@ -217,6 +238,7 @@ module tb_qm_bank;
         // A crosspoint reinitialized in this clock takes no arrival
         if (slot_reinit[row] && expect_outcome != OUTCOME_NONE) begin
           expect_outcome = OUTCOME_FENCE_DROP;
+          reinit_arrivals++;
         end
       end
 
@@ -241,6 +263,10 @@ module tb_qm_bank;
           model.fail($sformatf(
                      "row %0d: multicast at %0d, expected %0d", row, addr, slot_mc_alloc[row].addr
                      ));
+        end
+        if (item.cell_type == CELL_UNICAST && moved[row]) begin
+          moved_allocations++;
+          moved[row] = 1'b0;
         end
         model.enqueue(row, 0, item.cell_type, subport, int'(item.cls), addr);
         enqueues++;
@@ -279,6 +305,7 @@ module tb_qm_bank;
       if (dequeue.valid) begin
         if (dequeue.addr != ADDR_W'(dec_addr) || dequeue.row != INPUT_W'(ROW_BASE + dec_row)
             || dequeue.cell_type != dec_record.cell_type || dequeue.cls != dec_record.cls
+            || dequeue.discard != dec_record.discard
             || dequeue.subport != ((dec_record.cell_type == CELL_MULTICAST) ? '0
                                    : SUBPORT_W'(model.area_of(
                 0, dec_record.subport
@@ -293,6 +320,8 @@ module tb_qm_bank;
                      ));
         end
         dequeues++;
+        if (dequeue.discard) discards++;
+        if (slot_reinit[dec_row]) reinit_departures++;
       end else if (!fenced_now) begin
         model.fail($sformatf(
                    "slot %0d: no dequeue for row %0d queue %0d", slot_count, dec_row, dec_queue));
@@ -305,11 +334,17 @@ module tb_qm_bank;
       model.fail($sformatf("slot %0d: dequeue without a decision", slot_count));
     end
 
-    // Reinit at the end of this phase 7, after its allocations and departure
+    // Reinit at the end of this phase 7, after its allocations and departure. Only the
+    // cells of a fenced crosspoint count as lost.
     expected_lost = 0;
     for (int row = 0; row < BANK_ROWS; row++) begin
       if (slot_reinit[row]) begin
-        expected_lost += model.reinit(row, 0) + suppressed[row];
+        bit was_fenced;
+        int cells;
+        was_fenced = model.fenced[model.xp(row, 0)];
+        cells = model.reinit(row, 0) + suppressed[row];
+        if (was_fenced) expected_lost += cells;
+        else dropped_cells += cells;
         suppressed[row]   = 0;
         fenced_since[row] = -1;
         reinits++;
@@ -331,6 +366,27 @@ module tb_qm_bank;
   task automatic check_phase0();
     int candidates_row  [$];
     int candidates_queue[$];
+
+    // Area counts before this slot's departures; the reference does not follow a fenced
+    // crosspoint's counts, since its refused dequeues free nothing
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      if (model.fenced[model.xp(row, 0)]) continue;
+      for (int area = 0; area < NUM_SUBPORTS; area++) begin
+        if (int'(area_count[row][area]) != model.occupancy[model.xp(row, 0)][area]) begin
+          model.fail($sformatf(
+                     "slot %0d row %0d area %0d: count %0d, expected %0d",
+                     slot_count,
+                     row,
+                     area,
+                     area_count[row][area],
+                     model.occupancy[model.xp(
+                         row, 0
+                     )][area]
+                     ));
+        end
+        count_checks++;
+      end
+    end
 
     for (int row = 0; row < BANK_ROWS; row++) begin
       if (model.fenced[model.xp(row, 0)]) continue;
@@ -519,6 +575,7 @@ module tb_qm_bank;
     dec_pending   = 1'b0;
     slot_reinit   = '0;
     expected_lost = 0;
+    held_state    = 0;
     for (int row = 0; row < BANK_ROWS; row++) begin
       suppressed[row]   = 0;
       fenced_since[row] = -1;
@@ -597,6 +654,9 @@ module tb_qm_bank;
     inject = '0;
     reinit = '0;
     slot_reinit = '0;
+    held_state = 0;
+    held_row = 0;
+    held_since = 0;
     arrival = '0;
     mc_alloc = '0;
     decision = '0;
@@ -648,6 +708,33 @@ module tb_qm_bank;
       end
 
       slot_reinit = '0;
+      if (phase_now == SLOT_CYCLES - 1 && init_done && held_state == 1 && model.row_cells(
+              held_row
+          ) == 0 && !model.fenced[model.xp(
+              held_row, 0
+          )] && !(dec_pending && dec_row == held_row)) begin
+        // The drained row is reinitialized as a disable would
+        slot_reinit[held_row] = 1'b1;
+        held_state = 2;
+      end
+      if (phase_now == 2 && held_state == 2) begin
+        int area;
+        area = $urandom_range(MC_AREA_MAX);
+        mc_area[held_row] <= COUNT_W'(area);
+        model.move_area(held_row, area);
+        moved[held_row] = area < MC_AREA_MAX;
+        area_moves++;
+        held_state = 3;
+        held_since = slot_count;
+      end
+      if (phase_now == 0 && held_state == 3 && slot_count > held_since + 2) held_state = 0;
+      if (phase_now == 0 && held_state == 0 && (test_name == "random" || test_name == "reset")
+          && $urandom_range(
+              999
+          ) < 3) begin
+        held_row   = $urandom_range(BANK_ROWS - 1);
+        held_state = 1;
+      end
       if (phase_now == SLOT_CYCLES - 1 && init_done) begin
         for (int row = 0; row < BANK_ROWS; row++) begin
           // A fenced crosspoint is reinitialized once the scrubber has passed its bad word
@@ -693,7 +780,12 @@ module tb_qm_bank;
     $display(
         "injections %0d (double %0d, into the free list %0d), single reports %0d, double reports %0d, resets %0d",
         injections, double_injections, free_list_injections, singles, doubles, resets);
-    $display("reinitialized crosspoints %0d, cells lost %0d", reinits, lost_cells);
+    $display("reinitialized crosspoints %0d, cells lost %0d, cells dropped unfenced %0d", reinits,
+             lost_cells, dropped_cells);
+    $display("reinits meeting a departure %0d, an arrival %0d; discarded dequeues %0d",
+             reinit_departures, reinit_arrivals, discards);
+    $display("area moves %0d, unicast allocations after a move %0d, area count checks %0d",
+             area_moves, moved_allocations, count_checks);
     $display("slots with an enqueue and a dequeue of one queue %0d", same_queue_slots);
     if (test_name == "throughput") begin
       $display(
@@ -712,9 +804,18 @@ module tb_qm_bank;
     if (test_name == "errors" && (doubles == 0 || fence_drops == 0)) begin
       model.fail("no double error was reported or no arrival met a fence");
     end
-    if ((test_name == "random" || test_name == "errors") && (reinits == 0 || lost_cells == 0)) begin
-      model.fail("no crosspoint was reinitialized with cells in it");
+    if (test_name == "errors" && (reinits == 0 || lost_cells == 0)) begin
+      model.fail("no fenced crosspoint was reinitialized with cells in it");
     end
+    if (test_name == "random" && (reinits == 0 || dropped_cells == 0 || reinit_departures == 0
+                                  || reinit_arrivals == 0)) begin
+      model.fail("no reinit with cells, or none met a departure or an arrival");
+    end
+    if (test_name == "random" && (area_moves == 0 || moved_allocations == 0)) begin
+      model.fail("no multicast area moved, or no allocation after a move");
+    end
+    if (dequeues > 20 && (discards == 0 || count_checks == 0))
+      model.fail("no discard or no count check");
     if (test_name == "reset" && resets < 3) model.fail("fewer than three resets");
     if (test_name == "random" && same_queue_slots == 0) model.fail("no enqueue met a dequeue");
     if (test_name == "errors" && free_list_injections == 0) model.fail("no free-list injection");
