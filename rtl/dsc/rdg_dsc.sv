@@ -2,7 +2,8 @@
 //
 // Store commands from the queue manager are registered from phase 0 into phase 1 of the
 // same slot. A departure of slot u is held from the end of phase 7 and leaves as a retrieve
-// command during phase 3 of slot u + 1. Both outputs are zero in every other clock.
+// command during phase 3 of slot u + 1. A cell discarded by a flush gives no command. Both
+// outputs are zero in every other clock.
 
 `include "rdg_assert.svh"
 
@@ -54,7 +55,7 @@ module rdg_dsc
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_departure
     always_comb begin
       departure_d[o] = '0;
-      if (dequeue_i[o].valid) begin
+      if (dequeue_i[o].valid && !dequeue_i[o].discard) begin
         departure_d[o].valid     = 1'b1;
         departure_d[o].cell_type = dequeue_i[o].cell_type;
         departure_d[o].row       = dequeue_i[o].row;

@@ -2,8 +2,8 @@
 //
 // The departure of slot u is held from the end of phase 7. At the end of phase 2 of slot
 // u + 1 it is joined with that slot's ingress credit update and the CRC-8 is added, so the
-// header is valid during phase 3. An output with no departure sends an idle header, which
-// still carries its credit update. Outside phase 3, and before alignment, the port is zero.
+// header is valid during phase 3. An output with no departure, or whose cell was discarded
+// by a flush, sends an idle header, which still carries its credit update. Outside phase 3, and before alignment, the port is zero.
 
 `include "rdg_assert.svh"
 
@@ -48,7 +48,7 @@ module rdg_ehb
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_departure
     always_comb begin
       departure_d[o] = '0;
-      if (dequeue_i[o].valid) begin
+      if (dequeue_i[o].valid && !dequeue_i[o].discard) begin
         departure_d[o].valid     = 1'b1;
         departure_d[o].cell_type = dequeue_i[o].cell_type;
         departure_d[o].cls       = dequeue_i[o].cls;

@@ -1,7 +1,8 @@
 // Ingress credit manager
 //
 // On the source side we turn this slot's unicast decisions, multicast releases, immediate
-// releases and the grant walker's control record into the records of the exchange. On the
+// releases and the control record (a drain's revoke or a grant) into the records of the
+// exchange. On the
 // coalescer side the records of all four instances land on the domain totals of our local
 // inputs, and every slot each local input gets one credit update for the egress header of
 // the output with its port number.
@@ -29,6 +30,11 @@ module rdg_icrd
   input  decision_t      [NUM_OUTPUTS-1:0]              decision_i,
   input  mc_record_t     [NUM_OUTPUTS-1:0]              mc_release_i,
   input  logic           [ NUM_INPUTS-1:0]              immediate_i,
+  input  drain_scope_t                                  revoke_i,
+  input  drain_scope_t                                  grant_i,
+  output occ_query_t                                    occ_query_o,
+  input  logic           [NUM_SUBPORTS-1:0][COUNT_W-1:0] uc_occupancy_i,
+  input  logic           [COUNT_W-1:0]                  mc_occupancy_i,
   output xch_records_t                                  records_o,
   input  xch_records_t   [ NUM_GROUPS-1:0]              records_i,
   output credit_update_t [NUM_OUTPUTS-1:0]              credit_update_o,
@@ -39,6 +45,7 @@ module rdg_icrd
   // Source side
   logic [NUM_INPUTS-1:0] immediate_q;
   ctrl_record_t          ctrl;
+  uc_record_t [NUM_OUTPUTS-1:0] uc_departure;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -48,16 +55,19 @@ module rdg_icrd
     end
   end
 
-  always_comb begin
-    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
-      records_o.uc[o].valid = decision_i[o].valid && decision_i[o].cell_type == CELL_UNICAST;
-      records_o.uc[o].row = decision_i[o].row;
-      records_o.uc[o].subport = subport_mode_i[o] ? decision_i[o].subport : '0;
-    end
-    records_o.mc = mc_release_i;
-    records_o.immediate = immediate_q;
-    records_o.ctrl = ctrl;
+  // A cell discarded by a flush frees its location as any departure does. The departures
+  // feed the grant's correction, which comes back in ctrl, so they are kept apart from the
+  // record assembly.
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_departure
+    assign uc_departure[o].valid = decision_i[o].valid && decision_i[o].cell_type == CELL_UNICAST;
+    assign uc_departure[o].row = decision_i[o].row;
+    assign uc_departure[o].subport = subport_mode_i[o] ? decision_i[o].subport : '0;
   end
+
+  assign records_o.uc = uc_departure;
+  assign records_o.mc = mc_release_i;
+  assign records_o.immediate = immediate_q;
+  assign records_o.ctrl = ctrl;
 
   rdg_icrd_grant u_grant (
     .clk_i          (clk_i),
@@ -72,6 +82,12 @@ module rdg_icrd
     .uc_limit_i     (uc_limit_i),
     .mc_limit_i     (mc_limit_i),
     .drain_time_i   (drain_time_i),
+    .revoke_i       (revoke_i),
+    .grant_i        (grant_i),
+    .occ_query_o    (occ_query_o),
+    .uc_occupancy_i (uc_occupancy_i),
+    .mc_occupancy_i (mc_occupancy_i),
+    .uc_departure_i (uc_departure),
     .ctrl_o         (ctrl),
     .granted_o      (granted_o),
     .grant_busy_o   (grant_busy_o)

@@ -237,12 +237,16 @@ module rdg_icrd_input
   endfunction
 
   // Read at phase 1
-  // The tables are padded to the index range, so that no read passes their end.
+  // The tables are padded to the index range, so that no read passes their end. The pick
+  // index is below NUM_DOMAINS all the same, because both round robins and the refresh
+  // pointer stay below it (asserted below), so the padded entries are never read.
   logic [(1 << DOMAIN_INDEX_W)-1:0][TOTAL_W-1:0] total_padded;
   logic [(1 << DOMAIN_INDEX_W)-1:0]              frozen_padded;
+  logic [(1 << DOMAIN_INDEX_W)-1:0]              revoke_req_padded;
 
   assign total_padded = ((1 << DOMAIN_INDEX_W) * TOTAL_W)'(total);
   assign frozen_padded = (1 << DOMAIN_INDEX_W)'(frozen);
+  assign revoke_req_padded = (1 << DOMAIN_INDEX_W)'(revoke_req);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,7 +273,12 @@ module rdg_icrd_input
               clk_i, rst_ni)
   `RDG_ASSERT(a_add_before_read, !(add_i && (land_i || read_i)), clk_i, rst_ni)
   `RDG_ASSERT(a_revoke_pick_has_repeats,
-              read_i && pick_source_q == PICK_REVOKE |-> revoke_req[pick_index_q], clk_i, rst_ni)
+              read_i && pick_source_q == PICK_REVOKE |-> revoke_req_padded[pick_index_q], clk_i,
+              rst_ni)
+  `RDG_ASSERT(a_revoke_index_in_range, revoke_valid |-> 32'(revoke_index) < NUM_DOMAINS, clk_i,
+              rst_ni)
+  `RDG_ASSERT(a_changed_index_in_range, changed_valid |-> 32'(changed_index) < NUM_DOMAINS,
+              clk_i, rst_ni)
   `RDG_ASSERT(a_refresh_pointer_in_range, 32'(refresh_pointer_q) < NUM_DOMAINS, clk_i, rst_ni)
   `RDG_ASSERT(a_one_grant_per_instance, land_i |-> $countones(grant_hit) <= NUM_GROUPS,
               clk_i, rst_ni)

@@ -61,6 +61,7 @@ module tb_dsc;
   int unsigned seen_store;
   int unsigned seen_retrieve;
   int unsigned seen_multicast_retrieve;
+  int unsigned seen_discard;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,9 +83,11 @@ module tb_dsc;
       for (int o = 0; o < NUM_OUTPUTS; o++) begin
         expect_retrieve_valid[o] = model_aligned && model_phase == 2 && held_valid[o];
         expect_retrieve[o] = held[o];
+        // A cell discarded by a flush gets no retrieve command
         if (model_aligned && model_phase == 7) begin
-          held_valid[o] = dequeue[o].valid;
+          held_valid[o] = dequeue[o].valid && !dequeue[o].discard;
           held[o] = dequeue[o];
+          if (dequeue[o].valid && dequeue[o].discard) seen_discard++;
         end
       end
 
@@ -159,6 +162,7 @@ module tb_dsc;
     end
     for (int o = 0; o < NUM_OUTPUTS; o++) begin
       dequeue[o].valid = traffic && $urandom_range(99) < 70;
+      dequeue[o].discard = $urandom_range(99) < 20;
       dequeue[o].cell_type = cell_type_e'($urandom_range(1));
       dequeue[o].row = INPUT_W'($urandom_range(NUM_INPUTS - 1));
       dequeue[o].subport = SUBPORT_W'($urandom());
@@ -201,6 +205,7 @@ module tb_dsc;
     };
     known_departure = '{
         valid: 1'b1,
+        discard: 1'b0,
         cell_type: CELL_UNICAST,
         row: INPUT_W'(NUM_INPUTS - 1),
         subport: 2'd2,
@@ -222,6 +227,13 @@ module tb_dsc;
                1'b1);
     tick();
     check_flag("retrieve gone after phase 3", retrieve_cmd[0].valid, 1'b0);
+
+    // The same departure discarded by a flush
+    wait_phase(7);
+    dequeue[0] = known_departure;
+    dequeue[0].discard = 1'b1;
+    wait_phase(3);
+    check_flag("no retrieve for a discarded cell", retrieve_cmd[0].valid, 1'b0);
 
     // Store in phase 0
     wait_phase(0);
@@ -288,9 +300,10 @@ module tb_dsc;
     test_reset_mid_traffic();
     ticks(20 * SLOT_CYCLES);
 
-    $display("seen: %0d stores, %0d retrieves (%0d multicast)", seen_store, seen_retrieve,
-             seen_multicast_retrieve);
-    if (seen_store == 0 || seen_retrieve == 0 || seen_multicast_retrieve == 0) begin
+    $display("seen: %0d stores, %0d retrieves (%0d multicast), %0d discards", seen_store,
+             seen_retrieve, seen_multicast_retrieve, seen_discard);
+    if (seen_store == 0 || seen_retrieve == 0 || seen_multicast_retrieve == 0 ||
+        seen_discard == 0) begin
       fail("a command kind was never seen");
     end
     if (errors == 0) begin

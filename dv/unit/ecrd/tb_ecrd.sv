@@ -18,7 +18,9 @@ module tb_ecrd;
   logic           [NUM_OUTPUTS-1:0][NUM_AREAS-1:0][LIMIT_W-1:0] limit;
   egress_report_t [NUM_OUTPUTS-1:0]                             report;
   decision_t      [NUM_OUTPUTS-1:0]                             decision;
+  logic           [NUM_OUTPUTS-1:0]                             reload;
   logic           [NUM_OUTPUTS-1:0][NUM_AREAS-1:0]              area_credit;
+  logic           [NUM_OUTPUTS-1:0]                             uc_idle;
   logic           [NUM_OUTPUTS-1:0]                             overflow;
 
   rdg_ecrd dut (
@@ -31,7 +33,9 @@ module tb_ecrd;
       .limit_i        (limit),
       .report_i       (report),
       .decision_i     (decision),
+      .reload_i       (reload),
       .area_credit_o  (area_credit),
+      .uc_idle_o      (uc_idle),
       .overflow_o     (overflow)
   );
 
@@ -55,6 +59,14 @@ module tb_ecrd;
   int unsigned model_reported  [NUM_OUTPUTS] [NUM_AREAS];
   bit          model_credit    [NUM_OUTPUTS] [NUM_AREAS];
   bit          model_overflow  [NUM_OUTPUTS];
+  bit          model_mc_active [NUM_OUTPUTS];
+  bit          model_uc_idle   [NUM_OUTPUTS];
+  int unsigned discard_percent;
+  int unsigned cells_discarded;
+  int unsigned reloads_done;
+  int unsigned idle_seen;
+  bit          hold_unicast    [NUM_OUTPUTS];
+  bit          reload_next     [NUM_OUTPUTS];
 
   // Run state
   string       test_name;
@@ -97,19 +109,30 @@ module tb_ecrd;
     return 1'b1;
   endfunction
 
-  // Credit as the specification defines it, from the model state and the limit
+  // Credit as the specification defines it, from the model state and the limit. The
+  // multicast area keeps its base through a reload of the unicast areas.
   function automatic void model_credit_update();
     for (int out = 0; out < NUM_OUTPUTS; out++) begin
+      model_mc_active[out] = output_enable[out] && (model_mc_active[out] || all_based(out));
+      model_uc_idle[out]   = 1'b1;
       for (int area = 0; area < NUM_AREAS; area++) begin
-        model_credit[out][area] = output_enable[out] && all_based(out) &&
+        bit based;
+        based = (area == McArea) ? model_mc_active[out] : all_based(out);
+        model_credit[out][area] = output_enable[out] && based &&
             ((model_sent[out][area] - model_reported[out][area]) % 256) < limit[out][area];
+        if (area != McArea && (area == 0 || mode[out] == MODE_SUBPORT) &&
+            model_sent[out][area] % 256 != model_reported[out][area] % 256) begin
+          model_uc_idle[out] = 1'b0;
+        end
       end
     end
   endfunction
 
   function automatic void model_reset();
     for (int out = 0; out < NUM_OUTPUTS; out++) begin
-      model_overflow[out] = 1'b0;
+      model_overflow[out]  = 1'b0;
+      model_mc_active[out] = 1'b0;
+      model_uc_idle[out]   = 1'b1;
       for (int area = 0; area < NUM_AREAS; area++) begin
         model_based[out][area] = 1'b0;
         model_sent[out][area] = 0;
@@ -133,6 +156,10 @@ module tb_ecrd;
                ));
         end
       end
+      if (uc_idle[out] !== model_uc_idle[out]) begin
+        fail($sformatf("output %0d unicast idle %b, model %b", out, uc_idle[out], model_uc_idle[out]
+             ));
+      end
       if (overflow[out] !== model_overflow[out]) begin
         fail($sformatf("output %0d overflow %b, model %b", out, overflow[out], model_overflow[out]
              ));
@@ -154,7 +181,15 @@ module tb_ecrd;
       next[out] = '0;
       area = $urandom_range(NUM_AREAS - 1);
       if (mode[out] == MODE_PORT && area != McArea) area = 0;
-      if (model_credit[out][area] && $urandom_range(99) < send_percent) begin
+      if (hold_unicast[out]) area = McArea;
+      if (area != McArea && $urandom_range(99) < discard_percent) begin
+        // A flushed cell needs no egress credit
+        next[out].valid = 1'b1;
+        next[out].discard = 1'b1;
+        next[out].cell_type = CELL_UNICAST;
+        next[out].subport = SUBPORT_W'($urandom_range(NUM_SUBPORTS - 1));
+        next[out].row = INPUT_W'($urandom_range(NUM_INPUTS - 1));
+      end else if (model_credit[out][area] && $urandom_range(99) < send_percent) begin
         next[out].valid = 1'b1;
         next[out].cell_type = (area == McArea) ? CELL_MULTICAST : CELL_UNICAST;
         next[out].subport = (area == McArea) ? '0 : SUBPORT_W'(area);
@@ -177,6 +212,10 @@ module tb_ecrd;
     for (int out = 0; out < NUM_OUTPUTS; out++) begin
       int unsigned area;
       if (!decision[out].valid) continue;
+      if (decision[out].discard) begin
+        cells_discarded++;
+        continue;
+      end
       area = decision_area(out);
       model_sent[out][area] = (model_sent[out][area] + 1) % 256;
       in_flight[out][area][delay]++;
@@ -246,7 +285,7 @@ module tb_ecrd;
       int unsigned outstanding;
       if (!report[out].valid || !output_enable[out]) continue;
       area = report[out].area;
-      if (!all_based(out)) begin
+      if (area == McArea ? !model_mc_active[out] : !all_based(out)) begin
         model_based[out][area] = report[out].empty;
         model_sent[out][area] = report[out].total;
         model_reported[out][area] = report[out].total;
@@ -272,6 +311,14 @@ module tb_ecrd;
       for (int out = 0; out < NUM_OUTPUTS; out++) model_overflow[out] = 1'b0;
       if (aligned) begin
         case (phase_index)
+          0: begin
+            for (int out = 0; out < NUM_OUTPUTS; out++) begin
+              if (reload[out]) begin
+                for (int area = 0; area < McArea; area++) model_based[out][area] = 1'b0;
+              end
+            end
+            reload <= '0;
+          end
           3: drive_decisions();
           4: begin
             count_decisions();
@@ -280,7 +327,11 @@ module tb_ecrd;
           6: egress_slot();
           7: begin
             take_reports();
-            for (int out = 0; out < NUM_OUTPUTS; out++) report[out].valid <= 1'b0;
+            for (int out = 0; out < NUM_OUTPUTS; out++) begin
+              report[out].valid <= 1'b0;
+              reload[out] <= reload_next[out];
+              reload_next[out] = 1'b0;
+            end
             slot++;
           end
           default: ;
@@ -315,6 +366,7 @@ module tb_ecrd;
     rst_n   <= 1'b0;
     aligned <= 1'b0;
     for (int out = 0; out < NUM_OUTPUTS; out++) decision[out] <= '0;
+    reload <= '0;
     repeat (3) @(posedge clk);
     model_reset();
     phase_index <= 0;
@@ -450,6 +502,54 @@ module tb_ecrd;
     if (overflow_events == 0) fail("no overflow seen");
   endtask
 
+  // Mode changes as the drain makes them: unicast traffic stops, the unicast areas go idle,
+  // the mode flips and a reload makes them wait for empty reports while multicast goes on.
+  task automatic run_reload();
+    int unsigned mc_before;
+    enable_all();
+    set_limits(1, 20);
+    set_drain(20, 80);
+    send_percent = 80;
+    wait_slots(300);
+    check_credit_came("before the mode changes");
+    for (int round = 0; round < 12; round++) begin
+      int out;
+      int unsigned waited;
+      out = $urandom_range(NUM_OUTPUTS - 1);
+      hold_unicast[out] = 1'b1;
+      discard_percent = (round % 3 == 0) ? 30 : 0;
+      waited = 0;
+      while (!model_uc_idle[out] && waited < 500) begin
+        wait_slots(1);
+        waited++;
+      end
+      if (!model_uc_idle[out]) fail($sformatf("output %0d never went idle", out));
+      if (uc_idle[out] !== 1'b1) fail($sformatf("output %0d idle flag low when idle", out));
+      idle_seen++;
+      wait_slots($urandom_range(3));
+      mode[out] <= (mode[out] == MODE_PORT) ? MODE_SUBPORT : MODE_PORT;
+      reload_next[out] = 1'b1;
+      wait_slots(2);
+      for (int area = 0; area < McArea; area++) begin
+        if (model_credit[out][area] && buffered[out][area] != 0) begin
+          fail($sformatf("output %0d area %0d has credit before its empty report", out, area));
+        end
+      end
+      if (!model_mc_active[out]) fail($sformatf("output %0d multicast stopped by a reload", out));
+      mc_before = cells_sent[out][McArea];
+      hold_unicast[out] = 1'b0;
+      discard_percent = 0;
+      wait_slots(200);
+      if (cells_sent[out][McArea] == mc_before)
+        fail($sformatf("output %0d sent no multicast", out));
+      check_credit_came("after a reload");
+      reloads_done++;
+    end
+    $display("reload: %0d reloads, %0d discarded cells, %0d idle checks", reloads_done,
+             cells_discarded, idle_seen);
+    if (cells_discarded == 0) fail("no discarded cell");
+  endtask
+
   task automatic run_random();
     set_limits(1, 255);
     set_drain(10, 100);
@@ -461,6 +561,7 @@ module tb_ecrd;
     for (int round = 0; round < 8; round++) begin
       output_enable <= NUM_OUTPUTS'($urandom) | NUM_OUTPUTS'(1);
       send_percent = 20 + $urandom_range(80);
+      discard_percent = (round % 2 == 0) ? 10 : 0;
       wait_slots(300 + $urandom_range(300));
       if (round == 4) begin
         $display("reset in mid-traffic at slot %0d", slot);
@@ -495,7 +596,14 @@ module tb_ecrd;
     random_subport = 1'b0;
     overflow_events = 0;
     reports_lost = 0;
+    reload = '0;
+    discard_percent = 0;
+    cells_discarded = 0;
+    reloads_done = 0;
+    idle_seen = 0;
     for (int out = 0; out < NUM_OUTPUTS; out++) begin
+      hold_unicast[out] = 1'b0;
+      reload_next[out] = 1'b0;
       report_pointer[out] = 0;
       for (int area = 0; area < NUM_AREAS; area++) begin
         buffered[out][area] = 0;
@@ -516,6 +624,7 @@ module tb_ecrd;
       "lost": run_lost();
       "overflow": run_overflow();
       "random": run_random();
+      "reload": run_reload();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

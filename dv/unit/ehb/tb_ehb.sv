@@ -82,6 +82,7 @@ module tb_ehb;
   int unsigned seen_idle;
   int unsigned seen_multicast;
   int unsigned seen_revoke;
+  int unsigned seen_discard;
 
   // The departure of phase 7 and the update of phase 2 of the next slot make one header,
   // shown during phase 3.
@@ -114,9 +115,11 @@ module tb_ehb;
             2'd0
           );
         end
+        // A cell discarded by a flush leaves an idle header
         if (model_aligned && model_phase == 7) begin
-          held_valid[o] = dequeue[o].valid;
+          held_valid[o] = dequeue[o].valid && !dequeue[o].discard;
           held[o] = dequeue[o];
+          if (dequeue[o].valid && dequeue[o].discard) seen_discard++;
         end
       end
       model_aligned = model_aligned || slot_sync;
@@ -160,6 +163,7 @@ module tb_ehb;
   task automatic drive_records();
     for (int o = 0; o < NUM_OUTPUTS; o++) begin
       dequeue[o].valid = $urandom_range(99) < departure_percent;
+      dequeue[o].discard = $urandom_range(99) < 20;
       dequeue[o].cell_type = cell_type_e'($urandom_range(1));
       dequeue[o].row = INPUT_W'($urandom_range(NUM_INPUTS - 1));
       dequeue[o].subport = SUBPORT_W'($urandom());
@@ -200,6 +204,7 @@ module tb_ehb;
     credit_update_t update;
     multicast_departure = '{
         valid: 1'b1,
+        discard: 1'b0,
         cell_type: CELL_MULTICAST,
         row: '0,
         subport: 2'd3,
@@ -220,6 +225,7 @@ module tb_ehb;
     wait_phase(7);
     dequeue[0] = '{
         valid: 1'b1,
+        discard: 1'b0,
         cell_type: CELL_UNICAST,
         row: '0,
         subport: 2'd2,
@@ -241,6 +247,17 @@ module tb_ehb;
     check_flag("idle cell valid", egress_valid[0], 1'b0);
     check_flag("idle header", egress_hdr[0] == egress_header_t'(make_header(
                1'b0, 1'b0, 9'd1, 8'd2, 3'd0, 2'd0)), 1'b1);
+
+    // A discarded multicast cell: idle header with its update
+    wait_phase(7);
+    dequeue[0] = multicast_departure;
+    dequeue[0].discard = 1'b1;
+    wait_phase(2);
+    credit_update[0] = '{revoke: 1'b1, domain: 9'd259, total: 8'd9};
+    tick();
+    check_flag("discarded cell valid", egress_valid[0], 1'b0);
+    check_flag("discarded cell header", egress_hdr[0] == egress_header_t'(make_header(
+               1'b0, 1'b1, 9'd259, 8'd9, 3'd0, 2'd0)), 1'b1);
   endtask
 
   task automatic test_reset_mid_traffic();
@@ -297,9 +314,10 @@ module tb_ehb;
     test_reset_mid_traffic();
     ticks(20 * SLOT_CYCLES);
 
-    $display("seen: %0d cell headers (%0d multicast), %0d idle headers, %0d revokes", seen_cell,
-             seen_multicast, seen_idle, seen_revoke);
-    if (seen_cell == 0 || seen_idle == 0 || seen_multicast == 0 || seen_revoke == 0) begin
+    $display("seen: %0d cell headers (%0d multicast), %0d idle headers, %0d revokes, %0d discards",
+             seen_cell, seen_multicast, seen_idle, seen_revoke, seen_discard);
+    if (seen_cell == 0 || seen_idle == 0 || seen_multicast == 0 || seen_revoke == 0 ||
+        seen_discard == 0) begin
       fail("a header kind was never seen");
     end
     if (errors == 0) begin

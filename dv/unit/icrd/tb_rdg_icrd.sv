@@ -3,8 +3,10 @@
 // A coalescer model written from the specification predicts every credit update. The first
 // part drives random records from all four sources. The second part runs a small credit
 // flow: interface models spend credits, the cells depart on the right lanes, the grant
-// walker and three peer walkers grant the live domains, peers resync some domains, and the
-// credit invariant is checked for every settled domain in every slot.
+// walker and three peer walkers grant the live domains, peers and a drain model resync some
+// domains, and the credit invariant is checked for every settled domain in every slot. A model
+// of the walker predicts each control record of this instance, with the grant amounts from an
+// occupancy model of the lanes.
 
 `timescale 1ns / 1ps
 
@@ -41,6 +43,11 @@ module tb_rdg_icrd;
   credit_update_t [NO-1:0]                       credit_update;
   logic           [NI-1:0][NO*NUM_SUBPORTS:0]    granted;
   logic                                          grant_busy;
+  drain_scope_t                                  revoke_req;
+  drain_scope_t                                  grant_req;
+  occ_query_t                                    occ_query;
+  logic           [NUM_SUBPORTS-1:0][COUNT_W-1:0] uc_occupancy;
+  logic           [COUNT_W-1:0]                  mc_occupancy;
 
   rdg_icrd dut (
     .clk_i           (clk),
@@ -60,6 +67,11 @@ module tb_rdg_icrd;
     .decision_i      (decision),
     .mc_release_i    (mc_release),
     .immediate_i     (immediate),
+    .revoke_i        (revoke_req),
+    .grant_i         (grant_req),
+    .occ_query_o     (occ_query),
+    .uc_occupancy_i  (uc_occupancy),
+    .mc_occupancy_i  (mc_occupancy),
     .records_o       (records_out),
     .records_i       (records_in),
     .credit_update_o (credit_update),
@@ -345,6 +357,9 @@ module tb_rdg_icrd;
   logic [NI-1:0] immediate_sent;
   bit          immediate_aligned;
   bit          random_mode;
+  bit          lane_hold [NO];
+  int unsigned force_percent;
+  mc_record_t  planned_mc [NO];
 
   // Walkers
   ctrl_record_t peer_queue [NUM_GROUPS][$];
@@ -405,29 +420,202 @@ module tb_rdg_icrd;
   bit          peer_subport_mode [NUM_GROUPS][NO];
   int unsigned peer_mc_area [NUM_GROUPS];
 
+  // ---------------------------------------------------------------------------------------
+  // Walker model: revokes and grant sets from the drain, holds, frozen shadow, amounts
+
+  localparam int unsigned RowDomains = NO * NUM_SUBPORTS + 1;
+
+  bit           own_regrant [NI][RowDomains];
+  bit           own_frozen [NI][RowDomains];
+  bit           hold_row_valid;
+  int unsigned  hold_row;
+  bit           hold_output_valid;
+  int unsigned  hold_output;
+  drain_scope_t revoke_drive;
+  drain_scope_t grant_drive;
+  drain_scope_t revoke_now;
+  drain_scope_t grant_now;
+  int           flip_drive;
+  occ_query_t   query_now;
+  int unsigned  occ_uc_now [NUM_SUBPORTS];
+  int unsigned  occ_mc_now;
+  bit           expect_set_grant;
+  int unsigned  own_revokes;
+  int unsigned  set_grants;
+  int unsigned  cover_correction;
+  int unsigned  cover_zero_grant;
+  int unsigned  cover_clamp;
+  int unsigned  cover_held_skip;
+  int unsigned  cover_revoke_over_grant;
+  int           last_set_grant_slot;
+
+  // Occupancy of crosspoints of rows owned elsewhere, which the lanes do not model
+  int unsigned  other_occ [NI][NO][NUM_SUBPORTS];
+  int unsigned  other_mc_occ [NI];
+
+  function automatic bit in_scope(drain_scope_t sc, int unsigned row, int unsigned d);
+    if (sc.scope == SCOPE_INPUT) return row == sc.row;
+    if (sc.scope == SCOPE_OUTPUT) return d < NO * NUM_SUBPORTS && d / NUM_SUBPORTS == sc.output_index;
+    return 0;
+  endfunction
+
+  function automatic bit own_held(int unsigned row, int unsigned d);
+    return (hold_row_valid && row == hold_row) ||
+        (hold_output_valid && d < NO * NUM_SUBPORTS && d / NUM_SUBPORTS == hold_output);
+  endfunction
+
+  function automatic bit any_regrant();
+    foreach (own_regrant[i, d]) if (own_regrant[i][d]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit any_fresh();
+    foreach (own_granted[i, d]) begin
+      if (own_live(i, d) && !own_granted[i][d] && !own_held(i, d) && !own_regrant[i][d]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit is_local_row(int unsigned row);
+    return row / NO == group;
+  endfunction
+
+  // Occupancy before this slot's departures: the cells still in the lanes, less the multicast
+  // releases that go on the exchange in this slot
+  function automatic int unsigned uc_occupancy_of(int unsigned row, int unsigned o, int unsigned s);
+    int unsigned count;
+    if (!is_local_row(row)) return other_occ[row][o][s];
+    count = 0;
+    foreach (uc_lane[group][o][n]) begin
+      if (uc_lane[group][o][n].local_index == row - group * NO && uc_lane[group][o][n].subport == s) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned mc_occupancy_of(int unsigned row);
+    int unsigned count;
+    if (!is_local_row(row)) return other_mc_occ[row];
+    count = 0;
+    foreach (mc_lane[group][n]) if (mc_lane[group][n] == row - group * NO) count++;
+    return count;
+  endfunction
+
+  task automatic apply_own_revoke(drain_scope_t sc);
+    for (int unsigned i = 0; i < NI; i++) begin
+      for (int unsigned d = 0; d < RowDomains; d++) begin
+        if (!in_scope(sc, i, d)) continue;
+        own_frozen[i][d] = 1;
+        own_regrant[i][d] = 0;
+        if (is_local_row(i) && flow_on) begin
+          int unsigned dom;
+          dom = (d == NO * NUM_SUBPORTS) ? mc_domain_of(group) : uc_domain_of(group, d / NUM_SUBPORTS, d % NUM_SUBPORTS);
+          settled[i - group * NO][dom] = 0;
+        end
+      end
+    end
+    if (sc.scope == SCOPE_INPUT) begin
+      hold_row_valid = 1;
+      hold_row = sc.row;
+    end else begin
+      hold_output_valid = 1;
+      hold_output = sc.output_index;
+    end
+  endtask
+
+  // The record of this slot, at phase 4 after the decisions are driven
   task automatic check_own_ctrl(ctrl_record_t c);
     int unsigned d;
-    if (c.kind == CTRL_NONE) return;
+    int          amount;
+    bit          departed;
+    if (revoke_now.valid) begin
+      ctrl_record_t want;
+      want = '0;
+      want.kind = CTRL_REVOKE;
+      want.scope = revoke_now.scope;
+      want.row = revoke_now.row;
+      want.output_index = revoke_now.output_index;
+      if (c !== want) fail($sformatf("slot %0d: record %p for a revoke, expected %p", slot_index, c, want));
+      own_revokes++;
+      if (expect_set_grant) cover_revoke_over_grant++;
+      apply_own_revoke(revoke_now);
+      return;
+    end
+    if (c.kind == CTRL_NONE) begin
+      if (expect_set_grant) fail($sformatf("slot %0d: no grant while the grant set waits", slot_index));
+      return;
+    end
     if (!init_done) fail($sformatf("control record of kind %0d before the init sweep ended", c.kind));
     if (c.kind != CTRL_GRANT || c.scope != SCOPE_DOMAIN) begin
       fail($sformatf("walker sent kind %0d scope %0d", c.kind, c.scope));
       return;
     end
     d = c.mc ? NO * NUM_SUBPORTS : c.output_index * NUM_SUBPORTS + c.subport;
-    if (c.row >= NI) fail("walker row out of range");
+    if (c.row >= NI) begin
+      fail("walker row out of range");
+      return;
+    end
+    if (!query_now.valid || query_now.row != c.row ||
+        query_now.output_index != (c.mc ? '0 : c.output_index)) begin
+      fail($sformatf("slot %0d: grant of row %0d index %0d, lookup %p", slot_index, c.row, d, query_now));
+    end
     if (!own_live(c.row, d)) fail($sformatf("walker granted a dead domain row %0d index %0d", c.row, d));
-    if (own_granted[c.row][d]) fail($sformatf("walker granted row %0d index %0d twice", c.row, d));
-    if (c.amount != own_limit(c.row, d)) begin
-      fail($sformatf("walker amount %0d for row %0d index %0d, expected %0d", c.amount, c.row, d,
-                     own_limit(c.row, d)));
+    if (!own_frozen[c.row][d]) fail($sformatf("walker granted row %0d index %0d, which is not frozen", c.row, d));
+    if (expect_set_grant) begin
+      if (!own_regrant[c.row][d]) fail($sformatf("slot %0d: grant of row %0d index %0d outside the waiting set", slot_index, c.row, d));
+      set_grants++;
+      last_set_grant_slot = slot_index;
+    end else begin
+      if (own_granted[c.row][d]) fail($sformatf("walker granted row %0d index %0d twice", c.row, d));
+      if (own_held(c.row, d)) fail($sformatf("walker granted held row %0d index %0d", c.row, d));
+      if (int'(slot_index) <= last_event_slot + int'(drain_time)) begin
+        fail($sformatf("grant in slot %0d, before the wait from slot %0d ended", slot_index,
+                       last_event_slot));
+      end
+      if (first_grant_slot < 0) first_grant_slot = slot_index;
     end
-    if (int'(slot_index) <= last_event_slot + int'(drain_time)) begin
-      fail($sformatf("grant in slot %0d, before the wait from slot %0d ended", slot_index,
-                     last_event_slot));
+    // The limit minus the occupancy after this slot's departures
+    departed = !c.mc && decision[c.output_index].valid && decision[c.output_index].cell_type == CELL_UNICAST &&
+        decision[c.output_index].row == c.row &&
+        (subport_mode[c.output_index] ? decision[c.output_index].subport : '0) == c.subport;
+    amount = int'(own_limit(c.row, d)) - int'(c.mc ? occ_mc_now : occ_uc_now[c.subport]) + int'(departed);
+    if (departed) cover_correction++;
+    if (amount < 0) cover_clamp++;
+    if (amount <= 0) begin
+      amount = 0;
+      cover_zero_grant++;
     end
-    if (first_grant_slot < 0) first_grant_slot = slot_index;
+    if (amount > 255) amount = 255;
+    if (c.amount != amount) begin
+      fail($sformatf("slot %0d: walker amount %0d for row %0d index %0d, expected %0d", slot_index,
+                     c.amount, c.row, d, amount));
+    end
     own_granted[c.row][d] = 1;
+    own_regrant[c.row][d] = 0;
+    own_frozen[c.row][d] = 0;
     own_grants++;
+  endtask
+
+  // Grant sets, holds and liveness at the end of the slot
+  task automatic walker_slot_end();
+    if (grant_now.valid) begin
+      for (int unsigned i = 0; i < NI; i++) begin
+        for (int unsigned d = 0; d < RowDomains; d++) begin
+          if (in_scope(grant_now, i, d) && own_live(i, d)) own_regrant[i][d] = 1;
+        end
+      end
+      if (grant_now.scope == SCOPE_INPUT && hold_row_valid && grant_now.row == hold_row) hold_row_valid = 0;
+      if (grant_now.scope == SCOPE_OUTPUT && hold_output_valid && grant_now.output_index == hold_output) hold_output_valid = 0;
+    end
+    if (hold_row_valid && !(init_done && input_enable[hold_row])) hold_row_valid = 0;
+    if (hold_output_valid && !(init_done && output_enable[hold_output])) hold_output_valid = 0;
+    foreach (own_granted[i, d]) begin
+      if (!own_live(i, d)) begin
+        own_granted[i][d] = 0;
+        own_regrant[i][d] = 0;
+      end
+      if (own_live(i, d) && !own_granted[i][d] && own_held(i, d) && int'(slot_index) > last_event_slot + int'(drain_time)) cover_held_skip++;
+    end
+    expect_set_grant = any_regrant();
   endtask
 
   // Grants of the peers' domains for our local rows, each after its wait
@@ -548,8 +736,11 @@ module tb_rdg_icrd;
     logic [NI-1:0] immediate_next;
     xch_records_t expected;
 
-    // Phase 2: the updates of this slot
+    // Phase 2: the updates of this slot. The drain records carry noise from here to phase 0.
     wait_phase(2);
+    revoke_req = $urandom();
+    grant_req = $urandom();
+    if (occ_query.valid !== 1'b0) fail($sformatf("slot %0d: lookup valid outside phase 0", slot_index));
     if (aligned && m_expect_valid) begin
       for (int unsigned l = 0; l < NO; l++) begin
         if (credit_update[l] !== m_expect[l]) begin
@@ -559,8 +750,29 @@ module tb_rdg_icrd;
       end
     end
 
-    // Phase 3: the interfaces take the updates and send cells
+    // Phase 3: the lookup answers, then the interfaces take the updates and send cells. The
+    // multicast releases of this slot are chosen first, as they count as free in the lookup.
     wait_phase(3);
+    for (int unsigned o = 0; o < NO; o++) planned_mc[o] = '0;
+    if (flow_on && aligned) begin
+      for (int unsigned o = 0; o < NO; o++) begin
+        if (mc_lane[group].size() > 0 && $urandom_range(0, 99) < 50) begin
+          planned_mc[o].valid = 1;
+          planned_mc[o].row = INPUT_W'(local_input_row(mc_lane[group].pop_front()));
+        end
+      end
+    end
+    if (query_now.valid) begin
+      for (int unsigned sp = 0; sp < NUM_SUBPORTS; sp++) begin
+        occ_uc_now[sp] = uc_occupancy_of(query_now.row, query_now.output_index, sp);
+        uc_occupancy[sp] = COUNT_W'(occ_uc_now[sp]);
+      end
+      occ_mc_now = mc_occupancy_of(query_now.row);
+      mc_occupancy = COUNT_W'(occ_mc_now);
+    end else begin
+      uc_occupancy = $urandom();
+      mc_occupancy = $urandom();
+    end
     if (flow_on && aligned) begin
       interface_apply();
       check_invariant();
@@ -604,7 +816,37 @@ module tb_rdg_icrd;
     end else if (flow_on) begin
       for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
         for (int unsigned o = 0; o < NO; o++) begin
-          if (uc_lane[k][o].size() > 0 && $urandom_range(0, 99) < 70) begin
+          bit forced;
+          forced = 0;
+          // Departures from the crosspoint whose grant goes out in this slot
+          if (k == group && query_now.valid && query_now.output_index == o &&
+              $urandom_range(0, 99) < force_percent) begin
+            if (is_local_row(query_now.row)) begin
+              int found;
+              found = -1;
+              foreach (uc_lane[k][o][n]) begin
+                if (found < 0 && uc_lane[k][o][n].local_index == query_now.row - group * NO) found = n;
+              end
+              if (found >= 0) begin
+                decision[o].valid = 1;
+                decision[o].cell_type = CELL_UNICAST;
+                decision[o].row = query_now.row;
+                decision[o].subport = SUBPORT_W'(uc_lane[k][o][found].subport);
+                decision[o].cls = CLASS_W'($urandom());
+                uc_lane[k][o].delete(found);
+                forced = 1;
+              end
+            end else begin
+              decision[o] = $urandom();
+              decision[o].valid = 1;
+              decision[o].cell_type = CELL_UNICAST;
+              decision[o].row = query_now.row;
+              forced = 1;
+            end
+          end
+          if (forced || (k == group && lane_hold[o])) begin
+            // The lane is taken or held
+          end else if (uc_lane[k][o].size() > 0 && $urandom_range(0, 99) < 70) begin
             cell_t entry;
             uc_record_t r;
             entry = uc_lane[k][o].pop_front();
@@ -628,12 +870,13 @@ module tb_rdg_icrd;
               decision[o].row = INPUT_W'(((group + 1) % NUM_GROUPS) * NO + $urandom_range(0, NO - 1));
             end
           end
-          if (mc_lane[k].size() > 0 && $urandom_range(0, 99) < 50) begin
+          if (k == group) begin
+            mc_release[o] = planned_mc[o];
+          end else if (mc_lane[k].size() > 0 && $urandom_range(0, 99) < 50) begin
             mc_record_t m;
             m.valid = 1;
             m.row = INPUT_W'(local_input_row(mc_lane[k].pop_front()));
-            if (k == group) mc_release[o] = m;
-            else peer_records[k].mc[o] = m;
+            peer_records[k].mc[o] = m;
           end
         end
       end
@@ -651,7 +894,14 @@ module tb_rdg_icrd;
       fail($sformatf("slot %0d: source records %h, expected %h", slot_index, records_out, expected));
     end
     own_records = records_out;
-    if (aligned) check_own_ctrl(records_out.ctrl);
+    if (aligned) begin
+      check_own_ctrl(records_out.ctrl);
+      walker_slot_end();
+    end
+
+    // Outside their phase the inputs carry noise. The granted flags of this slot's grant are
+    // in place for the header check of phase 6.
+    wait_phase(PH_DECISION + 1);
     for (int unsigned i = 0; i < NI; i++) begin
       for (int unsigned d = 0; d <= NO * NUM_SUBPORTS; d++) begin
         if (granted[i][d] !== own_granted[i][d]) begin
@@ -660,14 +910,18 @@ module tb_rdg_icrd;
         end
       end
     end
-
-    // Outside their phase the inputs carry noise
-    wait_phase(PH_DECISION + 1);
     decision = {NO{$urandom()}};
     mc_release = {NO{$urandom()}};
 
     // Phase 7: every record of the slot lands
     wait_phase(PH_RECORD);
+    if (aligned && init_done && any_regrant() && !grant_busy) begin
+      fail($sformatf("slot %0d: grant_busy low with a grant set waiting", slot_index));
+    end
+    if (flow_on && aligned && init_done && !any_regrant() && !any_fresh() && !grant_now.valid &&
+        int'(slot_index) > last_event_slot + int'(drain_time) + 1 && grant_busy) begin
+      fail($sformatf("slot %0d: grant_busy high with nothing to grant", slot_index));
+    end
     if (align_next) begin
       aligned = 1'b1;
       align_next = 0;
@@ -756,7 +1010,152 @@ module tb_rdg_icrd;
     // Noise outside phase 7
     @(negedge clk);
     immediate = random_rows(50);
+
+    // Phase 0: the drain's records, a setting it applies, and the lookup of this slot
+    if (random_mode && $urandom_range(0, 14) == 0) begin
+      revoke_drive = '0;
+      revoke_drive.valid = 1;
+      revoke_drive.scope = $urandom_range(0, 1) ? SCOPE_INPUT : SCOPE_OUTPUT;
+      revoke_drive.row = random_row();
+      revoke_drive.output_index = OUTPUT_W'($urandom_range(0, NO - 1));
+    end
+    if (flip_drive >= 0) begin
+      apply_flip(flip_drive);
+      flip_drive = -1;
+    end
+    revoke_req = revoke_drive;
+    grant_req = grant_drive;
+    revoke_now = aligned ? revoke_drive : '0;
+    grant_now = aligned ? grant_drive : '0;
+    revoke_drive = '0;
+    grant_drive = '0;
+    query_now = occ_query;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) records_in[g] = {($bits(xch_records_t) / 32 + 1){$urandom()}};
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Drains of this instance's domains
+
+  // A mode change applied at phase 0 of the apply slot, with the new limits of the local inputs
+  task automatic apply_flip(int unsigned o);
+    subport_mode[o] = !subport_mode[o];
+    for (int unsigned l = 0; l < NO; l++) begin
+      for (int unsigned sp = 0; sp < NUM_SUBPORTS; sp++) begin
+        int unsigned dom;
+        int unsigned d;
+        dom = uc_domain_of(group, o, sp);
+        d = o * NUM_SUBPORTS + sp;
+        if (own_live(local_input_row(l), d)) begin
+          limit_of[l][dom] = own_limit(local_input_row(l), d);
+        end else begin
+          limit_of[l][dom] = 0;
+          settled[l][dom] = 0;
+        end
+      end
+    end
+  endtask
+
+  // Every repeat of the revokes leaves within the slots that the drain-time rule allows:
+  // n * REVOKE_REPEATS slots for the repeats, plus the refresh turns among them.
+  task automatic wait_repeats();
+    int unsigned bound;
+    int unsigned slots;
+    bit left;
+    bound = 0;
+    for (int unsigned l = 0; l < NO; l++) begin
+      int unsigned total;
+      int unsigned turns;
+      total = 0;
+      for (int unsigned d = 0; d < ND; d++) if (m_frozen[l][d]) total += m_repeats[l][d];
+      turns = (refresh_period > 1) ? (total + refresh_period - 2) / (refresh_period - 1) : total;
+      if (total + turns > bound) bound = total + turns;
+    end
+    slots = 0;
+    do begin
+      left = 0;
+      for (int unsigned l = 0; l < NO; l++) begin
+        for (int unsigned d = 0; d < ND; d++) if (m_frozen[l][d] && m_repeats[l][d] != 0) left = 1;
+      end
+      if (!left) break;
+      run_slot();
+      slots++;
+    end while (slots <= bound + 1);
+    if (left) fail($sformatf("revoke repeats still left after %0d slots, bound %0d", slots, bound));
+  endtask
+
+  // A drain under traffic: the revokes (row first, then output), the wait for every repeat,
+  // the setting, and the grant sets in the same order. Hold picks what the lane of output o
+  // does with its queued cells: 0 nothing special, 1 they wait and one departs in the slot of
+  // its grant, 2 they wait through the grants (the time-out case, whose grant is the limit
+  // minus a full occupancy), 3 they go from the slot of the grant set on, one slot before
+  // the first grant.
+  task automatic own_drain(bit row_scope, int unsigned l, bit output_scope, int unsigned o,
+                           bit flip, int unsigned hold);
+    drain_scope_t row_set;
+    drain_scope_t output_set;
+    int unsigned  slots;
+    row_set = '0;
+    row_set.valid = 1;
+    row_set.scope = SCOPE_INPUT;
+    row_set.row = INPUT_W'(local_input_row(l));
+    output_set = '0;
+    output_set.valid = 1;
+    output_set.scope = SCOPE_OUTPUT;
+    output_set.output_index = OUTPUT_W'(o);
+    if (hold != 0) lane_hold[o] = 1;
+    if (row_scope) begin
+      revoke_drive = row_set;
+      run_slot();
+    end
+    if (output_scope) begin
+      revoke_drive = output_set;
+      run_slot();
+    end
+    run_slot();
+    wait_repeats();
+    repeat (3) run_slot();
+
+    // Empty check of a mode change: the lanes of the output drain first
+    if (flip) begin
+      slots = 0;
+      while (uc_lane[group][o].size() > 0 && slots < 1000) begin
+        run_slot();
+        slots++;
+      end
+      if (uc_lane[group][o].size() > 0) fail("the lane of a mode change never emptied");
+      flip_drive = o;
+    end
+
+    if (hold == 1) force_percent = 100;
+    if (hold == 2) force_percent = 0;
+    if (row_scope) begin
+      grant_drive = row_set;
+      run_slot();
+    end
+    if (output_scope) begin
+      grant_drive = output_set;
+      run_slot();
+    end
+    if (hold == 3) lane_hold[o] = 0;
+    run_slot();
+    slots = 0;
+    while (any_regrant() && slots < 20000) begin
+      run_slot();
+      slots++;
+    end
+    if (any_regrant()) fail("grant set never finished");
+    for (int unsigned i = 0; i < NI; i++) begin
+      for (int unsigned d = 0; d < RowDomains; d++) begin
+        if ((row_scope && in_scope(row_set, i, d) || output_scope && in_scope(output_set, i, d)) &&
+            own_live(i, d) && own_frozen[i][d]) begin
+          fail($sformatf("row %0d index %0d still frozen after its drain", i, d));
+        end
+      end
+    end
+    force_percent = 30;
+    repeat (5) run_slot();
+    lane_hold[o] = 0;
+    repeat (20) run_slot();
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -811,7 +1210,36 @@ module tb_rdg_icrd;
     first_grant_slot = -1;
     immediate_sent = '0;
     immediate_aligned = 0;
-    foreach (own_granted[i, d]) own_granted[i][d] = 0;
+    foreach (own_granted[i, d]) begin
+      own_granted[i][d] = 0;
+      own_regrant[i][d] = 0;
+      own_frozen[i][d] = 1;
+    end
+    hold_row_valid = 0;
+    hold_output_valid = 0;
+    revoke_drive = '0;
+    grant_drive = '0;
+    revoke_now = '0;
+    grant_now = '0;
+    query_now = '0;
+    flip_drive = -1;
+    expect_set_grant = 0;
+    revoke_req = '0;
+    grant_req = '0;
+    uc_occupancy = '0;
+    mc_occupancy = '0;
+    force_percent = 30;
+    own_revokes = 0;
+    set_grants = 0;
+    cover_correction = 0;
+    cover_zero_grant = 0;
+    cover_clamp = 0;
+    cover_held_skip = 0;
+    cover_revoke_over_grant = 0;
+    last_set_grant_slot = -1;
+    foreach (lane_hold[o]) lane_hold[o] = 0;
+    foreach (other_occ[i, o, sp]) other_occ[i][o][sp] = $urandom_range(1, XP_DEPTH / 4 + 2);
+    foreach (other_mc_occ[i]) other_mc_occ[i] = $urandom_range(0, MC_AREA_MAX / 8 + 2);
     foreach (queued[l, d]) begin
       queued[l][d] = 0;
       if_credit[l][d] = 0;
@@ -861,6 +1289,16 @@ module tb_rdg_icrd;
     aligned = 1'b0;
     random_mode = 0;
     model_reset();
+    foreach (own_granted[i, d]) begin
+      own_granted[i][d] = 0;
+      own_regrant[i][d] = 0;
+      own_frozen[i][d] = 1;
+    end
+    hold_row_valid = 0;
+    hold_output_valid = 0;
+    expect_set_grant = 0;
+    revoke_drive = '0;
+    grant_drive = '0;
     immediate_sent = '0;
     immediate_aligned = 0;
     repeat (3) @(negedge clk);
@@ -918,19 +1356,12 @@ module tb_rdg_icrd;
       end
     end
 
-    // A new output port, or a sub-port mode change, makes more domains live
+    // A new output port makes more domains live
     begin
       int unsigned pick;
-      bit mode_change;
       pick = NO;
-      mode_change = 0;
       for (int unsigned o = 0; o < NO; o++) if (!output_enable[o] && pick == NO) pick = o;
-      if (pick == NO) begin
-        for (int unsigned o = 0; o < NO; o++) if (!subport_mode[o] && pick == NO) pick = o;
-        mode_change = 1;
-      end
       if (pick < NO) begin
-        if (mode_change) subport_mode[pick] = 1'b1;
         for (int unsigned l = 0; l < NO; l++) begin
           for (int unsigned s = 0; s < NUM_SUBPORTS; s++) begin
             int unsigned dom;
@@ -977,6 +1408,72 @@ module tb_rdg_icrd;
       if (regrants.size() > 0) fail("regrants left over");
     end
 
+    // Drains of this instance under traffic: mode changes both ways, resyncs with a departure
+    // in the slot of the grant and one slot before it, a resync of a row and an output, and a
+    // time-out
+    begin
+      int unsigned o;
+      o = 0;
+      for (int unsigned n = 0; n < NO; n++) if (output_enable[n]) o = n;
+      own_drain(0, 0, 1, o, 1, 0);
+      own_drain(0, 0, 1, o, 0, 1);
+      own_drain(0, 0, 1, o, 0, 3);
+      own_drain(1, $urandom_range(0, NO - 1), 1, o, 0, 0);
+      own_drain(0, 0, 1, o, 0, 2);
+      own_drain(1, $urandom_range(0, NO - 1), 0, o, 0, 1);
+      own_drain(0, 0, 1, o, 1, 0);
+    end
+
+    // An enable wait that runs out while a drain holds the new domains: none is granted until
+    // the grant set of the drain
+    begin
+      int pick;
+      drain_scope_t row_set;
+      drain_scope_t output_set;
+      int unsigned slots;
+      pick = -1;
+      for (int unsigned i = 0; i < NI; i++) if (!is_local_row(i) && !input_enable[i] && pick < 0) pick = i;
+      if (pick >= 0) begin
+        input_enable[pick] = 1'b1;
+        note_event();
+        run_slot();
+        row_set = '0;
+        row_set.valid = 1;
+        row_set.scope = SCOPE_INPUT;
+        row_set.row = INPUT_W'(pick);
+        revoke_drive = row_set;
+        run_slot();
+        run_slot();
+        repeat (drain_time + 4) run_slot();
+        for (int unsigned d = 0; d < RowDomains; d++) begin
+          if (own_live(pick, d) && own_granted[pick][d]) fail($sformatf("held row %0d index %0d granted", pick, d));
+        end
+        if (grant_busy) fail("grant_busy high with only held domains");
+        grant_drive = row_set;
+        run_slot();
+        // A revoke of an output takes a slot in the middle of the grant set
+        run_slot();
+        output_set = '0;
+        output_set.valid = 1;
+        output_set.scope = SCOPE_OUTPUT;
+        output_set.output_index = OUTPUT_W'($urandom_range(0, NO - 1));
+        revoke_drive = output_set;
+        run_slot();
+        run_slot();
+        wait_repeats();
+        grant_drive = output_set;
+        run_slot();
+        slots = 0;
+        while ((any_regrant() || slots < 3) && slots < 2000) begin
+          run_slot();
+          slots++;
+        end
+        for (int unsigned d = 0; d < RowDomains; d++) begin
+          if (own_live(pick, d) && !own_granted[pick][d]) fail($sformatf("row %0d index %0d not granted after its hold", pick, d));
+        end
+      end
+    end
+
     // Drain: no new cells, every cell departs and every settled domain is back at its limit
     sending = 0;
     repeat (ND + 200) run_slot();
@@ -992,7 +1489,14 @@ module tb_rdg_icrd;
 
     $display("flow part: %0d own grants, %0d invariant checks, first grant in slot %0d",
              own_grants, invariant_checks, first_grant_slot);
+    $display("drains: %0d own revokes, %0d set grants, %0d corrected, %0d zero, %0d clamped, %0d held, %0d revokes in a set",
+             own_revokes, set_grants, cover_correction, cover_zero_grant, cover_clamp,
+             cover_held_skip, cover_revoke_over_grant);
     if (invariant_checks == 0) fail("no invariant was checked");
+    if (own_revokes == 0 || set_grants == 0 || cover_correction == 0 || cover_zero_grant == 0 ||
+        cover_clamp == 0 || cover_held_skip == 0 || cover_revoke_over_grant == 0) begin
+      fail("the drain part missed a case");
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
