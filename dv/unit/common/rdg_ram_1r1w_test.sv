@@ -12,6 +12,9 @@ module rdg_ram_1r1w_test #(
     parameter int unsigned EXPECT_WIDTH_TILES = 1
 );
 
+  import rdg_unit_check_pkg::fail;
+  import rdg_unit_check_pkg::report_result;
+
   localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned NumFields = WIDTH / FIELD_WIDTH;
   localparam int unsigned WatchdogCycles = 4 * CYCLES + 10000;
@@ -48,7 +51,6 @@ module rdg_ram_1r1w_test #(
   logic [WIDTH-1:0] model_data[int];
   logic [NumFields-1:0] model_written[int];
 
-  int unsigned errors;
   int unsigned reads_checked;
   int unsigned forwards_checked;
   int unsigned cycle;
@@ -130,8 +132,8 @@ module rdg_ram_1r1w_test #(
     if (expect_valid) begin
       reads_checked++;
       if ($isunknown(rd_data) || rd_data !== expect_data) begin
-        errors++;
-        $error("read of word %0d returned %h, expected %h", expect_addr, rd_data, expect_data);
+        fail($sformatf(
+             "read of word %0d returned %h, expected %h", expect_addr, rd_data, expect_data));
       end
     end
     @(negedge clk);
@@ -245,15 +247,19 @@ module rdg_ram_1r1w_test #(
     kind = u_dut.UseMacro ? u_dut.MacroKind : 3;
     if (kind != EXPECT_KIND || (u_dut.UseMacro && (u_dut.DepthTiles != EXPECT_DEPTH_TILES
         || u_dut.WidthTiles != EXPECT_WIDTH_TILES))) begin
-      errors++;
-      $error("mapped to kind %0d, %0d x %0d tiles, expected kind %0d, %0d x %0d", kind,
-             u_dut.DepthTiles, u_dut.WidthTiles, EXPECT_KIND, EXPECT_DEPTH_TILES,
-             EXPECT_WIDTH_TILES);
+      fail($sformatf(
+           "mapped to kind %0d, %0d x %0d tiles, expected kind %0d, %0d x %0d",
+           kind,
+           u_dut.DepthTiles,
+           u_dut.WidthTiles,
+           EXPECT_KIND,
+           EXPECT_DEPTH_TILES,
+           EXPECT_WIDTH_TILES
+           ));
     end
   endtask
 
   initial begin
-    errors = 0;
     cycle = 0;
     reads_checked = 0;
     forwards_checked = 0;
@@ -299,16 +305,13 @@ module rdg_ram_1r1w_test #(
     idle();
 
     if (reads_checked < CYCLES / 4 || forwards_checked < 10) begin
-      errors++;
-      $error("too little checked: %0d reads, %0d forwards", reads_checked, forwards_checked);
+      fail($sformatf("too little checked: %0d reads, %0d forwards", reads_checked, forwards_checked
+           ));
     end
     $display("ram %0dx%0d field %0d macro %0d: %0d reads checked, %0d same-cycle, %0d errors",
-             DEPTH, WIDTH, FIELD_WIDTH, MACRO, reads_checked, forwards_checked, errors);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-    end
+             DEPTH, WIDTH, FIELD_WIDTH, MACRO, reads_checked, forwards_checked,
+             rdg_unit_check_pkg::errors);
+    report_result();
     $finish;
   end
 

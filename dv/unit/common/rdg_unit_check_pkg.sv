@@ -29,6 +29,11 @@ package rdg_unit_check_pkg;
     else $display("TEST FAILED with %0d errors", errors);
   endfunction
 
+  // Phase vector with the bit of one phase set
+  function automatic logic [rdg_pkg::SLOT_CYCLES-1:0] phase_onehot(int unsigned index);
+    return rdg_pkg::SLOT_CYCLES'(1) << index;
+  endfunction
+
   // CRC-8 of a cell or egress header: x^8 + x^2 + x + 1, preset to all ones, over bits 31:8
   // most significant bit first
   function automatic logic [7:0] ref_crc8(logic [23:0] data);

@@ -1,2 +1,4 @@
+rtl/common/rdg_pkg.sv
 -f rtl/macros.f
+dv/unit/common/rdg_unit_check_pkg.sv
 dv/unit/common/tb_regfile.sv

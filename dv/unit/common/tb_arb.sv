@@ -75,6 +75,11 @@ module arb_check #(
     return value;
   endfunction
 
+  task automatic fail(input string text);
+    errors++;
+    rdg_unit_check_pkg::fail(text);
+  endtask
+
   task automatic check(input logic [N-1:0] value, input int unsigned start);
     int expect_arb;
     int expect_first;
@@ -106,21 +111,33 @@ module arb_check #(
     if (arb_valid !== (expect_arb >= 0)
         || (expect_arb >= 0 && (grant !== (N'(1) << expect_arb) || grant_index !== expect_arb))
         || (expect_arb < 0 && grant !== '0)) begin
-      errors++;
-      $error("rr N %0d req %h pointer %0d: valid %b grant %h index %0d, expected %0d", N, value,
-             start, arb_valid, grant, grant_index, expect_arb);
+      fail($sformatf(
+           "rr N %0d req %h pointer %0d: valid %b grant %h index %0d, expected %0d",
+           N,
+           value,
+           start,
+           arb_valid,
+           grant,
+           grant_index,
+           expect_arb
+           ));
     end
     if (first_valid !== (expect_first >= 0)
         || (expect_first >= 0 && (first_onehot !== (N'(1) << expect_first)
                                   || first_index !== expect_first))
         || (expect_first < 0 && first_onehot !== '0)) begin
-      errors++;
-      $error("find-first N %0d in %h: valid %b onehot %h index %0d, expected %0d", N, value,
-             first_valid, first_onehot, first_index, expect_first);
+      fail($sformatf(
+           "find-first N %0d in %h: valid %b onehot %h index %0d, expected %0d",
+           N,
+           value,
+           first_valid,
+           first_onehot,
+           first_index,
+           expect_first
+           ));
     end
     if (count !== expect_count) begin
-      errors++;
-      $error("popcount N %0d in %h: %0d, expected %0d", N, value, count, expect_count);
+      fail($sformatf("popcount N %0d in %h: %0d, expected %0d", N, value, count, expect_count));
     end
   endtask
 
@@ -151,6 +168,7 @@ module arb_check #(
 endmodule
 
 module tb_arb;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned Sizes = 12;
   localparam int unsigned SizeList[Sizes] = '{1, 2, 3, 4, 5, 6, 7, 8, 16, 64, 100, 260};
@@ -178,11 +196,7 @@ module tb_arb;
       total += errors[s];
     end
     $display("arbiters: %0d errors", total);
-    if (total == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-    end
+    report_result();
     $finish;
   end
 

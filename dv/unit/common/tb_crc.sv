@@ -45,6 +45,11 @@ module crc_check #(
     return dividend[CRC_WIDTH-1:0];
   endfunction
 
+  task automatic fail(input string text);
+    errors++;
+    rdg_unit_check_pkg::fail(text);
+  endtask
+
   function automatic logic [DATA_WIDTH-1:0] random_data();
     logic [DATA_WIDTH-1:0] value;
     value = '0;
@@ -61,9 +66,14 @@ module crc_check #(
     #1;
     cases++;
     if (crc !== expect_crc) begin
-      errors++;
-      $error("crc%0d of %0d bits %h: got %h, expected %h", CRC_WIDTH, DATA_WIDTH, value, crc,
-             expect_crc);
+      fail($sformatf(
+           "crc%0d of %0d bits %h: got %h, expected %h",
+           CRC_WIDTH,
+           DATA_WIDTH,
+           value,
+           crc,
+           expect_crc
+           ));
     end
   endtask
 
@@ -73,9 +83,16 @@ module crc_check #(
     #1;
     cases++;
     if (crc !== expect_crc || model_crc(value) !== expect_crc) begin
-      errors++;
-      $error("crc%0d example %h: got %h, model %h, expected %h", CRC_WIDTH, value, crc, model_crc(
-             value), expect_crc);
+      fail($sformatf(
+           "crc%0d example %h: got %h, model %h, expected %h",
+           CRC_WIDTH,
+           value,
+           crc,
+           model_crc(
+               value
+           ),
+           expect_crc
+           ));
     end
   endtask
 
@@ -115,6 +132,7 @@ module crc_check #(
 endmodule
 
 module tb_crc;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned Checks = 5;
   localparam int unsigned WatchdogTime = 10000000;
@@ -175,11 +193,7 @@ module tb_crc;
       total += errors[i];
     end
     $display("crc: %0d errors", total);
-    if (total == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-    end
+    report_result();
     $finish;
   end
 

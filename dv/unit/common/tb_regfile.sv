@@ -72,7 +72,7 @@ module regfile_check #(
 
   task automatic fail(input string what);
     errors++;
-    $error("%0dx%0d: %s", Words, Bits, what);
+    rdg_unit_check_pkg::fail($sformatf("%0dx%0d: %s", Words, Bits, what));
   endtask
 
   // Present inputs at the falling edge and step to the next one
@@ -224,6 +224,7 @@ module regfile_check #(
 endmodule
 
 module tb_regfile;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned Kinds = 3;
   localparam int unsigned WatchdogTime = 1000000;
@@ -247,11 +248,7 @@ module tb_regfile;
     wait (&done);
     total = errors[0] + errors[1] + errors[2];
     $display("macro models: %0d errors", total);
-    if (total == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-    end
+    report_result();
     $finish;
   end
 

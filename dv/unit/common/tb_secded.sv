@@ -102,7 +102,7 @@ module secded_check #(
 
   task automatic fail(input string what);
     errors++;
-    $error("width %0d data %h: %s", DATA_WIDTH, data, what);
+    rdg_unit_check_pkg::fail($sformatf("width %0d data %h: %s", DATA_WIDTH, data, what));
   endtask
 
   task automatic check_word(input logic [DATA_WIDTH-1:0] value);
@@ -189,6 +189,7 @@ module secded_check #(
 endmodule
 
 module tb_secded;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned Widths = 8;
   localparam int unsigned WidthList[Widths] = '{5, 7, 9, 14, 16, 24, 40, 64};
@@ -216,11 +217,7 @@ module tb_secded;
       total += errors[w];
     end
     $display("secded: %0d errors", total);
-    if (total == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-    end
+    report_result();
     $finish;
   end
 

@@ -7,6 +7,7 @@ module tb_rdg_csr;
   import rdg_pkg::*;
   import rdg_icrd_pkg::*;
   import rdg_csr_pkg::*;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned MaxCycles = 2_000_000;
   localparam int unsigned Banks = NUM_BANK_GROUPS * NUM_OUTPUTS;
@@ -140,7 +141,6 @@ module tb_rdg_csr;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  int unsigned errors = 0;
   int unsigned cycles = 0;
 
   always @(posedge clk) begin
@@ -153,10 +153,9 @@ module tb_rdg_csr;
   end
 
   task automatic fail(string message);
-    errors++;
-    $error("%s", message);
-    if (errors > 20) begin
-      $display("TEST FAILED");
+    rdg_unit_check_pkg::fail(message);
+    if (rdg_unit_check_pkg::errors > 20) begin
+      report_result();
       $finish;
     end
   endtask
@@ -1211,8 +1210,7 @@ module tb_rdg_csr;
     init_done = 1'b0;
     check_all("second reset");
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
+    report_result();
     $finish;
   end
 

@@ -2,10 +2,11 @@
 
 module tb_dsc;
   import rdg_pkg::*;
+  import rdg_unit_check_pkg::check_bit;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned HalfPeriod = 3;
   localparam int unsigned WatchdogCycles = 200000;
-  localparam int unsigned MaxReports = 20;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -43,8 +44,6 @@ module tb_dsc;
 
   // Model state
   int unsigned cycle;
-  int unsigned errors;
-  int unsigned reports;
   int unsigned model_phase;
   bit model_aligned;
   bit strobe_request;
@@ -97,11 +96,7 @@ module tb_dsc;
   end
 
   task automatic fail(input string text);
-    errors++;
-    if (reports < MaxReports) begin
-      reports++;
-      $error("cycle %0d: %s", cycle, text);
-    end
+    rdg_unit_check_pkg::fail($sformatf("cycle %0d: %s", cycle, text));
   endtask
 
   task automatic compare_outputs();
@@ -190,7 +185,7 @@ module tb_dsc;
   endtask
 
   task automatic check_flag(input string what, input bit value, input bit expected);
-    if (value !== expected) fail($sformatf("%s is %b, expected %b", what, value, expected));
+    check_bit($sformatf("cycle %0d: %s", cycle, what), value, expected);
   endtask
 
   // One store and one departure with known content, in the first slot after a strobe
@@ -265,8 +260,6 @@ module tb_dsc;
   initial begin
     int unsigned slots;
     cycle = 0;
-    errors = 0;
-    reports = 0;
     rst_n = 1'b0;
     slot_sync = 1'b0;
     strobe_request = 1'b0;
@@ -306,12 +299,7 @@ module tb_dsc;
         seen_discard == 0) begin
       fail("a command kind was never seen");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("%0d errors", errors);
-      $display("TEST FAILED");
-    end
+    report_result();
     $finish;
   end
 

@@ -3,6 +3,8 @@
 module tb_ecrd;
 
   import rdg_pkg::*;
+  import rdg_unit_check_pkg::phase_onehot;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned McArea = NUM_SUBPORTS;
   localparam int unsigned MaxErrors = 20;
@@ -73,7 +75,6 @@ module tb_ecrd;
   int unsigned phase_index;
   longint      slot;
   longint      cycles;
-  int unsigned errors;
   int unsigned cells_sent      [NUM_OUTPUTS] [NUM_AREAS];
   int unsigned peak_outstanding[NUM_OUTPUTS] [NUM_AREAS];
   int unsigned overflow_events;
@@ -84,10 +85,7 @@ module tb_ecrd;
     forever #1 clk = ~clk;
   end
 
-  always_comb begin
-    phase = '0;
-    phase[phase_index] = 1'b1;
-  end
+  assign phase = phase_onehot(phase_index);
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -97,9 +95,10 @@ module tb_ecrd;
   end
 
   function automatic void fail(string text);
-    errors++;
-    $error("slot %0d: %s", slot, text);
-    if (errors >= MaxErrors) $fatal(1, "stopped after %0d errors", errors);
+    rdg_unit_check_pkg::fail($sformatf("slot %0d: %s", slot, text));
+    if (rdg_unit_check_pkg::errors >= MaxErrors) begin
+      $fatal(1, "stopped after %0d errors", rdg_unit_check_pkg::errors);
+    end
   endfunction
 
   function automatic bit all_based(int out);
@@ -578,7 +577,6 @@ module tb_ecrd;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("delay=%d", delay)) delay = 2;
     $display("test %s, %0d outputs, egress delay %0d slots", test_name, NUM_OUTPUTS, delay);
-    errors = 0;
     slot = 0;
     cycles = 0;
     phase_index = 0;
@@ -628,11 +626,7 @@ module tb_ecrd;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
+    report_result();
     $finish;
   end
 

@@ -2,10 +2,12 @@
 
 module tb_ehb;
   import rdg_pkg::*;
+  import rdg_unit_check_pkg::check_bit;
+  import rdg_unit_check_pkg::ref_crc8;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned HalfPeriod = 3;
   localparam int unsigned WatchdogCycles = 200000;
-  localparam int unsigned MaxReports = 20;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -41,19 +43,6 @@ module tb_ehb;
       .egress_hdr_o   (egress_hdr)
   );
 
-  // Reference CRC-8, bit-serial as the specification defines it
-  function automatic logic [7:0] ref_crc8(input logic [23:0] data);
-    logic [7:0] crc;
-    logic feedback;
-    crc = 8'hff;
-    for (int i = 23; i >= 0; i--) begin
-      feedback = crc[7] ^ data[i];
-      crc = {crc[6:0], 1'b0};
-      if (feedback) crc = crc ^ 8'h07;
-    end
-    return crc;
-  endfunction
-
   // Egress header packed by hand from the bit table
   function automatic logic [31:0] make_header(input bit multicast, input bit revoke,
                                               input logic [8:0] domain, input logic [7:0] total,
@@ -65,8 +54,6 @@ module tb_ehb;
 
   // Model state
   int unsigned cycle;
-  int unsigned errors;
-  int unsigned reports;
   int unsigned model_phase;
   bit model_aligned;
   bit strobe_request;
@@ -128,11 +115,7 @@ module tb_ehb;
   end
 
   task automatic fail(input string text);
-    errors++;
-    if (reports < MaxReports) begin
-      reports++;
-      $error("cycle %0d: %s", cycle, text);
-    end
+    rdg_unit_check_pkg::fail($sformatf("cycle %0d: %s", cycle, text));
   endtask
 
   task automatic compare_outputs();
@@ -194,7 +177,7 @@ module tb_ehb;
   endtask
 
   task automatic check_flag(input string what, input bit value, input bit expected);
-    if (value !== expected) fail($sformatf("%s is %b, expected %b", what, value, expected));
+    check_bit($sformatf("cycle %0d: %s", cycle, what), value, expected);
   endtask
 
   // Known headers in the first slots after a strobe: a multicast with a stray sub-port,
@@ -280,8 +263,6 @@ module tb_ehb;
   initial begin
     int unsigned slots;
     cycle = 0;
-    errors = 0;
-    reports = 0;
     rst_n = 1'b0;
     slot_sync = 1'b0;
     strobe_request = 1'b0;
@@ -320,12 +301,7 @@ module tb_ehb;
         seen_discard == 0) begin
       fail("a header kind was never seen");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("%0d errors", errors);
-      $display("TEST FAILED");
-    end
+    report_result();
     $finish;
   end
 

@@ -1,4 +1,5 @@
 rtl/common/rdg_pkg.sv
 -f rtl/common.f
 -f rtl/credit_units.f
+dv/unit/common/rdg_unit_check_pkg.sv
 dv/unit/fcx/tb_rdg_fcx.sv

@@ -6,6 +6,7 @@ module tb_rdg_fcx;
 
   import rdg_pkg::*;
   import rdg_icrd_pkg::*;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned MaxCycles = 400_000;
   localparam int unsigned RandomSlots = 3000;
@@ -38,7 +39,6 @@ module tb_rdg_fcx;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  int unsigned errors = 0;
   int unsigned cycles = 0;
 
   always @(posedge clk) begin
@@ -51,10 +51,9 @@ module tb_rdg_fcx;
   end
 
   task automatic fail(string message);
-    errors++;
-    $error("%s", message);
-    if (errors > 20) begin
-      $display("TEST FAILED");
+    rdg_unit_check_pkg::fail(message);
+    if (rdg_unit_check_pkg::errors > 20) begin
+      report_result();
       $finish;
     end
   endtask
@@ -423,8 +422,7 @@ module tb_rdg_fcx;
     end
     $display("fcx: %0d single and %0d double errors corrected or dropped", single_total,
              double_total);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
+    report_result();
     $finish;
   end
 

@@ -3,6 +3,7 @@
 module tb_hdr_rx;
   import rdg_pkg::*;
   import rdg_unit_check_pkg::check_bit;
+  import rdg_unit_check_pkg::phase_onehot;
   import rdg_unit_check_pkg::ref_crc4;
   import rdg_unit_check_pkg::ref_crc8;
   import rdg_unit_check_pkg::report_result;
@@ -289,7 +290,7 @@ module tb_hdr_rx;
     if (!$onehot(phase)) fail($sformatf("phase %b is not one-hot", phase));
     if (aligned !== model_aligned)
       fail($sformatf("aligned %b, expected %b", aligned, model_aligned));
-    if (model_aligned && phase !== SLOT_CYCLES'(1) << model_phase) begin
+    if (model_aligned && phase !== phase_onehot(model_phase)) begin
       fail($sformatf("phase %b, expected phase %0d", phase, model_phase));
     end
     if (phase_error !== expect_phase_error) begin

@@ -14,6 +14,7 @@ module tb_rdg_icrd;
 
   import rdg_pkg::*;
   import rdg_icrd_pkg::*;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned MaxCycles = 3_000_000;
   localparam int unsigned ND = NUM_DOMAINS;
@@ -82,7 +83,6 @@ module tb_rdg_icrd;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  int unsigned errors = 0;
   int unsigned cycles = 0;
 
   always @(posedge clk) begin
@@ -95,10 +95,9 @@ module tb_rdg_icrd;
   end
 
   task automatic fail(string message);
-    errors++;
-    $error("%s", message);
-    if (errors > 20) begin
-      $display("TEST FAILED");
+    rdg_unit_check_pkg::fail(message);
+    if (rdg_unit_check_pkg::errors > 20) begin
+      report_result();
       $finish;
     end
   endtask
@@ -1497,8 +1496,7 @@ module tb_rdg_icrd;
         cover_clamp == 0 || cover_held_skip == 0 || cover_revoke_over_grant == 0) begin
       fail("the drain part missed a case");
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
+    report_result();
     $finish;
   end
 

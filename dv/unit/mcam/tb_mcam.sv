@@ -15,6 +15,8 @@
 module tb_mcam;
 
   import rdg_pkg::*;
+  import rdg_unit_check_pkg::phase_onehot;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned NI = NUM_INPUTS;
   localparam int unsigned NO = NUM_OUTPUTS;
@@ -123,8 +125,6 @@ module tb_mcam;
   dequeue_t                     directed_dequeue        [NO];
 
   // Counts
-  int unsigned                  errors;
-  int unsigned                  reports;
   int unsigned                  count_alloc;
   int unsigned                  count_violation;
   int unsigned                  count_violation_no_area;
@@ -152,11 +152,7 @@ module tb_mcam;
   int unsigned                  count_lookup_pending;
 
   function automatic void fail(input string text);
-    errors++;
-    if (reports < MaxReports) begin
-      reports++;
-      $error("cycle %0d phase %0d: %s", cycle, slot_phase, text);
-    end
+    rdg_unit_check_pkg::fail($sformatf("cycle %0d phase %0d: %s", cycle, slot_phase, text));
   endfunction
 
   // Model functions
@@ -685,7 +681,7 @@ module tb_mcam;
         if (loose_slots < 2) loose_slots = (slot_phase == LastPhase) ? 2 : 1;
       end
     end
-    phase   = SLOT_CYCLES'(1) << slot_phase;
+    phase   = phase_onehot(slot_phase);
     aligned = slot_aligned;
     drive_inputs();
     #1;
@@ -946,8 +942,7 @@ module tb_mcam;
              AreaMax, slot_count);
 
     cycle = 0;
-    errors = 0;
-    reports = 0;
+    rdg_unit_check_pkg::report_limit = MaxReports;
     slot_phase = 0;
     slot_aligned = 1'b0;
     strobe_request = 1'b0;
@@ -1035,12 +1030,7 @@ module tb_mcam;
           count_reinit_departure > 0 && count_reinit_shared > 0 && count_reinit_arrival > 0 &&
           count_lookup_pending > 0);
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("%0d errors", errors);
-      $display("TEST FAILED");
-    end
+    report_result();
     $finish;
   end
 

@@ -3,6 +3,8 @@
 module tb_oarb;
 
   import rdg_pkg::*;
+  import rdg_unit_check_pkg::phase_onehot;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned MaxWeight = 255;
   localparam int unsigned McDest = NUM_SUBPORTS;
@@ -89,7 +91,6 @@ module tb_oarb;
   int unsigned  phase_index;
   longint       slot;
   longint       cycles;
-  int unsigned  errors;
   int unsigned  busy_slots;
   int unsigned  idle_slots;
   int unsigned  window_open;
@@ -107,10 +108,7 @@ module tb_oarb;
     forever #1 clk = ~clk;
   end
 
-  always_comb begin
-    phase = '0;
-    phase[phase_index] = 1'b1;
-  end
+  assign phase = phase_onehot(phase_index);
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -120,9 +118,10 @@ module tb_oarb;
   end
 
   function automatic void fail(string text);
-    errors++;
-    $error("slot %0d: %s", slot, text);
-    if (errors >= MaxErrors) $fatal(1, "stopped after %0d errors", errors);
+    rdg_unit_check_pkg::fail($sformatf("slot %0d: %s", slot, text));
+    if (rdg_unit_check_pkg::errors >= MaxErrors) begin
+      $fatal(1, "stopped after %0d errors", rdg_unit_check_pkg::errors);
+    end
   endfunction
 
   // Queue of a destination and class
@@ -996,7 +995,6 @@ module tb_oarb;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random_subport";
     $display("test %s, %0d inputs", test_name, NUM_INPUTS);
-    errors = 0;
     slot = 0;
     cycles = 0;
     phase_index = 0;
@@ -1054,11 +1052,7 @@ module tb_oarb;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
+    report_result();
     $finish;
   end
 

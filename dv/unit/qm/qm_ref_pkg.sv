@@ -2,6 +2,7 @@
 package qm_ref_pkg;
 
   import rdg_pkg::*;
+  import rdg_unit_check_pkg::fail;
 
   typedef enum int {
     OUTCOME_NONE,
@@ -24,8 +25,6 @@ package qm_ref_pkg;
     bit fenced[int];
     // Locations the fresh pointer has handed out since the crosspoint's pool was emptied
     int fresh_used[int];
-
-    int errors;
 
     function new(int rows, int columns);
       this.rows = rows;
@@ -56,11 +55,6 @@ package qm_ref_pkg;
 
     function int xp(int row, int column);
       return row * columns + column;
-    endfunction
-
-    function void fail(string text);
-      errors++;
-      $error("%s", text);
     endfunction
 
     // Unicast cells use area 0 and sub-port 0 in port mode

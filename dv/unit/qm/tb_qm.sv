@@ -10,6 +10,9 @@ module tb_qm;
   import rdg_pkg::*;
   import rdg_qm_pkg::*;
   import qm_ref_pkg::*;
+  import rdg_unit_check_pkg::fail;
+  import rdg_unit_check_pkg::phase_onehot;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
 
@@ -110,10 +113,6 @@ module tb_qm;
   int                                           measured_slots;
   int                                           full_dequeue_slots;
 
-  function automatic logic [SLOT_CYCLES-1:0] onehot(int index);
-    return SLOT_CYCLES'(1) << index;
-  endfunction
-
   task automatic make_arrivals();
     for (int row = 0; row < NUM_INPUTS; row++) begin
       arrival_t  item;
@@ -190,13 +189,13 @@ module tb_qm;
       if (store[row].valid !== (expect_fanout != '0) || accepted[row] !== (expect_fanout != '0)
           || (expect_fanout != '0 && (store[row].fanout !== expect_fanout
                                       || store[row].cell_type !== item.cell_type))) begin
-        model.fail($sformatf(
-                   "slot %0d row %0d: store %p, expected fan-out %b",
-                   slot_count,
-                   row,
-                   store[row],
-                   expect_fanout
-                   ));
+        fail($sformatf(
+             "slot %0d row %0d: store %p, expected fan-out %b",
+             slot_count,
+             row,
+             store[row],
+             expect_fanout
+             ));
         continue;
       end
       if (violation[row].valid !== expect_violation
@@ -205,22 +204,22 @@ module tb_qm;
               || int'(violation[row].area) != model.area_of(
               violation_column, subport
           )))) begin
-        model.fail($sformatf("slot %0d row %0d: violation %p", slot_count, row, violation[row]));
+        fail($sformatf("slot %0d row %0d: violation %p", slot_count, row, violation[row]));
       end
       if (fence_drop[row] !== expect_fence_drop) begin
-        model.fail($sformatf(
-                   "row %0d: fence drop %b, expected %b", row, fence_drop[row], expect_fence_drop));
+        fail($sformatf(
+             "row %0d: fence drop %b, expected %b", row, fence_drop[row], expect_fence_drop));
       end
       if (expect_violation) violations++;
 
       if (expect_fanout != '0 && item.cell_type == CELL_MULTICAST
           && store[row].addr != slot_mc_alloc[row].addr) begin
-        model.fail($sformatf(
-                   "row %0d: multicast store at %0d, expected %0d",
-                   row,
-                   store[row].addr,
-                   slot_mc_alloc[row].addr
-                   ));
+        fail($sformatf(
+             "row %0d: multicast store at %0d, expected %0d",
+             row,
+             store[row].addr,
+             slot_mc_alloc[row].addr
+             ));
       end
       for (int column = 0; column < NUM_OUTPUTS; column++) begin
         if (expect_fanout[column]) begin
@@ -254,7 +253,7 @@ module tb_qm;
     if (test_name == "throughput" && slot_count > 0 && all_multicast) begin
       multicast_slots++;
       if (slot_enqueues != NUM_INPUTS * NUM_OUTPUTS) begin
-        model.fail($sformatf("slot %0d: %0d enqueues", slot_count - 1, slot_enqueues));
+        fail($sformatf("slot %0d: %0d enqueues", slot_count - 1, slot_enqueues));
       end
     end
   endtask
@@ -268,14 +267,14 @@ module tb_qm;
           bit expected;
           expected = model.length(row, column, queue) > 0;
           if (nonempty[column][row][queue] !== expected) begin
-            model.fail($sformatf(
-                       "slot %0d crosspoint (%0d, %0d) queue %0d: non-empty %b",
-                       slot_count,
-                       row,
-                       column,
-                       queue,
-                       nonempty[column][row][queue]
-                       ));
+            fail($sformatf(
+                 "slot %0d crosspoint (%0d, %0d) queue %0d: non-empty %b",
+                 slot_count,
+                 row,
+                 column,
+                 queue,
+                 nonempty[column][row][queue]
+                 ));
           end
           if (expected) begin
             candidates_row.push_back(row);
@@ -283,7 +282,7 @@ module tb_qm;
           end
         end
       end
-      if (fence[column] !== '0) model.fail("fence without an error");
+      if (fence[column] !== '0) fail("fence without an error");
 
       dec_pending[column] = 1'b0;
       if (candidates_row.size() > 0 && (test_name == "throughput" || $urandom_range(99) < 90)) begin
@@ -315,14 +314,14 @@ module tb_qm;
             || dequeue[column].cell_type != dec_record[column].cell_type
             || dequeue[column].cls != dec_record[column].cls
             || dequeue[column].discard != dec_record[column].discard) begin
-          model.fail($sformatf(
-                     "slot %0d output %0d: dequeue %p, expected row %0d addr %0d",
-                     slot_count,
-                     column,
-                     dequeue[column],
-                     dec_row[column],
-                     dec_addr[column]
-                     ));
+          fail($sformatf(
+               "slot %0d output %0d: dequeue %p, expected row %0d addr %0d",
+               slot_count,
+               column,
+               dequeue[column],
+               dec_row[column],
+               dec_addr[column]
+               ));
         end
         dequeues++;
         slot_dequeues++;
@@ -332,7 +331,7 @@ module tb_qm;
         release_queue.push_back(dec_queue[column]);
         release_addr.push_back(dec_addr[column]);
       end else if (dequeue[column].valid !== 1'b0) begin
-        model.fail($sformatf("output %0d: dequeue without a decision", column));
+        fail($sformatf("output %0d: dequeue without a decision", column));
       end
     end
     if (test_name == "throughput" && slot_count >= 1) begin
@@ -352,15 +351,15 @@ module tb_qm;
   task automatic check_lookup();
     for (int area = 0; area < NUM_SUBPORTS; area++) begin
       if (int'(uc_occupancy[area]) !== expected_count[area]) begin
-        model.fail($sformatf(
-                   "slot %0d lookup (%0d, %0d) area %0d: %0d, expected %0d",
-                   slot_count,
-                   slot_query.row,
-                   slot_query.output_index,
-                   area,
-                   uc_occupancy[area],
-                   expected_count[area]
-                   ));
+        fail($sformatf(
+             "slot %0d lookup (%0d, %0d) area %0d: %0d, expected %0d",
+             slot_count,
+             slot_query.row,
+             slot_query.output_index,
+             area,
+             uc_occupancy[area],
+             expected_count[area]
+             ));
       end
     end
     if (slot_query.valid) lookups++;
@@ -420,18 +419,18 @@ module tb_qm;
     repeat (3) @(posedge clk);
     rst_n   <= 1'b1;
     aligned <= 1'b1;
-    phase   <= onehot(0);
+    phase   <= phase_onehot(0);
     phase_now = 0;
 
     while (slot_count < slots_wanted) begin
       @(posedge clk);
       cycle++;
       if (cycle > WATCHDOG_CYCLES) begin
-        model.fail("watchdog");
+        fail("watchdog");
         break;
       end
-      if (ram_single !== '0 || ram_double !== '0) model.fail("memory error without injection");
-      if (cells_lost !== '0) model.fail("cells lost without a reinit");
+      if (ram_single !== '0 || ram_double !== '0) fail("memory error without injection");
+      if (cells_lost !== '0) fail("cells lost without a reinit");
 
       if (phase_now == 0 && init_done) begin
         check_arrivals();
@@ -445,7 +444,7 @@ module tb_qm;
       end
 
       phase_now = (phase_now + 1) % SLOT_CYCLES;
-      phase <= onehot(phase_now);
+      phase <= phase_onehot(phase_now);
       if (phase_now == SLOT_CYCLES - 1 && init_done) begin
         make_arrivals();
         arrival  <= slot_arrival;
@@ -482,29 +481,24 @@ module tb_qm;
       $display("throughput: %0d of %0d slots with a dequeue on every output", full_dequeue_slots,
                measured_slots);
       if (multicast_slots < 8 || full_dequeue_slots != measured_slots || violations != 0) begin
-        model.fail("throughput");
+        fail("throughput");
       end
     end
     $display("reinitialized crosspoints %0d, arrivals refused by a reinit %0d, discards %0d",
              reinits, reinit_drops, discards);
     $display("occupancy lookups %0d (%0d with cells)", lookups, nonzero_lookups);
     if (test_name == "random" && (violations == 0 || dequeues < slot_count)) begin
-      model.fail("random test saw no violation or too few dequeues");
+      fail("random test saw no violation or too few dequeues");
     end
     if (test_name == "random" && (reinits == 0 || reinit_drops == 0 || discards == 0)) begin
-      model.fail("random test saw no reinit, no arrival refused by one, or no discard");
+      fail("random test saw no reinit, no arrival refused by one, or no discard");
     end
     if (lookups < slot_count / 2 || (test_name == "random" && nonzero_lookups == 0)) begin
-      model.fail("too few lookups");
+      fail("too few lookups");
     end
 
-    if (model.errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", model.errors);
-    end
+    report_result();
+    $finish;
   end
 
 endmodule

@@ -11,6 +11,9 @@ module tb_qm_bank;
   import rdg_pkg::*;
   import rdg_qm_pkg::*;
   import qm_ref_pkg::*;
+  import rdg_unit_check_pkg::fail;
+  import rdg_unit_check_pkg::phase_onehot;
+  import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned GROUP = (NUM_BANK_GROUPS > 1) ? 1 : 0;
   localparam int unsigned COLUMN = (NUM_OUTPUTS > 1) ? 1 : 0;
@@ -148,10 +151,6 @@ module tb_qm_bank;
     return $urandom_range(99);
   endfunction
 
-  function automatic logic [SLOT_CYCLES-1:0] onehot(int index);
-    return SLOT_CYCLES'(1) << index;
-  endfunction
-
   // Random configuration after every reset
   task automatic configure();
     mode = (test_name == "throughput" || test_name == "qm_1" || test_name == "qm_2"
@@ -245,24 +244,23 @@ module tb_qm_bank;
       if (enqueue[row] !== (expect_outcome == OUTCOME_ENQUEUE)
           || violation[row] !== (expect_outcome == OUTCOME_VIOLATION)
           || fence_drop[row] !== (expect_outcome == OUTCOME_FENCE_DROP)) begin
-        model.fail($sformatf(
-                   "slot %0d row %0d: outcome %s, seen enqueue %b violation %b drop %b",
-                   slot_count,
-                   row,
-                   expect_outcome.name(),
-                   enqueue[row],
-                   violation[row],
-                   fence_drop[row]
-                   ));
+        fail($sformatf(
+             "slot %0d row %0d: outcome %s, seen enqueue %b violation %b drop %b",
+             slot_count,
+             row,
+             expect_outcome.name(),
+             enqueue[row],
+             violation[row],
+             fence_drop[row]
+             ));
       end
 
       if (expect_outcome == OUTCOME_ENQUEUE) begin
         int addr;
         addr = int'(enqueue_addr[row]);
         if (item.cell_type == CELL_MULTICAST && addr != int'(slot_mc_alloc[row].addr)) begin
-          model.fail($sformatf(
-                     "row %0d: multicast at %0d, expected %0d", row, addr, slot_mc_alloc[row].addr
-                     ));
+          fail($sformatf(
+               "row %0d: multicast at %0d, expected %0d", row, addr, slot_mc_alloc[row].addr));
         end
         if (item.cell_type == CELL_UNICAST && moved[row]) begin
           moved_allocations++;
@@ -275,14 +273,14 @@ module tb_qm_bank;
       if (expect_outcome == OUTCOME_VIOLATION) begin
         violations++;
         if (int'(violation_area[row]) != model.area_of(0, subport)) begin
-          model.fail($sformatf(
-                     "row %0d: violation area %0d, expected %0d",
-                     row,
-                     violation_area[row],
-                     model.area_of(
-                         0, subport
-                     )
-                     ));
+          fail($sformatf(
+               "row %0d: violation area %0d, expected %0d",
+               row,
+               violation_area[row],
+               model.area_of(
+                   0, subport
+               )
+               ));
         end
       end
       if (expect_outcome == OUTCOME_FENCE_DROP) fence_drops++;
@@ -310,28 +308,28 @@ module tb_qm_bank;
                                    : SUBPORT_W'(model.area_of(
                 0, dec_record.subport
             )))) begin
-          model.fail($sformatf(
-                     "slot %0d: dequeue row %0d addr %0d, expected row %0d addr %0d",
-                     slot_count,
-                     dequeue.row,
-                     dequeue.addr,
-                     ROW_BASE + dec_row,
-                     dec_addr
-                     ));
+          fail($sformatf(
+               "slot %0d: dequeue row %0d addr %0d, expected row %0d addr %0d",
+               slot_count,
+               dequeue.row,
+               dequeue.addr,
+               ROW_BASE + dec_row,
+               dec_addr
+               ));
         end
         dequeues++;
         if (dequeue.discard) discards++;
         if (slot_reinit[dec_row]) reinit_departures++;
       end else if (!fenced_now) begin
-        model.fail($sformatf(
-                   "slot %0d: no dequeue for row %0d queue %0d", slot_count, dec_row, dec_queue));
+        fail($sformatf("slot %0d: no dequeue for row %0d queue %0d", slot_count, dec_row, dec_queue
+             ));
       end else begin
         suppressed[dec_row]++;
       end
       model.free_cell(dec_row, 0, dec_queue, dec_addr);
       dec_pending = 1'b0;
     end else if (dequeue.valid) begin
-      model.fail($sformatf("slot %0d: dequeue without a decision", slot_count));
+      fail($sformatf("slot %0d: dequeue without a decision", slot_count));
     end
 
     // Reinit at the end of this phase 7, after its allocations and departure. Only the
@@ -356,9 +354,8 @@ module tb_qm_bank;
       measured_slots++;
       if (slot_enqueues == BANK_ROWS && dequeue.valid) full_slots++;
       else
-        model.fail(
-            $sformatf(
-            "slot %0d: %0d enqueues and %0d dequeues", slot_count, slot_enqueues, dequeue.valid));
+        fail($sformatf(
+             "slot %0d: %0d enqueues and %0d dequeues", slot_count, slot_enqueues, dequeue.valid));
     end
   endtask
 
@@ -373,16 +370,16 @@ module tb_qm_bank;
       if (model.fenced[model.xp(row, 0)]) continue;
       for (int area = 0; area < NUM_SUBPORTS; area++) begin
         if (int'(area_count[row][area]) != model.occupancy[model.xp(row, 0)][area]) begin
-          model.fail($sformatf(
-                     "slot %0d row %0d area %0d: count %0d, expected %0d",
-                     slot_count,
-                     row,
-                     area,
-                     area_count[row][area],
-                     model.occupancy[model.xp(
-                         row, 0
-                     )][area]
-                     ));
+          fail($sformatf(
+               "slot %0d row %0d area %0d: count %0d, expected %0d",
+               slot_count,
+               row,
+               area,
+               area_count[row][area],
+               model.occupancy[model.xp(
+                   row, 0
+               )][area]
+               ));
         end
         count_checks++;
       end
@@ -394,14 +391,14 @@ module tb_qm_bank;
         bit expected;
         expected = model.length(row, 0, queue) > 0;
         if (nonempty[row][queue] !== expected) begin
-          model.fail($sformatf(
-                     "slot %0d row %0d queue %0d: non-empty %b, expected %b",
-                     slot_count,
-                     row,
-                     queue,
-                     nonempty[row][queue],
-                     expected
-                     ));
+          fail($sformatf(
+               "slot %0d row %0d queue %0d: non-empty %b, expected %b",
+               slot_count,
+               row,
+               queue,
+               nonempty[row][queue],
+               expected
+               ));
         end
         if (expected) begin
           candidates_row.push_back(row);
@@ -446,8 +443,8 @@ module tb_qm_bank;
     int lost_expected;
     lost_expected = (phase_now == 0) ? expected_lost : 0;
     if (cells_lost !== (COUNT_W + 2)'(lost_expected)) begin
-      model.fail($sformatf(
-                 "slot %0d: %0d cells lost, expected %0d", slot_count, cells_lost, lost_expected));
+      fail($sformatf("slot %0d: %0d cells lost, expected %0d", slot_count, cells_lost, lost_expected
+           ));
     end
     if (phase_now == 0) expected_lost = 0;
     if (ram_single === 1'b1) singles++;
@@ -458,11 +455,11 @@ module tb_qm_bank;
         model.fenced[x]   = 1'b1;
         fenced_since[row] = slot_count;
         if (double_injections == 0) begin
-          model.fail($sformatf("row %0d fenced with no double error injected", row));
+          fail($sformatf("row %0d fenced with no double error injected", row));
         end
       end
       if (fence[row] !== 1'b1 && model.fenced[x]) begin
-        model.fail($sformatf("fence of row %0d dropped", row));
+        fail($sformatf("fence of row %0d dropped", row));
       end
     end
     if (ram_double.valid === 1'b1) begin
@@ -472,11 +469,11 @@ module tb_qm_bank;
           || !model.fenced[model.xp(
               int'(ram_double.row)-ROW_BASE, 0
           )]) begin
-        model.fail($sformatf(
-                   "unexpected double error report row %0d output %0d",
-                   ram_double.row,
-                   ram_double.output_index
-                   ));
+        fail($sformatf(
+             "unexpected double error report row %0d output %0d",
+             ram_double.row,
+             ram_double.output_index
+             ));
       end
     end
   endtask
@@ -556,12 +553,12 @@ module tb_qm_bank;
       arrival <= junk_arrival;
       mc_alloc <= {BANK_ROWS{mc_alloc_t'($urandom())}};
       decision <= junk_decision;
-      phase <= onehot($urandom_range(SLOT_CYCLES - 1));
+      phase <= phase_onehot($urandom_range(SLOT_CYCLES - 1));
       reinit <= BANK_ROWS'($urandom());
       @(posedge clk);
       if (enqueue !== '0 || dequeue.valid !== 1'b0 || violation !== '0 || fence_drop !== '0
           || init_done !== 1'b0 || cells_lost !== '0) begin
-        model.fail("the bank took a request in reset");
+        fail("the bank took a request in reset");
       end
     end
     // Inputs idle for a clock before the reset ends
@@ -582,7 +579,7 @@ module tb_qm_bank;
     end
     rst_n   <= 1'b1;
     aligned <= 1'b1;
-    phase   <= onehot(0);
+    phase   <= phase_onehot(0);
     phase_now = 0;
     resets++;
 
@@ -592,13 +589,13 @@ module tb_qm_bank;
       @(posedge clk);
       wait_cycles++;
       phase_now = (phase_now + 1) % SLOT_CYCLES;
-      phase <= onehot(phase_now);
+      phase <= phase_onehot(phase_now);
       if (wait_cycles > XP_DEPTH + 8 + 1) begin
-        model.fail($sformatf("init sweep still running after %0d clocks", wait_cycles));
+        fail($sformatf("init sweep still running after %0d clocks", wait_cycles));
         break;
       end
     end
-    if (nonempty !== '0 || fence !== '0) model.fail("flags not clear after reset");
+    if (nonempty !== '0 || fence !== '0) fail("flags not clear after reset");
     force_all_rows = 1'b1;
   endtask
 
@@ -674,7 +671,7 @@ module tb_qm_bank;
       @(posedge clk);
       cycle++;
       if (cycle > WATCHDOG_CYCLES) begin
-        model.fail("watchdog");
+        fail("watchdog");
         break;
       end
 
@@ -702,7 +699,7 @@ module tb_qm_bank;
 
       // Next clock
       phase_now = (phase_now + 1) % SLOT_CYCLES;
-      phase <= onehot(phase_now);
+      phase <= phase_onehot(phase_now);
       if (test_name == "errors" || test_name == "scrub" || test_name == "qm_1") begin
         drive_injection();
       end
@@ -796,41 +793,35 @@ module tb_qm_bank;
 
     // Each test must have reached what it is for
     if (test_name == "random" && (violations == 0 || dequeues < slot_count / 2)) begin
-      model.fail("random test saw no violation or too few dequeues");
+      fail("random test saw no violation or too few dequeues");
     end
     if ((test_name == "errors" || test_name == "scrub" || test_name == "qm_1") && singles == 0) begin
-      model.fail("no single error was reported");
+      fail("no single error was reported");
     end
     if (test_name == "errors" && (doubles == 0 || fence_drops == 0)) begin
-      model.fail("no double error was reported or no arrival met a fence");
+      fail("no double error was reported or no arrival met a fence");
     end
     if (test_name == "errors" && (reinits == 0 || lost_cells == 0)) begin
-      model.fail("no fenced crosspoint was reinitialized with cells in it");
+      fail("no fenced crosspoint was reinitialized with cells in it");
     end
     if (test_name == "random" && (reinits == 0 || dropped_cells == 0 || reinit_departures == 0
                                   || reinit_arrivals == 0)) begin
-      model.fail("no reinit with cells, or none met a departure or an arrival");
+      fail("no reinit with cells, or none met a departure or an arrival");
     end
     if (test_name == "random" && (area_moves == 0 || moved_allocations == 0)) begin
-      model.fail("no multicast area moved, or no allocation after a move");
+      fail("no multicast area moved, or no allocation after a move");
     end
-    if (dequeues > 20 && (discards == 0 || count_checks == 0))
-      model.fail("no discard or no count check");
-    if (test_name == "reset" && resets < 3) model.fail("fewer than three resets");
-    if (test_name == "random" && same_queue_slots == 0) model.fail("no enqueue met a dequeue");
-    if (test_name == "errors" && free_list_injections == 0) model.fail("no free-list injection");
+    if (dequeues > 20 && (discards == 0 || count_checks == 0)) fail("no discard or no count check");
+    if (test_name == "reset" && resets < 3) fail("fewer than three resets");
+    if (test_name == "random" && same_queue_slots == 0) fail("no enqueue met a dequeue");
+    if (test_name == "errors" && free_list_injections == 0) fail("no free-list injection");
     if (test_name == "one_queue" && dequeues != slot_count - 1) begin
-      model.fail("the single queue missed a slot");
+      fail("the single queue missed a slot");
     end
-    if (test_name == "throughput" && full_slots != measured_slots) model.fail("throughput");
+    if (test_name == "throughput" && full_slots != measured_slots) fail("throughput");
 
-    if (model.errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "%0d errors", model.errors);
-    end
+    report_result();
+    $finish;
   end
 
 endmodule
