@@ -5,4 +5,5 @@ rtl/common/rdg_pkg.sv
 -f rtl/qm.f
 -f rtl/departure_units.f
 -f rtl/credit_units.f
+-f rtl/drain.f
 rtl/top/rdg_cicq.sv

@@ -1,8 +1,7 @@
 // One crosspoint control engine: all input rows by the outputs of one group
 //
 // The units hand fixed records to each other in fixed slot phases, so this
-// top is wiring only. The drain sequencer is not part of this build: its
-// registers exist, and the done, abort and cells-lost events stay low.
+// top is wiring only.
 `include "rdg_assert.svh"
 
 module rdg_cicq
@@ -49,10 +48,7 @@ module rdg_cicq
   port_mode_e [NUM_OUTPUTS-1:0] port_mode;
   logic [REFRESH_PERIOD_W-1:0] refresh_period;
   logic [DRAIN_TIME_W-1:0] drain_time;
-  // The drain sequencer that reads the time-out is not part of this build.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [23:0] drain_timeout;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [rdg_drain_pkg::DRAIN_TIMEOUT_W-1:0] drain_timeout;
   logic scrub_enable;
   inject_t err_inject;
   logic [NUM_INPUTS-1:0][COUNT_W-1:0] mc_area;
@@ -92,11 +88,8 @@ module rdg_cicq
   logic [NUM_INPUTS-1:0] uc_fence_drop;
   logic [NUM_BANKS-1:0] ram_single;
   ram_error_t [NUM_BANKS-1:0] ram_double;
-  // Crosspoints are reinitialized only by the drain sequencer, which is not
-  // part of this build, so no cell is ever counted as lost.
-  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_BANKS-1:0][COUNT_W+1:0] cells_lost;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_SUBPORTS-1:0][COUNT_W-1:0] uc_occupancy;
 
   // Departure path and credits
   decision_t [NUM_OUTPUTS-1:0] decision;
@@ -110,6 +103,25 @@ module rdg_cicq
   logic [NUM_INPUTS-1:0][NUM_OUTPUTS*NUM_SUBPORTS:0] granted;
   logic [XCH_ERROR_W-1:0] xch_single;
   logic [XCH_ERROR_W-1:0] xch_double;
+  occ_query_t occ_query;
+  logic [COUNT_W-1:0] mc_occupancy;
+
+  // Drain sequencer
+  drain_req_t drain_req;
+  drain_req_t drain_apply;
+  logic drain_done;
+  logic drain_abort;
+  logic drain_busy;
+  logic drain_aborted;
+  logic [rdg_drain_pkg::DRAIN_COUNT_W-1:0] drain_queued;
+  logic drain_resync_pending;
+  logic drain_queue_full;
+  drain_scope_t revoke;
+  drain_scope_t regrant;
+  logic [NUM_OUTPUTS-1:0] ecrd_reload;
+  logic [NUM_OUTPUTS-1:0] uc_idle;
+  logic [NUM_OUTPUTS-1:0] flush;
+  logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit;
 
   rdg_slot_timer u_slot_timer (
     .clk_i        (clk_i),
@@ -153,10 +165,17 @@ module rdg_cicq
     .xch_single_i      (xch_single),
     .xch_double_i      (xch_double),
     .slot_phase_error_i(phase_error),
-    .cells_lost_i      ('0),
-    .drain_done_i      (1'b0),
-    .drain_abort_i     (1'b0),
+    .cells_lost_i      (cells_lost),
+    .drain_done_i      (drain_done),
+    .drain_abort_i     (drain_abort),
     .err_inject_done_i (inject_done),
+    .drain_req_o       (drain_req),
+    .drain_apply_i     (drain_apply),
+    .drain_busy_i      (drain_busy),
+    .drain_aborted_i   (drain_aborted),
+    .drain_queued_i    (drain_queued),
+    .drain_resync_pending_i(drain_resync_pending),
+    .drain_queue_full_i(drain_queue_full),
     .init_done_i       (init_done),
     .grant_busy_i      (grant_busy),
     .fence_i           (fence),
@@ -194,7 +213,7 @@ module rdg_cicq
     .hdr_i            (hdr_i),
     .egress_field_i   (egress_field_i),
     .input_enable_i   (input_enable),
-    .output_enable_i  (output_enable),
+    .output_enable_i  (output_enable & ~flush),
     .subport_mode_i   (subport_mode),
     .granted_i        (granted),
     .arrival_o        (arrival),
@@ -217,11 +236,14 @@ module rdg_cicq
     .fence_i         (fence),
     .mc_area_i       (mc_area),
     .dequeue_i       (dequeue),
+    .reinit_i        (reinit),
+    .occ_query_i     (occ_query),
     .mc_alloc_o      (mc_alloc),
     .violation_o     (mc_violation),
     .fence_release_o (fence_release),
     .fence_drop_o    (mc_fence_drop),
-    .mc_release_o    (mc_release)
+    .mc_release_o    (mc_release),
+    .mc_occupancy_o  (mc_occupancy)
   );
 
   rdg_qm u_qm (
@@ -234,8 +256,9 @@ module rdg_cicq
     .subport_mode_i(port_mode),
     .mc_area_i     (mc_area),
     .decision_i    (decision),
-    .reinit_i      ('0),
+    .reinit_i      (reinit),
     .scrub_enable_i(scrub_enable),
+    .occ_query_i   (occ_query),
     .inject_i      (err_inject),
     .inject_done_o (inject_done),
     .init_done_o   (init_done),
@@ -248,7 +271,8 @@ module rdg_cicq
     .fence_drop_o  (uc_fence_drop),
     .ram_single_o  (ram_single),
     .ram_double_o  (ram_double),
-    .cells_lost_o  (cells_lost)
+    .cells_lost_o  (cells_lost),
+    .uc_occupancy_o(uc_occupancy)
   );
 
   // Violations of one row come from one manager per slot
@@ -272,10 +296,12 @@ module rdg_cicq
       .weight_i       (wrr_weight[o]),
       .class_mode_i   (class_mode[o]),
       .class_min_bw_i (class_min_bw[o]),
+      .flush_i        (flush[o]),
       .decision_o     (decision[o])
     );
 
-    assign departure[o] = dequeue[o].valid;
+    // A flushed cell gets no retrieve command, so it is no departure
+    assign departure[o] = dequeue[o].valid && !dequeue[o].discard;
   end
 
   rdg_ecrd u_ecrd (
@@ -288,8 +314,43 @@ module rdg_cicq
     .limit_i        (eg_limit),
     .report_i       (egress_report),
     .decision_i     (decision),
+    .reload_i       (ecrd_reload),
     .area_credit_o  (area_credit),
+    .uc_idle_o      (uc_idle),
     .overflow_o     (egress_overflow)
+  );
+
+  rdg_drain u_drain (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .group_id_i      (group_id_i),
+    .phase_i         (phase),
+    .aligned_i       (aligned),
+    .req_i           (drain_req),
+    .crc_error_i     (crc_error),
+    .input_enable_i  (input_enable),
+    .output_enable_i (output_enable),
+    .subport_mode_i  (subport_mode),
+    .mc_area_i       (mc_area),
+    .drain_time_i    (drain_time),
+    .drain_timeout_i (drain_timeout),
+    .nonempty_i      (nonempty),
+    .fence_i         (fence),
+    .uc_idle_i       (uc_idle),
+    .grant_busy_i    (grant_busy),
+    .revoke_o        (revoke),
+    .grant_o         (regrant),
+    .apply_o         (drain_apply),
+    .reload_o        (ecrd_reload),
+    .flush_o         (flush),
+    .reinit_o        (reinit),
+    .done_o          (drain_done),
+    .abort_o         (drain_abort),
+    .busy_o          (drain_busy),
+    .aborted_o       (drain_aborted),
+    .queued_o        (drain_queued),
+    .resync_pending_o(drain_resync_pending),
+    .full_o          (drain_queue_full)
   );
 
   rdg_dsc u_dsc (
@@ -321,6 +382,11 @@ module rdg_cicq
     .decision_i      (decision),
     .mc_release_i    (mc_release),
     .immediate_i     (rx_immediate | fence_release),
+    .revoke_i        (revoke),
+    .grant_i         (regrant),
+    .occ_query_o     (occ_query),
+    .uc_occupancy_i  (uc_occupancy),
+    .mc_occupancy_i  (mc_occupancy),
     .records_o       (own_records),
     .records_i       (records),
     .credit_update_o (credit_update),

@@ -1,0 +1,954 @@
+// Drain sequencer testbench
+//
+// A slot-level model of the drain steps, written from the specification, predicts every
+// record of the sequencer in every clock. The testbench plays the register block (it
+// applies the apply records to its copy of the settings), the queue flags, the fences,
+// the egress idle flags and the grant walker of the ingress credit manager.
+
+`timescale 1ns / 1ps
+
+module tb_rdg_drain;
+
+  import rdg_pkg::*;
+  import rdg_drain_pkg::*;
+
+  localparam int unsigned NI = NUM_INPUTS;
+  localparam int unsigned NO = NUM_OUTPUTS;
+  localparam int unsigned NQ = XP_QUEUES;
+  localparam int unsigned TimeW = rdg_icrd_pkg::DRAIN_TIME_W;
+  localparam int unsigned MaxCycles = 4_000_000;
+  localparam int Never = 32'h7fff_ffff;
+
+  // DUT
+  logic                                                    clk;
+  logic                                                    rst_n;
+  logic         [        GROUP_W-1:0]                      group;
+  logic         [    SLOT_CYCLES-1:0]                      phase;
+  logic                                                    aligned;
+  drain_req_t                                              req;
+  logic         [             NI-1:0]                      crc_error;
+  logic         [             NI-1:0]                      input_enable;
+  logic         [             NO-1:0]                      output_enable;
+  logic         [             NO-1:0]                      subport_mode;
+  logic         [             NI-1:0][COUNT_W-1:0]         mc_area;
+  logic         [          TimeW-1:0]                      drain_time;
+  logic         [DRAIN_TIMEOUT_W-1:0]                      drain_timeout;
+  logic         [             NO-1:0][     NI-1:0][NQ-1:0] nonempty;
+  logic         [             NO-1:0][     NI-1:0]         fence;
+  logic         [             NO-1:0]                      uc_idle;
+  logic                                                    grant_busy;
+  drain_scope_t                                            revoke;
+  drain_scope_t                                            grant;
+  drain_req_t                                              apply;
+  logic         [             NO-1:0]                      reload;
+  logic         [             NO-1:0]                      flush;
+  logic         [             NO-1:0][     NI-1:0]         reinit;
+  logic                                                    done;
+  logic                                                    abort;
+  logic                                                    busy;
+  logic                                                    aborted;
+  logic         [  DRAIN_COUNT_W-1:0]                      queued;
+  logic                                                    resync_pending;
+  logic                                                    full;
+
+  rdg_drain dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .group_id_i      (group),
+      .phase_i         (phase),
+      .aligned_i       (aligned),
+      .req_i           (req),
+      .crc_error_i     (crc_error),
+      .input_enable_i  (input_enable),
+      .output_enable_i (output_enable),
+      .subport_mode_i  (subport_mode),
+      .mc_area_i       (mc_area),
+      .drain_time_i    (drain_time),
+      .drain_timeout_i (drain_timeout),
+      .nonempty_i      (nonempty),
+      .fence_i         (fence),
+      .uc_idle_i       (uc_idle),
+      .grant_busy_i    (grant_busy),
+      .revoke_o        (revoke),
+      .grant_o         (grant),
+      .apply_o         (apply),
+      .reload_o        (reload),
+      .flush_o         (flush),
+      .reinit_o        (reinit),
+      .done_o          (done),
+      .abort_o         (abort),
+      .busy_o          (busy),
+      .aborted_o       (aborted),
+      .queued_o        (queued),
+      .resync_pending_o(resync_pending),
+      .full_o          (full)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  bit          verbose = 1'b0;
+  int unsigned cycles = 0;
+  string       test_name;
+
+  // Errors carry the slot and phase, and a run stops once many have piled up
+  task automatic fail(string what);
+    rdg_unit_check_pkg::fail($sformatf("slot %0d phase %0d: %s", slot, phase_index, what));
+    if (rdg_unit_check_pkg::errors > 40) begin
+      rdg_unit_check_pkg::report_result();
+      $finish;
+    end
+  endtask
+
+  // Slot counter of the testbench
+  int                         slot = 0;
+  int                         phase_index = 0;
+
+  // Settings as the register block holds them
+  logic [NI-1:0]              cfg_input_enable;
+  logic [NO-1:0]              cfg_output_enable;
+  logic [NO-1:0]              cfg_mode;
+  int                         cfg_area            [NI];
+  int                         cfg_time;
+  int                         cfg_timeout;
+
+  // A software request is judged against the settings of the clock before its start
+  logic [NI-1:0]              judge_input_enable;
+  logic [NO-1:0]              judge_output_enable;
+  logic [NO-1:0]              judge_mode;
+  logic [NI-1:0][COUNT_W-1:0] judge_area;
+  int                         queue_before;
+
+  // Reference model
+  typedef struct {
+    int op;
+    int port;
+    int value;
+  } request_t;
+
+  localparam int KindNoop = 0;
+  localparam int KindDirect = 1;
+  localparam int KindDrain = 2;
+
+  request_t              m_queue             [$];
+  bit           [NI-1:0] m_pending;
+  bit                    m_run;
+  request_t              m_req;
+  int                    m_kind;
+  bit                    m_row_hit;
+  bit                    m_owned;
+  int                    m_row;
+  int                    m_column;
+  bit                    m_cover_row;
+  bit                    m_cover_column;
+  int                    m_s0;
+  int                    m_s1;
+  int                    m_timeout;
+  int                    m_apply_slot;
+  int                    m_abort_slot;
+  bit                    m_aborted;
+  bit                    m_hardware;
+  int                    m_second_slot = -1;
+  drain_scope_t          m_second_grant;
+
+  // Counts for the summary, so that a test that exercised nothing fails
+  int                    n_done              [5] [3];
+  int                    n_abort = 0;
+  int                    n_hw = 0;
+  int                    n_reinit_fenced = 0;
+  int                    n_flush_slots = 0;
+
+  function automatic bit owned_port(int port);
+    return port / NO == int'(group);
+  endfunction
+
+  function automatic bit port_enabled(int port);
+    bit enabled;
+    enabled = 1'b0;
+    if (port < NI) enabled |= judge_input_enable[port];
+    if (owned_port(port)) enabled |= judge_output_enable[port%NO];
+    return enabled;
+  endfunction
+
+  // Judging a request against the settings when it starts
+  task automatic model_start(request_t r);
+    int column;
+    m_run = 1'b1;
+    m_hardware = 1'b0;
+    m_req = r;
+    m_row_hit = r.port < NI;
+    m_owned = owned_port(r.port);
+    m_row = r.port % NI;
+    column = r.port % NO;
+    m_column = column;
+    m_kind = KindNoop;
+    m_cover_row = 1'b0;
+    m_cover_column = 1'b0;
+    case (r.op)
+      1: begin
+        if (m_owned && r.value[0] != judge_mode[column]) begin
+          m_kind = judge_output_enable[column] ? KindDrain : KindDirect;
+          m_cover_column = judge_output_enable[column];
+        end
+      end
+      2: begin
+        if (m_row_hit && r.value != int'(judge_area[m_row])) begin
+          m_kind = judge_input_enable[m_row] ? KindDrain : KindDirect;
+          m_cover_row = judge_input_enable[m_row];
+        end
+      end
+      3: begin
+        if (r.value[0] == 1'b0 && port_enabled(r.port)) begin
+          m_kind = KindDrain;
+          m_cover_row = m_row_hit;
+          m_cover_column = m_owned;
+        end else if (r.value[0] == 1'b1 && !port_enabled(r.port)) begin
+          m_kind = KindDirect;
+        end
+      end
+      4: begin
+        if (m_row_hit || m_owned) begin
+          m_kind = KindDrain;
+          m_cover_row = m_row_hit;
+          m_cover_column = m_owned;
+        end
+      end
+      default: m_kind = KindNoop;
+    endcase
+    m_s0 = slot + 1;
+    // A DRAIN_TIME of 0 acts as 1
+    m_s1 = m_s0 + ((cfg_time == 0) ? 1 : cfg_time);
+    m_timeout = cfg_timeout;
+    m_apply_slot = -1;
+    m_abort_slot = -1;
+    if (m_kind == KindDrain && r.op == 4) begin
+      m_apply_slot = m_s1;
+      if (two_grants()) begin
+        m_second_slot  = m_apply_slot + 1;
+        m_second_grant = scope(1'b0);
+      end
+    end
+    if (verbose)
+      $display(
+          "slot %0d: start op %0d port %0d value %0d kind %0d", m_s0, r.op, r.port, r.value, m_kind
+      );
+  endtask
+
+  function automatic bit two_grants();
+    return m_cover_row && m_cover_column;
+  endfunction
+
+  // A disable that applies leaves nothing live, so its output grant does not hold it up
+  function automatic bit second_counts();
+    return two_grants() && !(m_req.op == 3 && m_apply_slot >= 0);
+  endfunction
+
+  function automatic int grant_slot();
+    return (m_apply_slot >= 0) ? m_apply_slot : m_abort_slot;
+  endfunction
+
+  // Step 3: covered queues empty or fenced, and the unicast areas idle for a mode change
+  function automatic bit check_passes();
+    bit pass;
+    pass = 1'b1;
+    for (int o = 0; o < NO; o++) begin
+      for (int i = 0; i < NI; i++) begin
+        bit in_row;
+        bit in_column;
+        in_row = m_cover_row && i == m_row;
+        in_column = m_cover_column && o == m_column;
+        if ((in_row || in_column) && !fence[o][i]) begin
+          for (int q = 0; q < NQ; q++) begin
+            if (nonempty[o][i][q] && (m_req.op != 1 || q < UC_QUEUES)) pass = 1'b0;
+          end
+        end
+      end
+    end
+    if (m_req.op == 1 && !uc_idle[m_column]) pass = 1'b0;
+    return pass;
+  endfunction
+
+  // Expected records of the current clock
+  drain_scope_t                  e_revoke;
+  drain_scope_t                  e_grant;
+  drain_req_t                    e_apply;
+  logic         [NO-1:0]         e_reload;
+  logic         [NO-1:0]         e_flush;
+  logic         [NO-1:0][NI-1:0] e_reinit;
+  logic                          e_done;
+  logic                          e_abort;
+
+  function automatic drain_scope_t scope(bit row_scope);
+    drain_scope_t s;
+    s = '0;
+    s.valid = 1'b1;
+    s.scope = row_scope ? SCOPE_INPUT : SCOPE_OUTPUT;
+    s.row = INPUT_W'(m_row);
+    s.output_index = OUTPUT_W'(m_column);
+    return s;
+  endfunction
+
+  task automatic model_expect();
+    int g;
+    e_revoke = '0;
+    e_grant  = '0;
+    e_apply  = '0;
+    e_reload = '0;
+    e_flush  = '0;
+    e_reinit = '0;
+    e_done   = 1'b0;
+    e_abort  = 1'b0;
+    if (!aligned) return;
+    if (phase_index == 0 && slot == m_second_slot) e_grant = m_second_grant;
+    if (!m_run) return;
+    g = grant_slot();
+    if (m_kind == KindDrain) begin
+      if (phase_index == 0 && slot == m_s0) e_revoke = scope(m_cover_row);
+      if (phase_index == 0 && slot == m_s0 + 1 && two_grants()) e_revoke = scope(1'b0);
+      if (phase_index == 0 && g >= 0 && slot == g) e_grant = scope(m_cover_row);
+      if (phase_index == 0 && slot == m_apply_slot && m_req.op != 4) begin
+        e_apply.valid = 1'b1;
+        e_apply.op = drain_op_e'(m_req.op);
+        e_apply.port = PORT_W'(m_req.port);
+        e_apply.value = 8'(m_req.value);
+      end
+      if (phase_index == 0 && slot == m_apply_slot && m_req.op == 1) e_reload[m_column] = 1'b1;
+      if (phase_index == 0 && slot == m_abort_slot) e_abort = 1'b1;
+      if (m_req.op == 3 && m_cover_column && slot >= m_s1 &&
+          (m_apply_slot < 0 || slot < m_apply_slot) && (m_abort_slot < 0 || slot < m_abort_slot)) begin
+        e_flush[m_column] = 1'b1;
+      end
+      if (phase_index == 7 && slot == m_apply_slot) begin
+        for (int o = 0; o < NO; o++) begin
+          for (int i = 0; i < NI; i++) begin
+            bit covered;
+            covered = (m_cover_row && i == m_row) || (m_cover_column && o == m_column);
+            e_reinit[o][i] = covered && (m_req.op == 2 || m_req.op == 3 || fence[o][i]);
+          end
+        end
+      end
+      if (phase_index == 7 && g >= 0 && slot >= g + (second_counts() ? 1 : 0) && !grant_busy) begin
+        e_done = 1'b1;
+      end
+    end else begin
+      if (phase_index == 0 && slot == m_s0 && m_kind == KindDirect) begin
+        e_apply.valid = 1'b1;
+        e_apply.op = drain_op_e'(m_req.op);
+        e_apply.port = PORT_W'(m_req.port);
+        e_apply.value = 8'(m_req.value);
+      end
+      if (phase_index == 7 && slot == m_s0) e_done = 1'b1;
+    end
+  endtask
+
+  function automatic bit scope_equal(drain_scope_t seen, drain_scope_t expected);
+    if (seen.valid != expected.valid) return 1'b0;
+    if (!expected.valid) return 1'b1;
+    if (seen.scope != expected.scope) return 1'b0;
+    if (expected.scope == SCOPE_INPUT) return seen.row == expected.row;
+    return seen.output_index == expected.output_index;
+  endfunction
+
+  task automatic compare();
+    if (!scope_equal(revoke, e_revoke)) fail($sformatf("revoke %p, expected %p", revoke, e_revoke));
+    if (!scope_equal(grant, e_grant)) fail($sformatf("grant %p, expected %p", grant, e_grant));
+    if (apply.valid != e_apply.valid || (e_apply.valid && apply != e_apply)) begin
+      fail($sformatf("apply %p, expected %p", apply, e_apply));
+    end
+    if (reload !== e_reload) fail($sformatf("reload %b, expected %b", reload, e_reload));
+    if (flush !== e_flush) fail($sformatf("flush %b, expected %b", flush, e_flush));
+    if (reinit !== e_reinit) fail($sformatf("reinit %h, expected %h", reinit, e_reinit));
+    if (done !== e_done) fail($sformatf("done %b, expected %b", done, e_done));
+    if (abort !== e_abort) fail($sformatf("abort %b, expected %b", abort, e_abort));
+    if (busy !== m_run) fail($sformatf("busy %b, expected %b", busy, m_run));
+    if (aborted !== m_aborted) fail($sformatf("aborted %b, expected %b", aborted, m_aborted));
+    if (int'(queued) != m_queue.size()) begin
+      fail($sformatf("queued %0d, expected %0d", queued, m_queue.size()));
+    end
+    if (full !== (m_queue.size() == DRAIN_QUEUE_DEPTH)) fail($sformatf("full %b", full));
+    if (resync_pending !== (m_pending != '0)) fail($sformatf("pending %b", resync_pending));
+    if (e_flush != '0 && phase_index == 0) n_flush_slots++;
+    if (e_reinit != '0 && (m_req.op == 1 || m_req.op == 4) && (e_reinit & fence) != '0)
+      n_reinit_fenced++;
+  endtask
+
+  // Model step at the end of the clock, on the inputs of the clock
+  task automatic model_step();
+    bit [NI-1:0] suppress;
+    bit [NI-1:0] candidates;
+    bit          finished;
+    queue_before = m_queue.size();
+    if (req.valid) begin
+      request_t r;
+      r.op = int'(req.op);
+      r.port = int'(req.port);
+      r.value = int'(req.value);
+      m_queue.push_back(r);
+    end
+    if (!aligned) return;
+
+    // Register block: the applied setting is live from the next clock
+    if (e_apply.valid) begin
+      case (int'(e_apply.op))
+        1: cfg_mode[e_apply.port%NO] = e_apply.value[0];
+        2: cfg_area[e_apply.port] = int'(e_apply.value);
+        3: begin
+          if (e_apply.port < NI) cfg_input_enable[e_apply.port] = e_apply.value[0];
+          if (owned_port(int'(e_apply.port))) cfg_output_enable[e_apply.port%NO] = e_apply.value[0];
+        end
+        default: ;
+      endcase
+    end
+
+    if (phase_index == 0 && m_run && m_kind == KindDrain && m_req.op != 4 &&
+        m_apply_slot < 0 && m_abort_slot < 0 && slot >= m_s1) begin
+      if (check_passes()) begin
+        m_apply_slot = slot + 2;
+        if (two_grants()) begin
+          m_second_slot  = m_apply_slot + 1;
+          m_second_grant = scope(1'b0);
+        end
+      end
+    end
+
+    if (phase_index != 7) return;
+
+    suppress = '0;
+    if (m_run && m_hardware) suppress[m_row] = 1'b1;
+    candidates = m_pending | (crc_error & ~suppress);
+    finished   = e_done;
+    if (finished) begin
+      m_aborted = m_abort_slot >= 0;
+      n_done[m_req.op][m_kind]++;
+      m_run = 1'b0;
+    end
+    m_pending = candidates;
+    if (!m_run) begin
+      if (candidates != '0) begin
+        request_t r;
+        int first;
+        first = 0;
+        while (!candidates[first]) first++;
+        m_pending[first] = 1'b0;
+        r.op = 4;
+        r.port = first;
+        r.value = 0;
+        model_start(r);
+        m_hardware = 1'b1;
+        n_hw++;
+      end else if (queue_before > 0) begin
+        // The oldest request is judged one clock ahead, so one that arrives in this
+        // clock waits for the next slot
+        model_start(m_queue.pop_front());
+      end
+    end
+    if (m_run && m_kind == KindDrain && m_req.op != 4 && m_apply_slot < 0 &&
+        m_abort_slot < 0 && slot + 1 == m_s1 + m_timeout) begin
+      m_abort_slot = slot + 1;
+      n_abort++;
+      if (two_grants()) begin
+        m_second_slot  = m_abort_slot + 1;
+        m_second_grant = scope(1'b0);
+      end
+    end
+  endtask
+
+  // Grant walker of the ingress credit manager: each grant set gives a few grants, one per
+  // slot from the next slot; an enable keeps it busy for a while as well.
+  int grants_ready = 0;
+  int grants_new = 0;
+  int enable_wait = 0;
+  int max_grants = 3;
+
+  task automatic walker_step();
+    if (!aligned) return;
+    if (grant.valid && phase_index == 0) grants_new += $urandom_range(max_grants, 0);
+    if (apply.valid && apply.op == DRAIN_ENABLE && apply.value[0]) begin
+      enable_wait = $urandom_range(4, 0);
+    end
+    if (phase_index == 4 && grants_ready > 0) grants_ready--;
+    if (phase_index == 7) begin
+      grants_ready += grants_new;
+      grants_new = 0;
+      if (enable_wait > 0) enable_wait--;
+    end
+  endtask
+
+  // Queue flags: busy locations that clear at a given slot
+  typedef struct {
+    int o;
+    int i;
+    int q;
+    int clear_slot;
+  } busy_t;
+
+  busy_t busy_list[$];
+
+  task automatic add_busy(int o, int i, int q, int clear_slot);
+    busy_t b;
+    b.o = o;
+    b.i = i;
+    b.q = q;
+    b.clear_slot = clear_slot;
+    busy_list.push_back(b);
+  endtask
+
+  task automatic drive_flags();
+    nonempty = '0;
+    foreach (busy_list[k]) begin
+      if (busy_list[k].clear_slot > slot)
+        nonempty[busy_list[k].o][busy_list[k].i][busy_list[k].q] = 1'b1;
+    end
+  endtask
+
+  // Clock loop
+  drain_req_t next_req;
+  logic [NI-1:0] next_crc;
+  bit last_req;
+
+  task automatic drive_settings();
+    input_enable  = cfg_input_enable;
+    output_enable = cfg_output_enable;
+    subport_mode  = cfg_mode;
+    for (int i = 0; i < NI; i++) mc_area[i] = COUNT_W'(cfg_area[i]);
+    drain_time = TimeW'(cfg_time);
+    drain_timeout = DRAIN_TIMEOUT_W'(cfg_timeout);
+  endtask
+
+  task automatic clock();
+    @(posedge clk);
+    #0.2;
+    cycles++;
+    if (cycles > MaxCycles) begin
+      fail($sformatf("watchdog: %0d cycles", cycles));
+      rdg_unit_check_pkg::report_result();
+      $finish;
+    end
+    phase = rdg_unit_check_pkg::phase_onehot(phase_index);
+    judge_input_enable = input_enable;
+    judge_output_enable = output_enable;
+    judge_mode = subport_mode;
+    judge_area = mc_area;
+    drive_settings();
+    req = next_req;
+    next_req = '0;
+    crc_error = (phase_index == 7) ? next_crc : '0;
+    if (phase_index == 7) next_crc = '0;
+    if (phase_index == 1) drive_flags();
+    for (int o = 0; o < NO; o++) uc_idle[o] = slot >= idle_from[o];
+    grant_busy = grants_ready + grants_new > 0 || enable_wait > 0;
+    #0.2;
+    model_expect();
+    compare();
+    model_step();
+    walker_step();
+    if (phase_index == 7 && aligned) slot++;
+    phase_index = (phase_index + 1) % SLOT_CYCLES;
+  endtask
+
+  // A request as the register block sends it: one clock, never into a full queue, and
+  // at least two clocks apart
+  task automatic write_request(int op, int port, int value);
+    drain_req_t r;
+    while (m_queue.size() >= DRAIN_QUEUE_DEPTH || full) clock();
+    r.valid = 1'b1;
+    r.op = drain_op_e'(op);
+    r.port = PORT_W'(port);
+    r.value = 8'(value);
+    next_req = r;
+    clock();
+    clock();
+  endtask
+
+  task automatic wait_slots(int n);
+    repeat (n * SLOT_CYCLES) clock();
+  endtask
+
+  task automatic wait_idle();
+    int guard;
+    guard = 0;
+    while ((m_run || m_queue.size() > 0 || m_pending != '0 || next_crc != '0) && guard < 200000) begin
+      clock();
+      guard++;
+    end
+    if (guard >= 200000) fail("the sequencer did not go idle");
+    wait_slots(2);
+  endtask
+
+  task automatic raise_crc(int row);
+    while (phase_index == 7) clock();
+    next_crc[row] = 1'b1;
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    aligned = 1'b0;
+    phase_index = 0;
+    phase = SLOT_CYCLES'(1);
+    next_req = '0;
+    req = '0;
+    next_crc = '0;
+    crc_error = '0;
+    m_queue.delete();
+    m_pending = '0;
+    m_run = 1'b0;
+    m_aborted = 1'b0;
+    m_second_slot = -1;
+    grants_ready = 0;
+    grants_new = 0;
+    enable_wait = 0;
+    cfg_input_enable = '0;
+    cfg_output_enable = '0;
+    cfg_mode = '0;
+    foreach (cfg_area[i]) cfg_area[i] = 0;
+    drive_settings();
+  endtask
+
+  // Settings for a test: most ports enabled, a few areas and modes set
+  task automatic set_enables(int percent);
+    for (int i = 0; i < NI; i++) cfg_input_enable[i] = $urandom_range(99, 0) < percent;
+    for (int o = 0; o < NO; o++) cfg_output_enable[o] = $urandom_range(99, 0) < percent;
+    for (int i = 0; i < NI; i++) cfg_area[i] = $urandom_range(MC_AREA_MAX, 0);
+    for (int o = 0; o < NO; o++) cfg_mode[o] = $urandom_range(1, 0);
+  endtask
+
+  function automatic int own_port(int o);
+    return int'(group) * NO + o;
+  endfunction
+
+  // Busy queues in the set that a request covers, clearing over the slots after its wait
+  task automatic fill_covered(int op, int port, int spread, bit forever_busy);
+    int start;
+    start = slot + cfg_time + 1;
+    repeat ($urandom_range(
+        6, 1
+    )) begin
+      int o;
+      int i;
+      int q;
+      int clear_slot;
+      clear_slot = forever_busy ? Never : start + $urandom_range(spread, 0);
+      q = $urandom_range(NQ - 1, 0);
+      if ((op == 1 || (op != 2 && $urandom_range(1, 0) == 1)) && owned_port(port)) begin
+        o = port % NO;
+        i = $urandom_range(NI - 1, 0);
+        if (op == 1) q = $urandom_range(UC_QUEUES - 1, 0);
+      end else begin
+        o = $urandom_range(NO - 1, 0);
+        i = port % NI;
+      end
+      add_busy(o, i, q, clear_slot);
+    end
+    // Queues outside the set, and multicast queues of the column for a mode change
+    repeat (4) begin
+      add_busy($urandom_range(NO - 1, 0), $urandom_range(NI - 1, 0), $urandom_range(NQ - 1, 0),
+               slot + $urandom_range(4 * spread + 8, 0));
+    end
+    if (op == 1 && owned_port(port)) begin
+      add_busy(port % NO, $urandom_range(NI - 1, 0), UC_QUEUES + $urandom_range(MC_QUEUES - 1, 0),
+               Never);
+    end
+  endtask
+
+  // The unicast areas of an output are idle from a given slot on
+  int idle_from[NO];
+
+  task automatic uc_idle_after(int o, int slots);
+    idle_from[o] = slot + slots;
+  endtask
+
+  // Tests
+  task automatic test_operations();
+    for (int round = 0; round < 12; round++) begin
+      int o;
+      int port;
+      set_enables(100);
+      cfg_time = $urandom_range(6, 2);
+      cfg_timeout = 40;
+      o = $urandom_range(NO - 1, 0);
+      port = own_port(o);
+      fill_covered(1, port, 6, 1'b0);
+      uc_idle_after(o, cfg_time + $urandom_range(10, 0));
+      write_request(1, port, !cfg_mode[o]);
+      wait_idle();
+      fill_covered(2, port % NI, 6, 1'b0);
+      write_request(2, port % NI, (cfg_area[port%NI] + 1) % (MC_AREA_MAX + 1));
+      wait_idle();
+      port = $urandom_range(NUM_PORTS - 1, 0);
+      fill_covered(3, port, 6, 1'b0);
+      write_request(3, port, 0);
+      wait_idle();
+      port = own_port($urandom_range(NO - 1, 0));
+      fill_covered(3, port, 6, 1'b0);
+      write_request(3, port, 0);
+      wait_idle();
+      write_request(4, $urandom_range(NUM_PORTS - 1, 0), $urandom_range(255, 0));
+      wait_idle();
+      busy_list.delete();
+    end
+  endtask
+
+  task automatic test_noop_direct();
+    int o;
+    set_enables(100);
+    cfg_time = 3;
+    cfg_timeout = 10;
+    o = $urandom_range(NO - 1, 0);
+    write_request(1, own_port(o), cfg_mode[o]);
+    write_request(1, (own_port(o) + NO) % NUM_PORTS, 1);
+    write_request(2, 1, cfg_area[1]);
+    write_request(3, own_port(o), 1);
+    wait_idle();
+    cfg_output_enable[o] = 1'b0;
+    if (own_port(o) < NI) cfg_input_enable[own_port(o)] = 1'b0;
+    cfg_input_enable[2] = 1'b0;
+    write_request(3, own_port(o), 0);
+    write_request(1, own_port(o), !cfg_mode[o]);
+    write_request(2, 2, (cfg_area[2] + 3) % (MC_AREA_MAX + 1));
+    write_request(3, own_port(o), 1);
+    write_request(3, own_port(o), 1);
+    wait_idle();
+    if (NUM_PORTS > NI) begin
+      write_request(2, NI, 1);
+      write_request(4, NUM_PORTS - 1, 0);
+      wait_idle();
+    end
+  endtask
+
+  task automatic test_queue();
+    set_enables(100);
+    cfg_time = 30;
+    cfg_timeout = 5;
+    for (int k = 0; k < DRAIN_QUEUE_DEPTH + 4; k++) begin
+      write_request(4, $urandom_range(NI - 1, 0), 0);
+      if (k == DRAIN_QUEUE_DEPTH + 1 && !full) fail("queue not full");
+    end
+    wait_idle();
+    // Back to back: several requests in one slot start in consecutive slots
+    cfg_time = 2;
+    for (int k = 0; k < 3; k++) write_request(2, k, (cfg_area[k] + 1) % (MC_AREA_MAX + 1));
+    write_request(2, 0, (cfg_area[0] + 1) % (MC_AREA_MAX + 1));
+    write_request(2, 0, (cfg_area[0] + 1) % (MC_AREA_MAX + 1));
+    write_request(1, own_port(0), !cfg_mode[0]);
+    write_request(1, own_port(0), !cfg_mode[0]);
+    wait_idle();
+  endtask
+
+  task automatic test_crc();
+    set_enables(100);
+    cfg_time = 6;
+    cfg_timeout = 20;
+    write_request(2, 3, (cfg_area[3] + 1) % (MC_AREA_MAX + 1));
+    raise_crc(5);
+    clock();
+    raise_crc(2);
+    wait_slots(2);
+    raise_crc(5);
+    wait_slots(cfg_time + 2);
+    raise_crc(2);
+    raise_crc(NI - 1);
+    wait_slots(1);
+    raise_crc(NI - 1);
+    wait_idle();
+    // Errors in the phase-7 clock of the last slot of a resync of the same input
+    raise_crc(7);
+    while (!(m_run && m_hardware)) clock();
+    while (!e_done) begin
+      if (phase_index == 6) next_crc[7] = 1'b1;
+      clock();
+    end
+    if (n_hw > 5) fail("a resync was raised while one ran for the same input");
+    wait_idle();
+  endtask
+
+  task automatic test_timeout();
+    int o;
+    set_enables(100);
+    cfg_time = 3;
+    cfg_timeout = 7;
+    o = $urandom_range(NO - 1, 0);
+    fill_covered(3, own_port(o), 2, 1'b1);
+    write_request(3, own_port(o), 0);
+    fill_covered(2, 4, 2, 1'b1);
+    write_request(2, 4, (cfg_area[4] + 1) % (MC_AREA_MAX + 1));
+    idle_from[o] = Never;
+    write_request(1, own_port(o), !cfg_mode[o]);
+    wait_idle();
+    busy_list.delete();
+    idle_from[o] = 0;
+    write_request(1, own_port(o), !cfg_mode[o]);
+    wait_idle();
+    cfg_timeout = 0;
+    fill_covered(2, 6, 2, 1'b0);
+    write_request(2, 6, (cfg_area[6] + 1) % (MC_AREA_MAX + 1));
+    cfg_timeout = 1;
+    wait_idle();
+    write_request(2, 6, (cfg_area[6] + 1) % (MC_AREA_MAX + 1));
+    wait_idle();
+  endtask
+
+  task automatic test_fence();
+    int o;
+    set_enables(100);
+    cfg_time = 2;
+    cfg_timeout = 30;
+    o = $urandom_range(NO - 1, 0);
+    for (int k = 0; k < 4; k++) begin
+      int i;
+      i = $urandom_range(NI - 1, 0);
+      fence[o][i] = 1'b1;
+      add_busy(o, i, $urandom_range(UC_QUEUES - 1, 0), Never);
+      fence[$urandom_range(NO-1, 0)][own_port(o)%NI] = 1'b1;
+    end
+    write_request(1, own_port(o), !cfg_mode[o]);
+    write_request(4, own_port(o), 0);
+    write_request(2, own_port(o) % NI, (cfg_area[own_port(o)%NI] + 1) % (MC_AREA_MAX + 1));
+    write_request(3, own_port(o), 0);
+    wait_idle();
+    if (n_reinit_fenced == 0) fail("no fenced crosspoint was reinitialized");
+    fence = '0;
+    busy_list.delete();
+  endtask
+
+  task automatic test_reset();
+    set_enables(100);
+    cfg_time = 8;
+    cfg_timeout = 30;
+    fill_covered(3, own_port(1 % NO), 20, 1'b0);
+    write_request(3, own_port(1 % NO), 0);
+    write_request(2, 3, (cfg_area[3] + 1) % (MC_AREA_MAX + 1));
+    raise_crc(4);
+    wait_slots(cfg_time + 3);
+    if (!m_run) fail("no drain ran at the reset");
+    @(negedge clk);
+    reset_all();
+    busy_list.delete();
+    repeat (3) @(posedge clk);
+    #0.3;
+    rst_n = 1'b1;
+    set_enables(100);
+    next_req.valid = 1'b1;
+    next_req.op = DRAIN_RESIZE;
+    next_req.port = PORT_W'(5);
+    next_req.value = 8'((cfg_area[5] + 1) % (MC_AREA_MAX + 1));
+    clock();
+    clock();
+    if (m_queue.size() != 1) fail("the request after the reset was not queued");
+    wait_slots(3);
+    aligned = 1'b1;
+    wait_idle();
+  endtask
+
+  task automatic test_random(int requests);
+    set_enables(75);
+    for (int k = 0; k < requests; k++) begin
+      int op;
+      int port;
+      int value;
+      if (!m_run && m_queue.size() == 0 && $urandom_range(3, 0) == 0) begin
+        wait_idle();
+        cfg_time = $urandom_range(6, 0);
+        cfg_timeout = $urandom_range(40, 0);
+        max_grants = $urandom_range(3, 0);
+      end
+      op   = $urandom_range(4, 1);
+      port = $urandom_range(NUM_PORTS - 1, 0);
+      case (op)
+        1: value = $urandom_range(1, 0);
+        2: value = $urandom_range(MC_AREA_MAX, 0);
+        3: value = $urandom_range(1, 0);
+        default: value = $urandom_range(255, 0);
+      endcase
+      if ($urandom_range(1, 0) == 1) fill_covered(op, port, 12, $urandom_range(9, 0) == 0);
+      for (int o = 0; o < NO; o++) begin
+        if ($urandom_range(3, 0) == 0) idle_from[o] = slot + $urandom_range(30, 0) - 10;
+        if ($urandom_range(15, 0) == 0) idle_from[o] = Never;
+      end
+      if ($urandom_range(7, 0) == 0)
+        fence[$urandom_range(NO-1, 0)][$urandom_range(NI-1, 0)] ^= 1'b1;
+      if ($urandom_range(5, 0) == 0) raise_crc($urandom_range(NI - 1, 0));
+      if ($urandom_range(9, 0) == 0) begin
+        // Direct writes of the register block
+        cfg_input_enable[$urandom_range(NI-1, 0)]  = 1'b1;
+        cfg_output_enable[$urandom_range(NO-1, 0)] = 1'b1;
+      end
+      write_request(op, port, value);
+      repeat ($urandom_range(3 * SLOT_CYCLES, 0)) clock();
+      while (busy_list.size() > 64) busy_list.pop_front();
+    end
+    wait_idle();
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("group=%d", seed)) seed = 1;
+    group = GROUP_W'(seed);
+    nonempty = '0;
+    fence = '0;
+    uc_idle = '1;
+    foreach (idle_from[o]) idle_from[o] = 0;
+    cfg_time = 4;
+    cfg_timeout = 16;
+    reset_all();
+    repeat (3) @(posedge clk);
+    #0.3;
+    rst_n = 1'b1;
+    wait_slots(2);
+    aligned = 1'b1;
+    while (phase_index != 0) clock();
+    // Alignment comes at phase 0; the testbench counter already stands there.
+    case (test_name)
+      "operations": test_operations();
+      "noop_direct": test_noop_direct();
+      "queue": test_queue();
+      "crc": test_crc();
+      "timeout": test_timeout();
+      "fence": test_fence();
+      "reset": test_reset();
+      "random": test_random(400);
+      "all": begin
+        test_operations();
+        test_noop_direct();
+        test_queue();
+        test_crc();
+        test_timeout();
+        test_fence();
+        test_reset();
+        test_random(200);
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    wait_idle();
+
+    // Summary
+    $display("requests finished by operation (no-op, direct, drain):");
+    for (int op = 1; op <= 4; op++) begin
+      $display("  op %0d: %0d %0d %0d", op, n_done[op][0], n_done[op][1], n_done[op][2]);
+    end
+    $display("aborts %0d, hardware resyncs %0d, flush slots %0d, fenced reinit slots %0d", n_abort,
+             n_hw, n_flush_slots, n_reinit_fenced);
+    case (test_name)
+      "operations": begin
+        for (int op = 1; op <= 4; op++)
+        if (n_done[op][KindDrain] == 0) fail($sformatf("no drain of op %0d", op));
+        if (n_flush_slots == 0) fail("no flush");
+      end
+      "noop_direct": begin
+        if (n_done[1][KindNoop] == 0 || n_done[2][KindNoop] == 0 || n_done[3][KindNoop] == 0)
+          fail("no-op missing");
+        if (n_done[1][KindDirect] == 0 || n_done[2][KindDirect] == 0 || n_done[3][KindDirect] == 0)
+          fail("direct missing");
+      end
+      "crc": if (n_hw < 3) fail("too few hardware resyncs");
+      "timeout": if (n_abort < 3) fail("too few aborts");
+      "random":
+      if (n_abort == 0 || n_hw == 0 || n_done[3][KindDrain] == 0) fail("random run too narrow");
+      default: ;
+    endcase
+    rdg_unit_check_pkg::report_result();
+    $finish;
+  end
+
+endmodule

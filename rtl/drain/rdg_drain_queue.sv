@@ -1,0 +1,107 @@
+// Drain request queue and pending hardware resyncs
+//
+// Software requests wait in a small FIFO in the order of their DRAIN_REQ writes. A header
+// CRC error marks a resync of its input as pending, unless one is pending or running for
+// it already. We offer the sequencer two candidates: the lowest pending resync and the
+// oldest software request. Both see the events of the current clock, so a request or
+// error that arrives in phase 7 can start in the next slot.
+
+`include "rdg_assert.svh"
+
+module rdg_drain_queue
+  import rdg_pkg::*;
+  import rdg_drain_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  drain_req_t                     push_i,
+    input  logic       [   NUM_INPUTS-1:0] crc_error_i,
+    input  logic       [   NUM_INPUTS-1:0] suppress_i,
+    input  logic                           pop_hw_i,
+    input  logic                           pop_sw_i,
+    output logic                           hw_valid_o,
+    output logic       [      INPUT_W-1:0] hw_row_o,
+    output drain_req_t                     sw_o,
+    output logic       [DRAIN_COUNT_W-1:0] count_o,
+    output logic                           full_o,
+    output logic                           pending_o
+);
+
+  // Pending resyncs
+  logic [NUM_INPUTS-1:0] pending_q;
+  logic [NUM_INPUTS-1:0] raised;
+  logic [NUM_INPUTS-1:0] candidates;
+  logic [NUM_INPUTS-1:0] first_onehot;
+
+  assign raised = crc_error_i & ~suppress_i;
+  assign candidates = pending_q | raised;
+
+  rdg_find_first #(
+      .N(NUM_INPUTS)
+  ) u_first (
+      .in_i    (candidates),
+      .valid_o (hw_valid_o),
+      .onehot_o(first_onehot),
+      .index_o (hw_row_o)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= candidates & ~(pop_hw_i ? first_onehot : '0);
+    end
+  end
+
+  // Software FIFO
+  // A request that finds the FIFO empty is offered in the clock it arrives, so that the
+  // sequencer can judge it before it is stored.
+  drain_req_t [DRAIN_QUEUE_DEPTH-1:0] entry_q;
+  logic       [     DRAIN_SLOT_W-1:0] head_q;
+  logic       [     DRAIN_SLOT_W-1:0] tail_q;
+  logic       [    DRAIN_COUNT_W-1:0] count_q;
+  logic                               empty;
+  logic                               push;
+  logic                               store;
+  logic                               take;
+
+  assign empty = count_q == '0;
+  assign push  = push_i.valid;
+  assign sw_o  = empty ? push_i : entry_q[head_q];
+  assign store = push;
+  assign take  = pop_sw_i && !empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (store) begin
+        entry_q[tail_q] <= push_i;
+        tail_q          <= tail_q + 1'b1;
+      end
+      if (take) begin
+        head_q <= head_q + 1'b1;
+      end
+      count_q <= count_q + DRAIN_COUNT_W'(store) - DRAIN_COUNT_W'(take);
+    end
+  end
+
+  assign count_o = count_q;
+  assign full_o = count_q == DRAIN_COUNT_W'(DRAIN_QUEUE_DEPTH);
+  assign pending_o = |pending_q;
+
+  // Assertions
+  `RDG_ASSERT(a_no_push_when_full, full_o |-> !push, clk_i, rst_ni)
+  `RDG_ASSERT(a_pop_sw_has_request, pop_sw_i |-> !empty, clk_i, rst_ni)
+  `RDG_ASSERT(a_pop_hw_has_resync, pop_hw_i |-> hw_valid_o, clk_i, rst_ni)
+  `RDG_ASSERT(a_one_pop, !(pop_hw_i && pop_sw_i), clk_i, rst_ni)
+  `RDG_ASSERT(a_count_in_range, count_q <= DRAIN_COUNT_W'(DRAIN_QUEUE_DEPTH), clk_i, rst_ni)
+  `RDG_ASSERT(a_stored_valid, !empty |-> entry_q[head_q].valid, clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN(a_push_known, push_i.valid, clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN(a_crc_known, crc_error_i, clk_i, rst_ni)
+  `RDG_ASSERT_INIT(a_depth_power_of_two, DRAIN_QUEUE_DEPTH == (1 << DRAIN_SLOT_W))
+
+endmodule
