@@ -47,6 +47,8 @@ syn.csr.top := rdg_csr
 syn.csr.files := $(SYNTH_UNIT_PREFIX) -f rtl/credit_units.f
 syn.mcam.top := rdg_mcam
 syn.mcam.files := $(SYNTH_UNIT_PREFIX) -f rtl/mcam.f
+syn.drain.top := rdg_drain
+syn.drain.files := $(SYNTH_UNIT_PREFIX) rtl/icrd/rdg_icrd_pkg.sv -f rtl/drain.f
 
 # The whole queue manager holds 256 banks, about 1.8 million cells.
 syn.qm.top := rdg_qm
@@ -61,7 +63,7 @@ syn.cicq_layout.files := -f rtl/rdg_cicq.f
 syn.cicq_layout.defines := RDG_SIZE_LAYOUT
 syn.cicq_layout.timeout := $(SYNTH_TOP_TIMEOUT)
 
-SYNTH_UNITS ?= qm_bank oarb ecrd hdr_rx icrd fcx csr dsc ehb mcam
+SYNTH_UNITS ?= qm_bank oarb ecrd hdr_rx icrd fcx csr dsc ehb mcam drain
 SYNTH_LARGE_UNITS ?= qm
 
 # One run
