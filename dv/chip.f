@@ -6,4 +6,6 @@ dv/env/rdg_chip_if.sv
 dv/env/rdg_tb_pkg.sv
 dv/tests/rdg_chip_test_pkg.sv
 dv/tests/rdg_review_test_pkg.sv
+dv/tests/rdg_class_test_pkg.sv
+dv/tests/rdg_drain_test_pkg.sv
 dv/tests/rdg_chip_tb.sv

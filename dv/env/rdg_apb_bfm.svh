@@ -172,6 +172,12 @@ class rdg_regs;
       apb.write(group, REG_PORT_EN_LO, wide[31:0]);
     end
     cfg.port_enable = mask;
+    for (int group = 0; group < NUM_GROUPS; group++) cfg.group_off[group] = '0;
+  endtask
+
+  task set_drain_timeout(int group, int slots);
+    apb.write(group, REG_DRAIN_TIMEOUT, 32'(slots));
+    cfg.drain_timeout[group] = slots;
   endtask
 
   task wait_init_done();

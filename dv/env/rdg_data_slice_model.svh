@@ -35,6 +35,28 @@ class rdg_data_slice_model;
     return cell_id;
   endfunction
 
+  // A flushed cell gives no retrieve command, and its location may be
+  // stored again
+  function void discard(int group, int row, int output_index, int addr);
+    int location = key(group, row, output_index, addr);
+    if (!tag.exists(location))
+      tb_error($sformatf("data slice: flushed cell at empty location (instance %0d, row %0d, output %0d, address %0d)",
+                         group, row, output_index, addr));
+    tag.delete(location);
+  endfunction
+
+  // Live locations of one crosspoint; a reinitialized crosspoint takes its
+  // fenced cells with it
+  function int live_in(int group, int row, int output_index);
+    int count = 0;
+    for (int addr = 0; addr < XP_DEPTH; addr++) if (tag.exists(key(group, row, output_index, addr))) count++;
+    return count;
+  endfunction
+
+  function void clear_crosspoint(int group, int row, int output_index);
+    for (int addr = 0; addr < XP_DEPTH; addr++) tag.delete(key(group, row, output_index, addr));
+  endfunction
+
   // The data slices do not see a reset of the core, so the test clears them
   function void clear_group(int group);
     int locations[$];

@@ -240,11 +240,10 @@ class rdg_env;
         if (data !== 32'(model.crc_input[group][row]))
           tb_error($sformatf("instance %0d CNT_CRC_INPUT[%0d] reads %0d, expected %0d", group, row, data, model.crc_input[group][row]));
       end
-      // drain done and abort are not modelled, so they are taken as read
       apb.read(group, REG_IRQ_STATUS, data);
-      if (data[6:0] !== model.irq[group][6:0])
-        tb_error($sformatf("instance %0d IRQ_STATUS[6:0] reads %b, expected %b", group, data[6:0], model.irq[group][6:0]));
-      if (model.irq[group][6:0] != 0 || data[8:7] != 0) irq_expected = 1;
+      if (data[8:0] !== model.irq[group][8:0])
+        tb_error($sformatf("instance %0d IRQ_STATUS[8:0] reads %b, expected %b", group, data[8:0], model.irq[group][8:0]));
+      if (model.irq[group][8:0] != 0) irq_expected = 1;
       apb.read(group, REG_VIOLATION_CAPTURE, data);
       if (data[31] !== model.violation_capture[group][31] ||
           (data[31] && {data[21:16], data[11:8], data[2:0]} !==
@@ -254,6 +253,83 @@ class rdg_env;
     if ((vif.irq === 1'b1) != irq_expected)
       tb_error($sformatf("irq_o is %b with the interrupt status expected %b %b %b %b", vif.irq,
                          model.irq[3], model.irq[2], model.irq[1], model.irq[0]));
+  endtask
+
+  // Drain requests and status
+  // The access phase ends in phase 2, so a request is queued well before
+  // the next slot boundary, where the sequencer can start it.
+  task timed_access(bit write, int group, int offset, logic [31:0] write_data, output logic [31:0] read_data,
+                    output bit error, output int access_slot);
+    apb.lock.get();
+    do @(posedge vif.clk); while (phase != 0);
+    @(negedge vif.clk);
+    vif.psel = 1'b1;
+    vif.penable = 1'b0;
+    vif.pwrite = write;
+    vif.paddr = {2'(group), 16'(offset)};
+    vif.pwdata = write_data;
+    vif.pstrb = write ? 4'hF : 4'h0;
+    vif.pprot = '0;
+    @(negedge vif.clk);
+    vif.penable = 1'b1;
+    @(posedge vif.clk);
+    access_slot = slot;
+    read_data = vif.prdata;
+    error = vif.pslverr === 1'b1;
+    @(negedge vif.clk);
+    apb.idle();
+    apb.accesses++;
+    apb.lock.put();
+  endtask
+
+  task drain_request(int group, int op, int port, int value);
+    logic [31:0] word = {8'h00, 8'(value), 2'b00, 6'(port), 5'b00000, 3'(op)};
+    logic [31:0] data;
+    bit error;
+    bit refused = model.drains[group].refuses(op, port, value);
+    int written;
+    timed_access(1, group, REG_DRAIN_REQ, word, data, error, written);
+    if (error != refused)
+      tb_error($sformatf("instance %0d DRAIN_REQ write %h gave pslverr %0d, expected %0d", group, word, error, refused));
+    if (!error) model.drains[group].enqueue(op, port, value, written);
+  endtask
+
+  task read_drain_status(int group, output logic [31:0] data);
+    bit error;
+    int read_slot;
+    timed_access(0, group, REG_DRAIN_STATUS, '0, data, error, read_slot);
+    if (error) tb_error($sformatf("instance %0d DRAIN_STATUS read gave pslverr", group));
+    model.drains[group].note_read(read_slot, data, 1);
+  endtask
+
+  function bit drains_idle();
+    for (int group = 0; group < NUM_GROUPS; group++) if (!model.drains[group].idle()) return 0;
+    return 1;
+  endfunction
+
+  // Poll DRAIN_STATUS until every sequencer is idle; the reads are checked
+  // against the model once it has passed their slot
+  task wait_drains_idle(int timeout_slots);
+    int start = slot;
+    logic [31:0] data;
+    while (!drains_idle() && slot - start < timeout_slots) begin
+      for (int group = 0; group < NUM_GROUPS; group++) read_drain_status(group, data);
+      wait_slots(6);
+    end
+    if (!drains_idle()) begin
+      tb_error($sformatf("drain sequencers still busy after %0d slots", timeout_slots));
+      return;
+    end
+    wait_slots(4);
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      read_drain_status(group, data);
+      if (data[0] !== 1'b0 || data[15:8] !== 8'd0 || data[16] !== 1'b0)
+        tb_error($sformatf("instance %0d DRAIN_STATUS reads %h with its sequencer idle", group, data));
+      apb.read(group, REG_DRAIN_REQ, data);
+      if (data !== model.drains[group].last_request)
+        tb_error($sformatf("instance %0d DRAIN_REQ reads %h, expected the last request %h", group, data,
+                           model.drains[group].last_request));
+    end
   endtask
 
   function void report();

@@ -38,6 +38,13 @@ class rdg_ingress_model;
   credit_entry_t credit_line[$];
   rdg_cell header_line[$];
   rdg_cell fault_queue[$];
+  rdg_cell urgent[$];
+
+  // updates to lose on the link, per domain
+  int lose_revoke[NUM_DOMAINS];
+  int lose_grant[NUM_DOMAINS];
+  bit revoke_on_link[NUM_DOMAINS];
+  int unsigned lost_updates;
 
   // source
   source_kind_e source = SOURCE_NONE;
@@ -61,6 +68,8 @@ class rdg_ingress_model;
   int unsigned generated;
   int unsigned sent;
   int unsigned bad_updates;
+  int unsigned purged;
+  int unsigned offered_port[NUM_PORTS];
 
   function new(int index, rdg_cfg cfg, longint unsigned seed);
     this.index = index;
@@ -118,6 +127,49 @@ class rdg_ingress_model;
     voq[slot_index].push_back(item);
     queued++;
     generated++;
+    if (!item.multicast) offered_port[item.port]++;
+  endfunction
+
+  // A credited cell that goes out ahead of the queues as soon as its domain
+  // has credit, so that a test can place it in a chosen slot
+  function void enqueue_urgent(rdg_cell item);
+    urgent.push_back(item);
+    queued++;
+    generated++;
+  endfunction
+
+  // Cells queued for a domain that is no longer live would wait for ever,
+  // and a unicast cell made in the other mode carries the wrong sub-port.
+  // Unicast cells of a port whose mode changed move to the domain of the
+  // new mode; the others are dropped before they are sent.
+  function void requeue_dead();
+    rdg_cell keep[$];
+    for (int slot_index = 0; slot_index < NUM_DOMAINS * NUM_CLASSES; slot_index++) begin
+      int domain = slot_index / NUM_CLASSES;
+      bit stale = 0;
+      if (voq[slot_index].size() == 0) continue;
+      for (int position = 0; position < voq[slot_index].size(); position++)
+        if (!voq[slot_index][position].multicast &&
+            cfg.uc_domain_of(voq[slot_index][position].port, voq[slot_index][position].subport_field) != domain) stale = 1;
+      if (cfg.domain_live(index, domain) && !stale) continue;
+      while (voq[slot_index].size() > 0) keep.push_back(voq[slot_index].pop_front());
+    end
+    for (int cls = 0; cls < NUM_CLASSES; cls++)
+      for (int position = active[cls].size() - 1; position >= 0; position--)
+        if (voq[active[cls][position] * NUM_CLASSES + cls].size() == 0) active[cls].delete(position);
+    foreach (keep[position]) begin
+      rdg_cell item = keep[position];
+      queued--;
+      if (!item.multicast && cfg.domain_live(index, cfg.uc_domain_of(item.port, item.subport_field))) begin
+        rdg_cell moved = make_unicast(item.port, item.subport_field, item.cls);
+        int slot_index = moved.domain * NUM_CLASSES + moved.cls;
+        if (voq[slot_index].size() == 0) active[moved.cls].push_back(moved.domain);
+        voq[slot_index].push_back(moved);
+        queued++;
+      end else begin
+        purged++;
+      end
+    end
   endfunction
 
   function void enqueue_unicast(int port, int subport, int cls, int count = 1);
@@ -177,12 +229,13 @@ class rdg_ingress_model;
       end
       SOURCE_BURSTY: begin
         // On and off periods with geometric lengths: bursts of mean 30 cells
-        // and gaps sized to the load.
+        // and gaps sized to the load. A burst starts in an idle slot and
+        // sends in it, so a start chance of L / (L + 30 (1 - L)) gives load L.
         if (!in_burst) begin
           int gap_ppm;
           if (load_ppm >= 1000000) gap_ppm = 1000000;
           else gap_ppm = int'(longint'(load_ppm) * 1000000 /
-                             (longint'(mean_burst) * (1000000 - load_ppm)));
+                             (longint'(load_ppm) + longint'(mean_burst) * (1000000 - load_ppm)));
           if (gap_ppm > 1000000) gap_ppm = 1000000;
           if (rng.chance(gap_ppm)) begin
             burst_port = pick_dest_port();
@@ -212,6 +265,23 @@ class rdg_ingress_model;
   // Credit path: an egress header of output port index, after the delay line
   function void receive_update(int slot, logic [31:0] word);
     credit_entry_t entry;
+    egress_header_t header = word;
+    int domain = header.update.domain;
+    if (header_crc_good(word) && domain < NUM_DOMAINS) begin
+      // the first update after a revoke is the grant
+      bit is_grant = !header.update.revoke && revoke_on_link[domain];
+      revoke_on_link[domain] = header.update.revoke;
+      if (header.update.revoke && lose_revoke[domain] > 0) begin
+        lose_revoke[domain]--;
+        lost_updates++;
+        return;
+      end
+      if (is_grant && lose_grant[domain] > 0) begin
+        lose_grant[domain]--;
+        lost_updates++;
+        return;
+      end
+    end
     entry.due = slot + cfg.credit_delay[index];
     entry.word = word;
     credit_line.push_back(entry);
@@ -251,6 +321,11 @@ class rdg_ingress_model;
   // robin over the domains of a class
   function rdg_cell pick(int slot);
     if (fault_queue.size() > 0) return fault_queue.pop_front();
+    if (urgent.size() > 0 && credit[urgent[0].domain] > 0) begin
+      credit[urgent[0].domain]--;
+      queued--;
+      return urgent.pop_front();
+    end
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       for (int position = 0; position < active[cls].size(); position++) begin
         int domain = active[cls][position];
@@ -329,6 +404,6 @@ class rdg_ingress_model;
   endfunction
 
   function bit idle();
-    return queued == 0 && header_line.size() == 0 && fault_queue.size() == 0;
+    return queued == 0 && header_line.size() == 0 && fault_queue.size() == 0 && urgent.size() == 0;
   endfunction
 endclass

@@ -65,6 +65,8 @@ endfunction
 localparam int NUM_XP = NUM_PORTS * NUM_INPUTS;
 localparam int RING = 4;
 
+`include "rdg_class_model.svh"
+
 class rdg_ref_model;
   rdg_cfg cfg;
   rdg_data_slice_model slices;
@@ -72,6 +74,7 @@ class rdg_ref_model;
   arrival_reason_e reason;
   rdg_ingress_model ingress[NUM_INPUTS];
   rdg_egress_model egress[NUM_PORTS];
+  rdg_drain_model drains[NUM_GROUPS];
 
   // timeline
   bit in_reset;
@@ -106,6 +109,7 @@ class rdg_ref_model;
   bit [NUM_AREAS-1:0] eg_empty_seen[NUM_PORTS];
 
   // arbiter
+  rdg_class_model classes;
   int turn[NUM_PORTS];
   longint wrr_current[NUM_PORTS][NUM_AREAS][NUM_INPUTS];
 
@@ -114,13 +118,23 @@ class rdg_ref_model;
   int frozen_total[NUM_INPUTS][NUM_DOMAINS];
   bit frozen[NUM_INPUTS][NUM_DOMAINS];
   bit granted[NUM_INPUTS][NUM_DOMAINS];
-  int resync_pending[NUM_INPUTS][NUM_DOMAINS];
-  int resync_low[NUM_INPUTS][NUM_DOMAINS];
-  int resync_deadline[NUM_INPUTS][NUM_DOMAINS];
   int reported[NUM_INPUTS][NUM_DOMAINS];
   int dirty_since[NUM_INPUTS][NUM_DOMAINS];
   record_t mc_records[$];
   share_wait_t share_wait[NUM_INPUTS][NUM_DOMAINS][$];
+
+  // drain sequencers: flush, fences, egress reload, revokes and grants
+  bit flush_on[NUM_PORTS];
+  rdg_cell flush_pick[NUM_PORTS];
+  bit fenced[NUM_XP];
+  int fenced_count[NUM_PORTS];
+  bit sched_loose[NUM_PORTS];
+  bit eg_reload[NUM_PORTS];
+  int revokes_seen[NUM_INPUTS][NUM_DOMAINS];
+  int grant_earliest[NUM_INPUTS][NUM_DOMAINS];
+  int grant_due[NUM_INPUTS][NUM_DOMAINS];
+  int loose_until[NUM_INPUTS][NUM_DOMAINS];
+  int discarded;
 
   // counters and interrupts per instance; a counter with a range instead of
   // an exact value has its bounds here
@@ -162,6 +176,8 @@ class rdg_ref_model;
     this.cfg = cfg;
     this.slices = slices;
     coverage = new();
+    for (int group = 0; group < NUM_GROUPS; group++) drains[group] = new(group, this);
+    classes = new();
     dirty_limit = 2 * NUM_DOMAINS + 8;
     reset_core();
   endfunction
@@ -204,6 +220,7 @@ class rdg_ref_model;
       end
     end
     cfg.reset_registers();
+    classes.reset();
     for (int xp = 0; xp < NUM_XP; xp++) begin
       fresh[xp] = -1;
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) uc_occ[xp][subport] = 0;
@@ -229,7 +246,6 @@ class rdg_ref_model;
         frozen_total[row][domain] = 0;
         frozen[row][domain] = 1;
         granted[row][domain] = 0;
-        resync_pending[row][domain] = 0;
         reported[row][domain] = 0;
         dirty_since[row][domain] = -1;
         share_wait[row][domain].delete();
@@ -241,6 +257,21 @@ class rdg_ref_model;
       arrival_class[index] = 0;
     end
     aligned_slot = -1;
+    for (int group = 0; group < NUM_GROUPS; group++) drains[group].reset();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      flush_on[port] = 0;
+      flush_pick[port] = null;
+      fenced_count[port] = 0;
+      eg_reload[port] = 0;
+    end
+    for (int xp = 0; xp < NUM_XP; xp++) fenced[xp] = 0;
+    for (int row = 0; row < NUM_INPUTS; row++)
+      for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+        revokes_seen[row][domain] = 0;
+        grant_earliest[row][domain] = -1;
+        grant_due[row][domain] = -1;
+        loose_until[row][domain] = -1;
+      end
   endfunction
 
   // Timeline
@@ -302,6 +333,7 @@ class rdg_ref_model;
   // Egress credit
   function bit area_has_credit(int port, int area);
     if (eg_waiting[port]) return 0;
+    if (eg_reload[port] && area < NUM_SUBPORTS) return 0;
     return mod256(eg_sent[port][area] - eg_reported[port][area]) < cfg.eg_limit[port][area];
   endfunction
 
@@ -309,11 +341,21 @@ class rdg_ref_model;
     egress_field_t field = word;
     int group = port / NUM_OUTPUTS;
     int area = field.area;
-    if (!cfg.port_enable[port]) return;
+    if (!cfg.enabled_in(group, port)) return;
     if (!field_check_good(word) || area >= NUM_AREAS) begin
       coverage.event_cg.sample(4);
       counter[group][CNT_ECF_ERROR]++;
       irq[group][IRQ_ECF_ERROR] = 1;
+      return;
+    end
+    // After a mode change the unicast areas wait for an empty report again
+    if (eg_reload[port] && !eg_waiting[port] && area < NUM_SUBPORTS) begin
+      eg_reported[port][area] = field.total;
+      if (field.empty) eg_empty_seen[port][area] = 1'b1;
+      if (eg_empty_seen[port][NUM_SUBPORTS-1:0] == '1) begin
+        eg_reload[port] = 0;
+        for (int index = 0; index < NUM_SUBPORTS; index++) eg_sent[port][index] = eg_reported[port][index];
+      end
       return;
     end
     if (eg_waiting[port]) begin
@@ -338,7 +380,8 @@ class rdg_ref_model;
 
   // Arbiter of one output: destination turn, strict class, smooth WRR
   function bit dest_ready(int port, int dest);
-    if (!area_has_credit(port, dest)) return 0;
+    if (!area_has_credit(port, dest) && !flush_on[port]) return 0;
+    if (fenced_count[port] > 0) return eligible_classes(port, dest) != '0;
     for (int cls = 0; cls < NUM_CLASSES; cls++) if (dest_count[port][dest][cls] > 0) return 1;
     return 0;
   endfunction
@@ -357,7 +400,18 @@ class rdg_ref_model;
   function void eligible_rows(int port, int dest, int cls, ref int rows[$]);
     rows.delete();
     for (int row = 0; row < NUM_INPUTS; row++)
-      if (xq[queue_index(port, row, dest, cls)].size() > 0) rows.push_back(row);
+      if (xq[queue_index(port, row, dest, cls)].size() > 0 && !fenced[xp_index(port, row)]) rows.push_back(row);
+  endfunction
+
+  // Classes of a destination with an eligible crosspoint
+  function bit [NUM_CLASSES-1:0] eligible_classes(int port, int dest);
+    bit [NUM_CLASSES-1:0] mask = '0;
+    int rows[$];
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      eligible_rows(port, dest, cls, rows);
+      mask[cls] = rows.size() > 0;
+    end
+    return mask;
   endfunction
 
   function choice_t decide(int port);
@@ -379,11 +433,10 @@ class rdg_ref_model;
       coverage.event_cg.sample(2);
       return choice;
     end
-    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      if (dest_count[port][choice.dest][cls] > 0) begin
-        choice.cls = cls;
-        break;
-      end
+    choice.cls = classes.pick(port, choice.dest, eligible_classes(port, choice.dest));
+    if (choice.cls < 0) begin
+      choice.valid = 0;
+      return choice;
     end
     eligible_rows(port, choice.dest, choice.cls, rows);
     choice.row = -1;
@@ -413,6 +466,7 @@ class rdg_ref_model;
     int positions = turn_positions(port);
     int rows[$];
     longint weight_sum = 0;
+    classes.advance(port, dest, cls, eligible_classes(port, dest));
     eligible_rows(port, dest, cls, rows);
     foreach (rows[position]) begin
       wrr_current[port][dest][rows[position]] = saturate(wrr_current[port][dest][rows[position]] +
@@ -436,7 +490,7 @@ class rdg_ref_model;
     logic [NUM_OUTPUTS-1:0] filtered;
     fanout = '0;
     reason = REASON_ACCEPT;
-    if (!cfg.port_enable[row]) begin
+    if (!cfg.enabled_in(group, row)) begin
       counter[group][CNT_DISABLED_INPUT]++;
       reason = REASON_DISABLED_INPUT;
       return FATE_DROP;
@@ -457,7 +511,8 @@ class rdg_ref_model;
       return FATE_DROP;
     end
     for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++)
-      filtered[output_index] = header.bitmap[output_index] && cfg.port_enable[group * NUM_OUTPUTS + output_index];
+      filtered[output_index] = header.bitmap[output_index] && cfg.enabled_in(group, group * NUM_OUTPUTS + output_index) &&
+                               !flush_on[group * NUM_OUTPUTS + output_index];
     if (filtered != header.bitmap[NUM_OUTPUTS-1:0]) begin
       counter[group][CNT_DISABLED_OUTPUT]++;
       reason = REASON_DISABLED_OUTPUT;
@@ -481,6 +536,11 @@ class rdg_ref_model;
       if (!granted[row][port * NUM_SUBPORTS + subport]) begin
         counter[group][CNT_DISABLED_INPUT]++;
         reason = REASON_NOT_GRANTED;
+        fanout = '0;
+        return FATE_DROP;
+      end
+      if (fenced[xp]) begin
+        counter[group][CNT_FENCE_DROP]++;
         fanout = '0;
         return FATE_DROP;
       end
@@ -518,22 +578,9 @@ class rdg_ref_model;
     end
   endfunction
 
-  // A header CRC error resyncs the input's domains in the group
+  // A header CRC error asks the drain sequencer for a resync of the input
   function void start_resync(int group, int row);
-    int domains[$];
-    for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++)
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-        domains.push_back((group * NUM_OUTPUTS + output_index) * NUM_SUBPORTS + subport);
-    domains.push_back(MC_DOMAIN_BASE + group);
-    foreach (domains[position]) begin
-      int domain = domains[position];
-      if (!granted[row][domain] || cfg.domain_unused(domain)) continue;
-      // a resync already queued or running covers this error too
-      if (resync_pending[row][domain] != 0) continue;
-      resync_low[row][domain] = total[row][domain];
-      resync_pending[row][domain] = 1;
-      resync_deadline[row][domain] = current_slot + cfg.drain_time[group] + 8 * NUM_DOMAINS + 64;
-    end
+    drains[group].hardware_resync(row);
   endfunction
 
   // Allocation check of one accepted item
@@ -626,11 +673,20 @@ class rdg_ref_model;
       weight_change_slot[group] = -1;
     end
 
+    classes.start_slot(core_slot);
+
+    for (int group = 0; group < NUM_GROUPS; group++) drains[group].slot_start(core_slot);
+
     // Decisions of slot u
     for (int port = 0; port < NUM_PORTS; port++) begin
       int group = port / NUM_OUTPUTS;
       departing[port] = null;
       predicted[port].valid = 0;
+      flush_pick[port] = null;
+      if (decisions_live && flush_on[port]) begin
+        drains[group].flush_decision(port, retrieves[port], egress_valid[port]);
+        continue;
+      end
       if (decisions_live) begin
         predicted[port] = decide(port);
         mark_immediate(port, core_slot);
@@ -638,7 +694,7 @@ class rdg_ref_model;
       if (retrieves[port].valid !== 1'b1) begin
         if (egress_valid[port] === 1'b1)
           tb_error($sformatf("port %0d: egress header has item valid without a retrieve command", port));
-        if (predicted[port].valid && check_scheduling) begin
+        if (predicted[port].valid && check_scheduling && !sched_loose[port]) begin
           tb_error($sformatf("port %0d idle in slot %0d while destination %0d class %0d row %0d is eligible",
                              port, core_slot, predicted[port].dest, predicted[port].cls, predicted[port].row));
           mismatches++;
@@ -652,7 +708,7 @@ class rdg_ref_model;
         tb_error($sformatf("port %0d departed %s in slot %0d when the model saw nothing eligible",
                            port, departing[port].describe(), core_slot));
         mismatches++;
-      end else if (check_scheduling && (predicted[port].dest != dest_seen[port] ||
+      end else if (check_scheduling && !sched_loose[port] && (predicted[port].dest != dest_seen[port] ||
                    predicted[port].cls != departing[port].cls || predicted[port].row != departing[port].input_port)) begin
         tb_error($sformatf("port %0d slot %0d: departed destination %0d class %0d row %0d, model picked destination %0d class %0d row %0d",
                            port, core_slot, dest_seen[port], departing[port].cls, departing[port].input_port,
@@ -678,6 +734,14 @@ class rdg_ref_model;
           cell_header_t header = arrival_word[ring][row];
           fates[group][row] = evaluate(group, row, arrival_word[ring][row], fanouts[group][row]);
           if (fates[group][row] != FATE_NONE) coverage.arrival_cg.sample(reason, header.cell_type == CELL_MULTICAST);
+        end
+        // A cell sent while a double error may already have fenced its
+        // crosspoint is accepted or dropped, as the store command shows
+        if (fates[group][row] == FATE_ACCEPT && arrival_cell[ring][row].uncertain && command.valid !== 1'b1) begin
+          tb_info($sformatf("instance %0d row %0d: cell dropped at a fenced crosspoint", group, row));
+          counter[group][CNT_ARRIVALS]--;
+          counter[group][CNT_FENCE_DROP]++;
+          fates[group][row] = FATE_DROP;
         end
         if (fates[group][row] == FATE_ACCEPT) begin
           check_store(group, row, arrival_cell[ring][row], fanouts[group][row], command);
@@ -715,6 +779,9 @@ class rdg_ref_model;
       deliver(port, item, core_slot);
     end
 
+    for (int port = 0; port < NUM_PORTS; port++)
+      if (flush_pick[port] != null) drains[port / NUM_OUTPUTS].apply_discard(port, flush_pick[port], core_slot);
+
     // Apply arrivals
     for (int row = 0; row < NUM_INPUTS; row++) begin
       rdg_cell item = arrival_cell[ring][row];
@@ -750,6 +817,8 @@ class rdg_ref_model;
         mc_records.delete(position);
       end
     end
+
+    for (int group = 0; group < NUM_GROUPS; group++) drains[group].slot_end(core_slot);
 
     // Egress credit fields of slot u serve the decisions of u + 1
     if (arrival_slot[ring] == core_slot && arrival_class[ring] != 0)
@@ -871,40 +940,59 @@ class rdg_ref_model;
     limit = cfg.domain_limit(row, domain);
 
 
+    // A frozen domain sends revokes until its grant, the first update of it
+    // without revoke. A loose domain (fence, reinit releases) follows what
+    // it sees.
     if (frozen[row][domain]) begin
       if (revoke) begin
-        if (value != total[row][domain])
-          tb_error($sformatf("input %0d domain %0d: revoke carries total %0d, expected %0d", row, domain, value, total[row][domain]));
-      end else begin
-        int expected = mod256(frozen_total[row][domain] + limit - domain_occupancy(row, domain));
-        if (!cfg.domain_live(row, domain)) begin
-          tb_error($sformatf("input %0d domain %0d granted while not live", row, domain));
-        end else if (value != expected) begin
-          tb_error($sformatf("input %0d domain %0d: grant brings total %0d, expected %0d (limit %0d, occupancy %0d)",
-                             row, domain, value, expected, limit, domain_occupancy(row, domain)));
+        if (value != total[row][domain]) begin
+          // the revoke gives a loose domain its total back, so its grant is exact
+          if (loose_until[row][domain] >= slot) begin
+            total[row][domain] = value;
+            frozen_total[row][domain] = value;
+            loose_until[row][domain] = -1;
+          end else begin
+            tb_error($sformatf("input %0d domain %0d: revoke carries total %0d, expected %0d", row, domain, value, total[row][domain]));
+          end
         end
+        if (revokes_seen[row][domain] == 0) coverage.event_cg.sample(3);
+        revokes_seen[row][domain]++;
+      end else begin
+        int pending = domain >= MC_DOMAIN_BASE ? releases_pending(row, domain) : 0;
+        int expected = mod256(frozen_total[row][domain] + limit - domain_occupancy(row, domain) - pending);
+        if (grant_earliest[row][domain] == GRANT_HOLD) begin
+          tb_error($sformatf("input %0d domain %0d: update without revoke (total %0d) while a drain holds it, %0d revokes seen",
+                             row, domain, value, revokes_seen[row][domain]));
+        end else if (!cfg.domain_live(row, domain)) begin
+          tb_error($sformatf("input %0d domain %0d granted while not live", row, domain));
+        end else if (value != expected && loose_until[row][domain] < slot) begin
+          tb_error($sformatf("input %0d domain %0d: grant brings total %0d, expected %0d (limit %0d, occupancy %0d)",
+                             row, domain, value, expected, limit, domain_occupancy(row, domain) + pending));
+        end
+        if (grant_earliest[row][domain] >= 0 && grant_earliest[row][domain] != GRANT_HOLD &&
+            slot - 1 < grant_earliest[row][domain])
+          tb_error($sformatf("input %0d domain %0d: grant seen in slot %0d, sent before slot %0d", row, domain, slot,
+                             grant_earliest[row][domain]));
+        if (grant_earliest[row][domain] >= 0 && grant_earliest[row][domain] != GRANT_HOLD && revokes_seen[row][domain] == 0)
+          tb_error($sformatf("input %0d domain %0d granted with no revoke on its egress header", row, domain));
         coverage.grant_cg.sample(cfg.round_trip(row), limit, cfg.subport_mode[domain / NUM_SUBPORTS],
-                                 resync_pending[row][domain] > 0);
+                                 grant_earliest[row][domain] >= 0);
         frozen[row][domain] = 0;
         granted[row][domain] = 1;
-        if (resync_pending[row][domain] > 0) resync_pending[row][domain]--;
+        grant_earliest[row][domain] = -1;
+        grant_due[row][domain] = -1;
         total[row][domain] = value;
       end
     end else begin
       if (revoke) begin
-        if (resync_pending[row][domain] == 0) begin
-          tb_error($sformatf("input %0d domain %0d revoked with no cause", row, domain));
-        end else if (mod256(value - resync_low[row][domain]) > mod256(total[row][domain] - resync_low[row][domain])) begin
-          tb_error($sformatf("input %0d domain %0d: revoke total %0d outside %0d to %0d", row, domain, value,
-                             resync_low[row][domain], total[row][domain]));
-        end
+        tb_error($sformatf("input %0d domain %0d revoked with no cause", row, domain));
         frozen[row][domain] = 1;
         total[row][domain] = value;
         frozen_total[row][domain] = value;
         share_wait[row][domain].delete();
-        coverage.event_cg.sample(3);
       end else if (value != total[row][domain]) begin
-        tb_error($sformatf("input %0d domain %0d: update total %0d, expected %0d", row, domain, value, total[row][domain]));
+        if (loose_until[row][domain] < slot)
+          tb_error($sformatf("input %0d domain %0d: update total %0d, expected %0d", row, domain, value, total[row][domain]));
         total[row][domain] = value;
       end
     end
@@ -929,16 +1017,17 @@ class rdg_ref_model;
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
         int sum, limit;
         if (dirty_since[row][domain] >= 0 && !frozen[row][domain] &&
-            slot - dirty_since[row][domain] > dirty_limit && resync_pending[row][domain] == 0) begin
+            slot - dirty_since[row][domain] > dirty_limit && loose_until[row][domain] < slot) begin
           tb_error($sformatf("input %0d domain %0d: total %0d not reported for %0d slots", row, domain,
                              total[row][domain], slot - dirty_since[row][domain]));
           dirty_since[row][domain] = slot;
         end
-        if (resync_pending[row][domain] > 0 && slot > resync_deadline[row][domain]) begin
-          tb_error($sformatf("input %0d domain %0d: no resync grant after the CRC error", row, domain));
-          resync_pending[row][domain] = 0;
+        if (grant_due[row][domain] >= 0 && slot > grant_due[row][domain]) begin
+          tb_error($sformatf("input %0d domain %0d: no grant after its drain", row, domain));
+          grant_due[row][domain] = -1;
         end
-        if (!granted[row][domain] || frozen[row][domain] || resync_pending[row][domain] > 0) continue;
+        if (!granted[row][domain] || frozen[row][domain]) continue;
+        if (loose_until[row][domain] >= slot) continue;
         if (cfg.domain_unused(domain) || !cfg.domain_live(row, domain)) continue;
         limit = cfg.domain_limit(row, domain);
         sum = link.credit_snap[domain] + link.inflight_snap[domain] + domain_occupancy(row, domain) +

@@ -110,6 +110,9 @@ endfunction
 class rdg_cfg;
   // switch registers
   bit [NUM_PORTS-1:0] port_enable;
+  // An instance that has applied a drain's enable change before the others
+  // differs from port_enable until all four agree.
+  bit [NUM_PORTS-1:0] group_off[NUM_GROUPS];
   bit subport_mode[NUM_PORTS];
   int mc_area[NUM_GROUPS][NUM_INPUTS];
   int mc_limit[NUM_GROUPS][NUM_INPUTS];
@@ -118,6 +121,7 @@ class rdg_cfg;
   int weight[NUM_PORTS][NUM_INPUTS];
   int refresh_period[NUM_GROUPS];
   int drain_time[NUM_GROUPS];
+  int drain_timeout[NUM_GROUPS];
 
   // outside models
   int header_delay[NUM_INPUTS];
@@ -133,6 +137,7 @@ class rdg_cfg;
 
   function void reset_registers();
     port_enable = '0;
+    for (int group = 0; group < NUM_GROUPS; group++) group_off[group] = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       subport_mode[port] = 0;
       uc_limit[port] = 1;
@@ -142,11 +147,27 @@ class rdg_cfg;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       refresh_period[group] = 1024;
       drain_time[group] = 1024;
+      drain_timeout[group] = 'h10000;
       for (int row = 0; row < NUM_INPUTS; row++) begin
         mc_area[group][row] = 0;
         mc_limit[group][row] = 1;
       end
     end
+  endfunction
+
+  function bit enabled_in(int group, int port);
+    return port_enable[port] && !group_off[group][port];
+  endfunction
+
+  // Enable change of one port in one instance
+  function void set_enable_in(int group, int port, bit enable);
+    bit effective[NUM_GROUPS];
+    bit all_same = 1;
+    for (int other = 0; other < NUM_GROUPS; other++) effective[other] = enabled_in(other, port);
+    effective[group] = enable;
+    for (int other = 0; other < NUM_GROUPS; other++) if (effective[other] != enable) all_same = 0;
+    port_enable[port] = all_same ? enable : 1'b1;
+    for (int other = 0; other < NUM_GROUPS; other++) group_off[other][port] = !all_same && !effective[other];
   endfunction
 
   function int round_trip(int input_port);
@@ -174,9 +195,10 @@ class rdg_cfg;
   // Live domains get a grant; sub-ports 1 to 3 of a port-mode output are
   // not live
   function bit domain_live(int row, int domain);
-    if (!port_enable[row]) return 0;
-    if (domain >= MC_DOMAIN_BASE) return mc_area[domain - MC_DOMAIN_BASE][row] != 0;
-    return port_enable[domain / NUM_SUBPORTS] && !domain_unused(domain);
+    int group = (domain >= MC_DOMAIN_BASE) ? domain - MC_DOMAIN_BASE : domain / NUM_SUBPORTS / NUM_OUTPUTS;
+    if (!enabled_in(group, row)) return 0;
+    if (domain >= MC_DOMAIN_BASE) return mc_area[group][row] != 0;
+    return enabled_in(group, domain / NUM_SUBPORTS) && !domain_unused(domain);
   endfunction
 
   function bit domain_unused(int domain);
@@ -214,6 +236,8 @@ class rdg_cell;
   bit [NUM_PORTS-1:0] pending;
   int addr;
   bit immediate;
+  bit flushed;
+  bit uncertain;
 
   function new();
     id = next_id++;

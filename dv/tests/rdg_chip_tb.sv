@@ -47,10 +47,12 @@ module rdg_chip_tb;
     bus.retrieve_cmd[0].valid |-> bus.egress_valid[0])
     else $error("retrieve command of port 0 without item valid");
 
-  // Tests of the design review cases have a package of their own
+  // Tests of the review cases, the class scheduler and the drain sequencer have their own packages
   initial begin
     rdg_chip_test_pkg::rdg_chip_test chip_test;
     rdg_review_test_pkg::rdg_review_test review_test;
+    rdg_class_test_pkg::rdg_class_test class_test;
+    rdg_drain_test_pkg::rdg_drain_test drain_test;
     string name;
     longint unsigned seed;
     if (!$value$plusargs("test=%s", name)) name = "chip_uc_directed";
@@ -60,6 +62,12 @@ module rdg_chip_tb;
     if (name.substr(0, 6) == "review_") begin
       review_test = new(bus, seed);
       review_test.run(name);
+    end else if (name.substr(0, 5) == "drain_") begin
+      drain_test = new(bus, seed);
+      drain_test.run(name);
+    end else if (name.substr(0, 5) == "class_") begin
+      class_test = new(bus, seed);
+      class_test.run(name);
     end else begin
       chip_test = new(bus, seed);
       chip_test.run(name);

@@ -15,6 +15,8 @@ package rdg_chip_test_pkg;
     int busy_target_ppm = 0;
     int latency_target = 0;
     real worst_share;
+    int share_window = 8000;
+    int grant_slots = 8 * NUM_DOMAINS + 200;
 
     function new(virtual rdg_chip_if vif, longint unsigned seed);
       env = new(vif, seed);
@@ -85,7 +87,7 @@ package rdg_chip_test_pkg;
       env.regs.wait_init_done();
       env.regs.program_plan(plan);
       env.regs.set_port_enable(enables);
-      env.wait_granted(plan.drain_time[0] + 8 * NUM_DOMAINS + 200);
+      env.wait_granted(plan.drain_time[0] + grant_slots);
     endtask
 
     task traffic(int slots);
@@ -109,7 +111,7 @@ package rdg_chip_test_pkg;
       end
     endtask
 
-    function void measure();
+    virtual function void measure();
       rdg_ref_model model = env.model;
       if (model.busy_start >= 0) begin
         int window = model.busy_end - model.busy_start;
@@ -323,9 +325,11 @@ package rdg_chip_test_pkg;
     endtask
 
     task test_classes();
+      rdg_class_regs class_regs = new(env.apb, env.model.classes);
       set_modes("random");
       set_delays(2, 16);
       bring_up();
+      class_regs.write_mix(env.seed * 3 + 1);
       set_sources(SOURCE_UNIFORM, 900000, 0, NUM_CLASSES - 1);
       traffic(traffic_slots);
     endtask
@@ -352,10 +356,12 @@ package rdg_chip_test_pkg;
     endtask
 
     task test_bursty();
+      rdg_class_regs class_regs = new(env.apb, env.model.classes);
       set_modes("subport");
       set_delays(2, 64);
       for (int port = 0; port < NUM_PORTS; port++) plan.uc_limit[port] = plan_area(port);
       bring_up();
+      class_regs.write_mix(env.seed * 3 + 2);
       set_sources(SOURCE_BURSTY, 900000, 0, NUM_CLASSES - 1);
       // a deep input queue, so that slow destinations do not hold back the load
       for (int row = 0; row < NUM_INPUTS; row++) env.ingress[row].queue_cap = 256;
@@ -445,6 +451,7 @@ package rdg_chip_test_pkg;
     endtask
 
     task test_quarter_disabled();
+      rdg_class_regs class_regs = new(env.apb, env.model.classes);
       enables = '1;
       for (int count = 0; count < NUM_PORTS / 4; count++) begin
         int port;
@@ -454,6 +461,7 @@ package rdg_chip_test_pkg;
       set_modes("random");
       set_delays(2, 64);
       bring_up();
+      class_regs.write_mix(env.seed * 3 + 3);
       set_sources(SOURCE_BURSTY, 800000, 0, NUM_CLASSES - 1);
       traffic(traffic_slots);
     endtask
@@ -462,7 +470,7 @@ package rdg_chip_test_pkg;
     // egress drains a quarter of the slots so that every crosspoint stays full
     task test_shares();
       int weights[4] = '{10, 20, 40, 80};
-      int window = 8000;
+      int window = share_window;
       set_modes("port");
       set_delays(2, 2);
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -704,6 +712,7 @@ package rdg_chip_test_pkg;
 
     // Everything mixed over a longer run
     task test_soak();
+      rdg_class_regs class_regs = new(env.apb, env.model.classes);
       set_modes("random");
       set_delays(2, 64);
       for (int group = 0; group < NUM_GROUPS; group++)
@@ -722,6 +731,7 @@ package rdg_chip_test_pkg;
       end
       drain_timeout = 12000;
       bring_up();
+      class_regs.write_mix(env.seed * 3 + 4);
       set_sources(SOURCE_BURSTY, 700000, 0, NUM_CLASSES - 1);
       for (int row = 0; row < NUM_INPUTS; row++) begin
         if (row % 2) env.ingress[row].source = SOURCE_UNIFORM;

@@ -1,0 +1,301 @@
+// Class scheduler of each output and destination, its settings and its share windows
+
+typedef struct {
+  int first_slot;
+  int predicted[NUM_PORTS][NUM_AREAS][NUM_CLASSES];
+  int seen[NUM_PORTS][NUM_AREAS][NUM_CLASSES];
+} class_window_t;
+
+// One output and destination
+class rdg_class_sched;
+  bit [NUM_CLASSES-1:0] strict;
+  int min_bw[NUM_CLASSES];
+
+  // M, service owed to the minimum in 1/256 of a cell, and V, the value of
+  // the weighted round robin
+  int owed[NUM_CLASSES];
+  int value[NUM_CLASSES];
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    strict = '1;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      min_bw[cls] = 0;
+      owed[cls] = 0;
+      value[cls] = 0;
+    end
+  endfunction
+
+  function int weight(int cls);
+    return min_bw[cls] + 1;
+  endfunction
+
+  // 1 a class behind its minimum, 2 a strict class, 3 the weighted classes
+  function int step_of(bit [NUM_CLASSES-1:0] eligible);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) if (eligible[cls] && owed[cls] > 0) return 1;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) if (eligible[cls] && strict[cls]) return 2;
+    return 3;
+  endfunction
+
+  function int pick(bit [NUM_CLASSES-1:0] eligible);
+    int best = -1;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) if (eligible[cls] && owed[cls] > 0) return cls;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) if (eligible[cls] && strict[cls]) return cls;
+    for (int cls = 0; cls < NUM_CLASSES; cls++)
+      if (eligible[cls] && (best < 0 || value[cls] > value[best])) best = cls;
+    return best;
+  endfunction
+
+  function int clip(int number, int low, int high);
+    if (number < low) return low;
+    if (number > high) return high;
+    return number;
+  endfunction
+
+  // The step is taken from the values before the update
+  function void advance(int cls, bit [NUM_CLASSES-1:0] eligible);
+    int weight_sum = 0;
+    bit weighted = step_of(eligible) == 3;
+    for (int index = 0; index < NUM_CLASSES; index++) if (eligible[index]) weight_sum += weight(index);
+    for (int index = 0; index < NUM_CLASSES; index++) begin
+      int owed_next = owed[index];
+      int value_next = value[index];
+      if (eligible[index]) begin
+        owed_next += min_bw[index];
+        value_next += weight(index);
+      end
+      if (index == cls) begin
+        owed_next -= 256;
+        value_next -= weight_sum;
+      end
+      owed[index] = clip(owed_next, -1024, 1023);
+      if (weighted) value[index] = clip(value_next, -4096, 4095);
+    end
+  endfunction
+endclass
+
+// Settings of every output, shadow and live, and the schedulers
+class rdg_class_model;
+  rdg_class_sched sched[NUM_PORTS][NUM_AREAS];
+  bit [NUM_CLASSES-1:0] shadow_mode[NUM_PORTS];
+  int shadow_min_bw[NUM_PORTS][NUM_CLASSES];
+  bit [NUM_CLASSES-1:0] live_mode[NUM_PORTS];
+  int live_min_bw[NUM_PORTS][NUM_CLASSES];
+  int commit_slot[NUM_GROUPS];
+  int core_slot;
+  int trace_port = -1;
+
+  // share windows
+  int measure_start = -1;
+  int measure_end = -1;
+  int window_slots;
+  class_window_t windows[$];
+  int predicted_total[NUM_PORTS][NUM_AREAS][NUM_CLASSES];
+  int seen_total[NUM_PORTS][NUM_AREAS][NUM_CLASSES];
+
+  // decisions by the step that made them, over the whole run
+  int step_count[4];
+
+  function new();
+    for (int port = 0; port < NUM_PORTS; port++)
+      for (int dest = 0; dest < NUM_AREAS; dest++) sched[port][dest] = new();
+    void'($value$plusargs("class_trace=%d", trace_port));
+    reset();
+  endfunction
+
+  function void reset();
+    for (int group = 0; group < NUM_GROUPS; group++) commit_slot[group] = -1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      shadow_mode[port] = '1;
+      live_mode[port] = '1;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        shadow_min_bw[port][cls] = 0;
+        live_min_bw[port][cls] = 0;
+      end
+      for (int dest = 0; dest < NUM_AREAS; dest++) sched[port][dest].reset();
+    end
+  endfunction
+
+  // A COMMIT moves the shadows of its instance to the live copies
+  function void start_slot(int slot);
+    core_slot = slot;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      if (commit_slot[group] < 0 || slot < commit_slot[group]) continue;
+      for (int port = group * NUM_OUTPUTS; port < (group + 1) * NUM_OUTPUTS; port++) begin
+        live_mode[port] = shadow_mode[port];
+        for (int cls = 0; cls < NUM_CLASSES; cls++) live_min_bw[port][cls] = shadow_min_bw[port][cls];
+        for (int dest = 0; dest < NUM_AREAS; dest++) begin
+          sched[port][dest].strict = live_mode[port];
+          for (int cls = 0; cls < NUM_CLASSES; cls++) sched[port][dest].min_bw[cls] = live_min_bw[port][cls];
+        end
+      end
+      commit_slot[group] = -1;
+    end
+    if (window_slots > 0 && slot >= measure_start && slot < measure_end && (slot - measure_start) % window_slots == 0) begin
+      class_window_t window;
+      window.first_slot = slot;
+      foreach (window.predicted[port, dest, cls]) begin
+        window.predicted[port][dest][cls] = 0;
+        window.seen[port][dest][cls] = 0;
+      end
+      windows.push_back(window);
+    end
+  endfunction
+
+  function bit measuring();
+    return window_slots > 0 && core_slot >= measure_start && core_slot < measure_end && windows.size() > 0;
+  endfunction
+
+  function int pick(int port, int dest, bit [NUM_CLASSES-1:0] eligible);
+    int cls = sched[port][dest].pick(eligible);
+    if (cls >= 0 && measuring()) begin
+      predicted_total[port][dest][cls]++;
+      windows[windows.size() - 1].predicted[port][dest][cls]++;
+    end
+    return cls;
+  endfunction
+
+  // The state moves by the class that departed, predicted or not
+  function void advance(int port, int dest, int cls, bit [NUM_CLASSES-1:0] eligible);
+    if (port == trace_port) trace(port, dest, cls, eligible);
+    step_count[sched[port][dest].step_of(eligible)]++;
+    sched[port][dest].advance(cls, eligible);
+    if (measuring()) begin
+      seen_total[port][dest][cls]++;
+      windows[windows.size() - 1].seen[port][dest][cls]++;
+    end
+  endfunction
+
+  function void trace(int port, int dest, int cls, bit [NUM_CLASSES-1:0] eligible);
+    rdg_class_sched state = sched[port][dest];
+    string line = "";
+    for (int index = 0; index < NUM_CLASSES; index++)
+      line = {line, $sformatf(" %0d:%s%0d/%0d", index, eligible[index] ? "e" : "-", state.owed[index], state.value[index])};
+    tb_info($sformatf("class trace port %0d destination %0d slot %0d: modes %b, step %0d picks %0d, departed %0d, M/V%s",
+                      port, dest, core_slot, state.strict, state.step_of(eligible), state.pick(eligible), cls, line));
+  endfunction
+
+  function void measure(int start, int stop, int length);
+    measure_start = start;
+    measure_end = stop;
+    window_slots = length;
+    windows.delete();
+    foreach (seen_total[port, dest, cls]) begin
+      seen_total[port][dest][cls] = 0;
+      predicted_total[port][dest][cls] = 0;
+    end
+  endfunction
+
+  // Shares of a destination whose classes with a depth never run empty.
+  // With a strict class among them, the lowest strict class takes what the
+  // minimums of the others leave. Otherwise the weighted round robin splits
+  // the decisions in proportion to w, and a class whose part of that falls
+  // short of its minimum is held at the minimum while the others share the
+  // rest.
+  function void saturated_shares(bit [NUM_CLASSES-1:0] strict, int min_bw[NUM_CLASSES], int depth[NUM_CLASSES],
+                                 output real share[NUM_CLASSES]);
+    int first_strict = -1;
+    int minimum_sum = 0;
+    bit held[NUM_CLASSES];
+    bit changed;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      share[cls] = 0.0;
+      held[cls] = 0;
+      if (depth[cls] == 0) continue;
+      minimum_sum += min_bw[cls];
+      if (strict[cls] && first_strict < 0) first_strict = cls;
+    end
+    if (minimum_sum > 256) $fatal(1, "minimums of %0d over 256 have no share rule here", minimum_sum);
+    if (first_strict >= 0) begin
+      share[first_strict] = 1.0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (depth[cls] == 0 || cls == first_strict) continue;
+        share[cls] = min_bw[cls] / 256.0;
+        share[first_strict] -= share[cls];
+      end
+      return;
+    end
+    do begin
+      real free_share = 1.0;
+      int free_weight = 0;
+      changed = 0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (depth[cls] == 0) continue;
+        if (held[cls]) free_share -= min_bw[cls] / 256.0;
+        else free_weight += min_bw[cls] + 1;
+      end
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (depth[cls] == 0) continue;
+        if (held[cls]) share[cls] = min_bw[cls] / 256.0;
+        else share[cls] = free_share * (min_bw[cls] + 1) / free_weight;
+        if (!held[cls] && share[cls] < min_bw[cls] / 256.0) begin
+          held[cls] = 1;
+          changed = 1;
+        end
+      end
+    end while (changed);
+  endfunction
+endclass
+
+// Class registers of the four instances, written through their shadows
+class rdg_class_regs;
+  rdg_apb apb;
+  rdg_class_model classes;
+
+  function new(rdg_apb apb, rdg_class_model classes);
+    this.apb = apb;
+    this.classes = classes;
+  endfunction
+
+  task write_output(int port, bit [NUM_CLASSES-1:0] mode, int min_bw[NUM_CLASSES]);
+    int group = port / NUM_OUTPUTS;
+    int output_index = port % NUM_OUTPUTS;
+    logic [31:0] low = '0;
+    logic [31:0] high = '0;
+    for (int cls = 0; cls < 4; cls++) begin
+      low[8*cls +: 8] = 8'(min_bw[cls]);
+      high[8*cls +: 8] = 8'(min_bw[cls + 4]);
+    end
+    apb.write(group, REG_CLASS_MODE + 16 * output_index, 32'(mode));
+    apb.write(group, REG_CLASS_MIN_BW + 16 * output_index, low);
+    apb.write(group, REG_CLASS_MIN_BW + 16 * output_index + 4, high);
+    classes.shadow_mode[port] = mode;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) classes.shadow_min_bw[port][cls] = min_bw[cls] & 255;
+  endtask
+
+  // Strict and weighted classes mixed on every output, with minimum shares
+  // that add up to at most 3/4 of the service
+  task write_mix(longint unsigned seed);
+    rdg_rand rng = new(seed);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      bit [NUM_CLASSES-1:0] mode;
+      int min_bw[NUM_CLASSES];
+      do mode = NUM_CLASSES'(rng.next()); while (mode == '0 || mode == '1);
+      for (int cls = 0; cls < NUM_CLASSES; cls++) min_bw[cls] = rng.chance(250000) ? 0 : rng.range(1, 24);
+      write_output(port, mode, min_bw);
+    end
+    commit();
+  endtask
+
+  // The COMMIT write starts just after a slot boundary and ends in phase 2,
+  // so the new settings are live from the next slot.
+  task commit();
+    logic [31:0] data;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      int start = current_slot;
+      do @(posedge apb.vif.clk); while (current_slot == start);
+      apb.write(group, REG_COMMIT, 32'h1);
+      classes.commit_slot[group] = current_slot + 1;
+    end
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      for (int attempt = 0; attempt < 20; attempt++) begin
+        apb.read(group, REG_COMMIT, data);
+        if (data[0] == 1'b0) break;
+      end
+      if (data[0]) tb_error($sformatf("instance %0d: COMMIT still reads 1", group));
+    end
+  endtask
+endclass

@@ -1,0 +1,555 @@
+// Drain sequencer of one instance, followed slot by slot
+
+typedef enum int {
+  STEP_WAIT,
+  STEP_EMPTY,
+  STEP_APPLY,
+  STEP_GRANT
+} drain_step_e;
+
+typedef struct {
+  int op;
+  int port;
+  int value;
+  int slot;
+  bit hardware;
+} drain_job_t;
+
+typedef struct {
+  int slot;
+  logic [31:0] data;
+  bit drain_status;
+} status_read_t;
+
+class rdg_drain_model;
+  int group;
+  rdg_ref_model model;
+  rdg_cfg cfg;
+
+  // requests
+  drain_job_t queue[$];
+  bit hardware_pending[NUM_INPUTS];
+  int hardware_slot[NUM_INPUTS];
+  logic [31:0] last_request;
+
+  // the running request
+  bit running;
+  drain_step_e step;
+  drain_job_t job;
+  bit owner;
+  int output_index;
+  int start_slot;
+  int row_revoke_slot;
+  int output_revoke_slot;
+  int check_start;
+  int apply_slot;
+  int done_slot;
+  bit aborted;
+  int affected[$];
+  int now;
+
+  // history, for the status reads
+  int busy_from[$];
+  int busy_to[$];
+  int finish_slot[$];
+  bit finish_aborted[$];
+  status_read_t reads[$];
+  int started;
+  int aborts;
+
+  function new(int group, rdg_ref_model model);
+    this.group = group;
+    this.model = model;
+    cfg = model.cfg;
+    reset();
+  endfunction
+
+  function void reset();
+    queue.delete();
+    for (int row = 0; row < NUM_INPUTS; row++) hardware_pending[row] = 0;
+    running = 0;
+    last_request = '0;
+    busy_from.delete();
+    busy_to.delete();
+    finish_slot.delete();
+    finish_aborted.delete();
+    reads.delete();
+  endfunction
+
+  function int port_of(int output_number);
+    return group * NUM_OUTPUTS + output_number;
+  endfunction
+
+  // Requests
+  function bit refuses(int op, int port, int value);
+    if (op < DRAIN_MODE || op > DRAIN_RESYNC || port >= NUM_PORTS) return 1;
+    if (op == DRAIN_RESIZE && value > MC_AREA_MAX) return 1;
+    return queue.size() >= DRAIN_QUEUE_DEPTH;
+  endfunction
+
+  function void enqueue(int op, int port, int value, int slot);
+    drain_job_t entry = '{op, port, value, slot, 0};
+    queue.push_back(entry);
+    last_request = {8'h00, 8'(value), 2'b00, 6'(port), 5'b00000, 3'(op)};
+  endfunction
+
+  // A header CRC error of slot now
+  function void hardware_resync(int row);
+    if (hardware_pending[row]) return;
+    if (running && job.hardware && job.port == row) return;
+    hardware_pending[row] = 1;
+    hardware_slot[row] = now;
+  endfunction
+
+  function bit idle();
+    if (running || queue.size() > 0) return 0;
+    foreach (hardware_pending[row]) if (hardware_pending[row]) return 0;
+    return 1;
+  endfunction
+
+  // Phase 0 of slot u: start, check, abort and apply
+  function void slot_start(int u);
+    now = u;
+    if (!running) try_start(u);
+    if (!running) return;
+    case (step)
+      STEP_WAIT: begin
+        if (u == check_start) begin
+          if (job.op == DRAIN_RESYNC) begin
+            apply_slot = u;
+            step = STEP_APPLY;
+          end else begin
+            step = STEP_EMPTY;
+            if (job.op == DRAIN_ENABLE && owner) model.flush_on[job.port] = 1;
+            check(u);
+          end
+        end
+      end
+      STEP_EMPTY: check(u);
+      STEP_APPLY: if (u == apply_slot) apply_setting(u);
+      default: ;
+    endcase
+  endfunction
+
+  // Phase 7 of slot u, after the credit records of the slot
+  function void slot_end(int u);
+    if (running) begin
+      if (u == row_revoke_slot) freeze_row();
+      if (u == output_revoke_slot) freeze_output();
+      if (step == STEP_APPLY && u == apply_slot) begin
+        reinit_covered(u);
+        start_grants(u);
+      end
+      if (step == STEP_GRANT && u == done_slot) finish(u);
+    end
+    check_reads(u);
+  endfunction
+
+  function void try_start(int u);
+    int row = -1;
+    for (int index = 0; index < NUM_INPUTS; index++)
+      if (hardware_pending[index] && hardware_slot[index] < u) begin
+        row = index;
+        break;
+      end
+    if (row >= 0) begin
+      hardware_pending[row] = 0;
+      job = '{DRAIN_RESYNC, row, 0, u, 1};
+    end else if (queue.size() > 0 && queue[0].slot < u) begin
+      job = queue.pop_front();
+    end else begin
+      return;
+    end
+    start(u);
+  endfunction
+
+  function void start(int u);
+    int port = job.port;
+    running = 1;
+    aborted = 0;
+    start_slot = u;
+    started++;
+    busy_from.push_back(u);
+    busy_to.push_back(-1);
+    owner = port / NUM_OUTPUTS == group;
+    output_index = port % NUM_OUTPUTS;
+    affected.delete();
+    row_revoke_slot = -1;
+    output_revoke_slot = -1;
+    tb_info($sformatf("instance %0d starts drain request %0d (port %0d, value %0d)%s", group, job.op, port,
+                      job.value, job.hardware ? " from a header CRC error" : ""));
+    case (job.op)
+      DRAIN_MODE: begin
+        if (!owner || job.value[0] == cfg.subport_mode[port]) begin
+          complete_now(u);
+          return;
+        end
+        if (!cfg.enabled_in(group, port)) begin
+          cfg.subport_mode[port] = job.value[0];
+          requeue();
+          complete_now(u);
+          return;
+        end
+        output_revoke_slot = u;
+      end
+      DRAIN_RESIZE: begin
+        if (job.value == cfg.mc_area[group][port]) begin
+          complete_now(u);
+          return;
+        end
+        if (!cfg.enabled_in(group, port)) begin
+          cfg.mc_area[group][port] = job.value;
+          for (int output_number = 0; output_number < NUM_OUTPUTS; output_number++)
+            model.fresh[model.xp_index(port_of(output_number), port)] = -1;
+          requeue();
+          complete_now(u);
+          return;
+        end
+        row_revoke_slot = u;
+      end
+      DRAIN_ENABLE: begin
+        if (job.value[0]) begin
+          if (!cfg.enabled_in(group, port)) enable_now();
+          complete_now(u);
+          return;
+        end
+        if (!cfg.enabled_in(group, port)) begin
+          complete_now(u);
+          return;
+        end
+        row_revoke_slot = u;
+        if (owner) output_revoke_slot = u + 1;
+      end
+      default: begin
+        row_revoke_slot = u;
+        if (owner) output_revoke_slot = u + 1;
+      end
+    endcase
+    if (row_revoke_slot >= 0) begin
+      for (int output_number = 0; output_number < NUM_OUTPUTS; output_number++)
+        for (int subport = 0; subport < NUM_SUBPORTS; subport++)
+          affected.push_back(port * NUM_DOMAINS + port_of(output_number) * NUM_SUBPORTS + subport);
+      affected.push_back(port * NUM_DOMAINS + MC_DOMAIN_BASE + group);
+    end
+    if (output_revoke_slot >= 0)
+      for (int row = 0; row < NUM_INPUTS; row++)
+        for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
+          int code = row * NUM_DOMAINS + port * NUM_SUBPORTS + subport;
+          if (row != port || row_revoke_slot < 0) affected.push_back(code);
+        end
+    check_start = u + cfg.drain_time[group];
+    step = STEP_WAIT;
+  endfunction
+
+  // A request that changes nothing, or applies at once
+  function void complete_now(int u);
+    step = STEP_GRANT;
+    apply_slot = u;
+    done_slot = u;
+    output_revoke_slot = -1;
+    row_revoke_slot = -1;
+  endfunction
+
+  function void enable_now();
+    int port = job.port;
+    cfg.set_enable_in(group, port, 1);
+    if (owner) begin
+      model.eg_waiting[port] = 1;
+      model.eg_reload[port] = 0;
+      model.eg_empty_seen[port] = '0;
+    end
+    for (int row = 0; row < NUM_INPUTS; row++)
+      for (int domain = 0; domain < NUM_DOMAINS; domain++)
+        if (domain_of_port(row, domain, port)) model.grant_earliest[row][domain] = -1;
+  endfunction
+
+  // Domains of this instance that a change of port touches
+  function bit domain_of_port(int row, int domain, int port);
+    if (domain >= MC_DOMAIN_BASE) return row == port && domain == MC_DOMAIN_BASE + group;
+    if ((domain / NUM_SUBPORTS) / NUM_OUTPUTS != group) return 0;
+    return row == port || domain / NUM_SUBPORTS == port;
+  endfunction
+
+  function void requeue();
+    for (int row = 0; row < NUM_INPUTS; row++) model.ingress[row].requeue_dead();
+  endfunction
+
+  // Revokes: the control record of the slot lands after its credit records
+  function void freeze(int row, int domain);
+    if (!model.frozen[row][domain]) begin
+      model.frozen[row][domain] = 1;
+      model.frozen_total[row][domain] = model.total[row][domain];
+      model.revokes_seen[row][domain] = 0;
+    end else if (model.grant_earliest[row][domain] != GRANT_HOLD) begin
+      model.revokes_seen[row][domain] = 0;
+    end
+    model.grant_earliest[row][domain] = GRANT_HOLD;
+    model.dirty_since[row][domain] = -1;
+    model.share_wait[row][domain].delete();
+  endfunction
+
+  function void freeze_row();
+    int port = job.port;
+    for (int output_number = 0; output_number < NUM_OUTPUTS; output_number++)
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
+        freeze(port, port_of(output_number) * NUM_SUBPORTS + subport);
+    freeze(port, MC_DOMAIN_BASE + group);
+  endfunction
+
+  function void freeze_output();
+    for (int row = 0; row < NUM_INPUTS; row++)
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) freeze(row, job.port * NUM_SUBPORTS + subport);
+  endfunction
+
+  // Step 3: covered queues empty or fenced, and for a mode change every
+  // unicast egress area back at its limit
+  function bit queues_empty(int port, int row, bit unicast_only);
+    int xp = model.xp_index(port, row);
+    if (model.fenced[xp]) return 1;
+    for (int queue_number = 0; queue_number < (unicast_only ? UC_QUEUES : XP_QUEUES); queue_number++)
+      if (model.xq[xp * XP_QUEUES + queue_number].size() > 0) return 0;
+    return 1;
+  endfunction
+
+  function bit covered_empty();
+    int port = job.port;
+    if (row_revoke_slot >= 0)
+      for (int output_number = 0; output_number < NUM_OUTPUTS; output_number++)
+        if (!queues_empty(port_of(output_number), port, 0)) return 0;
+    if (output_revoke_slot >= 0)
+      for (int row = 0; row < NUM_INPUTS; row++)
+        if (!queues_empty(port, row, job.op == DRAIN_MODE)) return 0;
+    if (job.op == DRAIN_MODE) begin
+      if (model.eg_waiting[port] || model.eg_reload[port]) return 0;
+      for (int area = 0; area < NUM_SUBPORTS; area++)
+        if (model.eg_sent[port][area] != model.eg_reported[port][area]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Checks run in slots S1 to S1 + DRAIN_TIMEOUT - 1; the slot after them
+  // aborts without a check of its own.
+  function void check(int u);
+    if (u >= check_start + cfg.drain_timeout[group]) begin
+      abort(u);
+    end else if (covered_empty()) begin
+      apply_slot = u + 2;
+      step = STEP_APPLY;
+      tb_info($sformatf("instance %0d drain of port %0d: covered queues empty in slot %0d, apply in %0d", group,
+                        job.port, u, apply_slot));
+    end
+  endfunction
+
+  function void abort(int u);
+    tb_info($sformatf("instance %0d drain of port %0d aborted by the time-out in slot %0d", group, job.port, u));
+    if (owner) model.flush_on[job.port] = 0;
+    aborted = 1;
+    aborts++;
+    model.counter[group][CNT_DRAIN_ABORT]++;
+    model.irq[group][IRQ_DRAIN_ABORT] = 1'b1;
+    start_grants(u);
+  endfunction
+
+  // Step 4 at phase 0 of slot A
+  function void apply_setting(int u);
+    int port = job.port;
+    case (job.op)
+      DRAIN_MODE: begin
+        cfg.subport_mode[port] = job.value[0];
+        model.eg_reload[port] = 1;
+        for (int area = 0; area < NUM_SUBPORTS; area++) model.eg_empty_seen[port][area] = 1'b0;
+      end
+      DRAIN_RESIZE: cfg.mc_area[group][port] = job.value;
+      DRAIN_ENABLE: begin
+        if (owner) model.flush_on[port] = 0;
+        cfg.set_enable_in(group, port, 0);
+      end
+      default: ;
+    endcase
+    foreach (affected[position]) begin
+      int row = affected[position] / NUM_DOMAINS;
+      int domain = affected[position] % NUM_DOMAINS;
+      if (!cfg.domain_live(row, domain)) model.granted[row][domain] = 0;
+    end
+    if (job.op != DRAIN_RESYNC) requeue();
+  endfunction
+
+  // Step 4 at phase 7 of slot A
+  function void reinit_covered(int u);
+    bit every = job.op == DRAIN_RESIZE || job.op == DRAIN_ENABLE;
+    int port = job.port;
+    if (row_revoke_slot >= 0)
+      for (int output_number = 0; output_number < NUM_OUTPUTS; output_number++)
+        if (every || model.fenced[model.xp_index(port_of(output_number), port)]) reinit(output_number, port, u);
+    if (output_revoke_slot >= 0)
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        if (row == port && row_revoke_slot >= 0) continue;
+        if (every || model.fenced[model.xp_index(port, row)]) reinit(output_index, row, u);
+      end
+  endfunction
+
+  function void reinit(int output_number, int row, int u);
+    int port = port_of(output_number);
+    int xp = model.xp_index(port, row);
+    int lost_here = 0;
+    int live;
+    for (int queue_number = 0; queue_number < XP_QUEUES; queue_number++) begin
+      int index = xp * XP_QUEUES + queue_number;
+      while (model.xq[index].size() > 0) begin
+        rdg_cell item = model.xq[index].pop_front();
+        model.dest_count[port][model.dest_of(item)][item.cls]--;
+        model.port_queued[port]--;
+        item.pending[port] = 1'b0;
+        lost_here++;
+        if (item.pending == '0) begin
+          model.cell_by_id.delete(item.id);
+          item.lost = 1;
+          model.lost++;
+        end
+      end
+    end
+    live = model.slices.live_in(group, row, output_number);
+    if (model.fenced[xp]) begin
+      model.counter[group][CNT_CELLS_LOST] += lost_here;
+      model.fenced[xp] = 0;
+      model.fenced_count[port]--;
+      tb_info($sformatf("instance %0d crosspoint (row %0d, output %0d) reinitialized with %0d cells lost", group, row,
+                        output_number, lost_here));
+    end else begin
+      if (lost_here > 0)
+        tb_error($sformatf("instance %0d reinitializes crosspoint (row %0d, output %0d) with %0d queued cells", group,
+                           row, output_number, lost_here));
+      if (live > 0)
+        tb_error($sformatf("instance %0d crosspoint (row %0d, output %0d): %0d locations never retrieved before its reinit",
+                           group, row, output_number, live));
+    end
+    model.slices.clear_crosspoint(group, row, output_number);
+    for (int subport = 0; subport < NUM_SUBPORTS; subport++) model.uc_occ[xp][subport] = 0;
+    model.fresh[xp] = -1;
+    for (int addr = 0; addr < XP_DEPTH; addr++) model.addr_free[xp][addr] = 0;
+    for (int addr = 0; addr < XP_DEPTH; addr++) begin
+      if (!model.mc_fanout[group][row][addr][output_number]) continue;
+      model.mc_fanout[group][row][addr][output_number] = 1'b0;
+      if (model.mc_fanout[group][row][addr] == '0) begin
+        model.mc_live[group][row]--;
+        // several releases of one slot may go out over the following slots
+        model.mc_records.push_back('{u + 1, row, MC_DOMAIN_BASE + group});
+        model.loose_until[row][MC_DOMAIN_BASE + group] = u + NUM_INPUTS + 8;
+      end
+    end
+  endfunction
+
+  // Step 5: one grant a slot from the slot after base, in a free order
+  function void start_grants(int base);
+    int count = 0;
+    foreach (affected[position]) begin
+      int row = affected[position] / NUM_DOMAINS;
+      int domain = affected[position] % NUM_DOMAINS;
+      if (cfg.domain_live(row, domain)) begin
+        count++;
+        model.grant_earliest[row][domain] = base + 1;
+      end else begin
+        model.grant_earliest[row][domain] = -1;
+      end
+    end
+    foreach (affected[position]) begin
+      int row = affected[position] / NUM_DOMAINS;
+      int domain = affected[position] % NUM_DOMAINS;
+      if (model.grant_earliest[row][domain] > 0) model.grant_due[row][domain] = base + count + 2 * NUM_DOMAINS + 16;
+    end
+    step = STEP_GRANT;
+    apply_slot = base;
+    done_slot = base + count;
+    // the output's set goes to the ingress credit manager one slot after
+    // the row's, so a request with both ends no earlier than the next slot,
+    // unless an applied disable left nothing to grant
+    if (row_revoke_slot >= 0 && output_revoke_slot >= 0 && done_slot == base && (aborted || job.op != DRAIN_ENABLE))
+      done_slot = base + 1;
+  endfunction
+
+  function void finish(int u);
+    running = 0;
+    busy_to[busy_to.size() - 1] = u;
+    finish_slot.push_back(u);
+    finish_aborted.push_back(aborted);
+    model.irq[group][IRQ_DRAIN_DONE] = 1'b1;
+    if (u != start_slot)
+      tb_info($sformatf("instance %0d drain of port %0d done in slot %0d (started %0d)", group, job.port, u, start_slot));
+  endfunction
+
+  // Flush: one cell a slot from the eligible queues, credit ignored, and no
+  // retrieve command
+  function void flush_decision(int port, retrieve_cmd_t retrieve, bit egress_valid);
+    choice_t choice = model.decide(port);
+    if (retrieve.valid === 1'b1 || egress_valid === 1'b1)
+      tb_error($sformatf("port %0d gave a retrieve command or a cell while it flushes", port));
+    if (!choice.valid) return;
+    model.flush_pick[port] = model.xq[model.queue_index(port, choice.row, choice.dest, choice.cls)][0];
+  endfunction
+
+  function void apply_discard(int port, rdg_cell item, int core_slot);
+    int output_number = port % NUM_OUTPUTS;
+    model.advance_arbiter(port, model.dest_of(item), item.cls, item.input_port);
+    model.remove_from_queue(port, item);
+    if (item.multicast) begin
+      model.mc_fanout[group][item.input_port][item.addr][output_number] = 1'b0;
+      if (model.mc_fanout[group][item.input_port][item.addr] == '0) begin
+        model.mc_live[group][item.input_port]--;
+        model.mc_records.push_back('{core_slot + 1, item.input_port, MC_DOMAIN_BASE + group});
+      end
+    end else begin
+      int xp = model.xp_index(port, item.input_port);
+      model.uc_occ[xp][item.subport]--;
+      model.addr_free[xp][item.addr] = 1;
+      model.credit_record(item.input_port, item.domain, 1);
+    end
+    tb_info($sformatf("port %0d flushes %s", port, item.describe()));
+    model.slices.discard(group, item.input_port, output_number, item.addr);
+    item.pending[port] = 1'b0;
+    item.flushed = 1;
+    model.discarded++;
+    if (item.pending == '0) model.cell_by_id.delete(item.id);
+  endfunction
+
+  // Status reads are checked once the model has passed their slot
+  function void note_read(int slot, logic [31:0] data, bit drain_status);
+    status_read_t entry = '{slot, data, drain_status};
+    reads.push_back(entry);
+  endfunction
+
+  // 1 busy, 0 idle, -1 at an edge where either is right
+  function int busy_at(int slot);
+    foreach (busy_from[index]) begin
+      int last = busy_to[index] < 0 ? (1 << 30) : busy_to[index];
+      if (slot == busy_from[index] || slot == busy_from[index] - 1 || slot == last || slot == last + 1) return -1;
+      if (slot > busy_from[index] && slot < last) return 1;
+    end
+    return 0;
+  endfunction
+
+  function int aborted_at(int slot);
+    int value = 0;
+    foreach (finish_slot[index]) begin
+      if (slot == finish_slot[index] || slot == finish_slot[index] + 1) return -1;
+      if (finish_slot[index] < slot) value = finish_aborted[index];
+    end
+    return value;
+  endfunction
+
+  function void check_reads(int u);
+    while (reads.size() > 0 && reads[0].slot <= u - 1) begin
+      status_read_t entry = reads.pop_front();
+      int busy = busy_at(entry.slot);
+      int bit_index = entry.drain_status ? 0 : 2;
+      if (busy >= 0 && entry.data[bit_index] !== busy[0])
+        tb_error($sformatf("instance %0d %s read in slot %0d shows busy %b, expected %0d", group,
+                           entry.drain_status ? "DRAIN_STATUS" : "STATUS", entry.slot, entry.data[bit_index], busy));
+      if (entry.drain_status) begin
+        int was_aborted = aborted_at(entry.slot);
+        if (was_aborted >= 0 && entry.data[1] !== was_aborted[0])
+          tb_error($sformatf("instance %0d DRAIN_STATUS read in slot %0d shows aborted %b, expected %0d", group,
+                             entry.slot, entry.data[1], was_aborted));
+      end
+    end
+  endfunction
+endclass

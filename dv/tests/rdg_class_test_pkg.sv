@@ -1,0 +1,298 @@
+// Chip-level tests of the class scheduler, chosen by +test=NAME
+
+package rdg_class_test_pkg;
+  import rdg_pkg::*;
+  import rdg_tb_pkg::*;
+  import rdg_chip_test_pkg::*;
+
+  class rdg_class_test extends rdg_chip_test;
+    rdg_class_regs class_regs;
+
+    // closed-loop sources: cells of each (input, port, class) not yet delivered
+    rdg_cell outstanding[NUM_INPUTS][NUM_PORTS][NUM_CLASSES][$];
+    bit [NUM_PORTS-1:0] feed_ports[NUM_INPUTS];
+    int feed_depth[NUM_CLASSES];
+    bit feeding;
+
+    // settings of the measured run
+    bit [NUM_CLASSES-1:0] class_mode;
+    int class_min_bw[NUM_CLASSES];
+    int measure_slots = 10000;
+    int window_slots = 1000;
+    real worst_class;
+    real worst_row;
+
+    function new(virtual rdg_chip_if vif, longint unsigned seed);
+      super.new(vif, seed);
+      class_regs = new(env.apb, env.model.classes);
+    endfunction
+
+    task run(string name);
+      this.name = name;
+      tb_info($sformatf("test %s", name));
+      env.drive_idle();
+      fork
+        env.run();
+        feed();
+      join_none
+      case (name)
+        "class_strict_flood": test_strict_flood();
+        "class_mixed_saturated": test_mixed_saturated();
+        "class_weighted_saturated": test_weighted_saturated();
+        "class_commit": test_class_commit();
+        default: $fatal(1, "unknown test %s", name);
+      endcase
+      finish();
+    endtask
+
+    // Closed-loop sources
+    // Each (input, port, class) keeps feed_depth cells between its VOQ and
+    // the crosspoint, so that the strict class order of the ingress model
+    // cannot starve a class inside the crosspoint and every queue stays
+    // non-empty.
+    function void retire(int row, int port, int cls);
+      while (outstanding[row][port][cls].size() > 0) begin
+        rdg_cell item = outstanding[row][port][cls][0];
+        if (!item.lost && !(item.accepted && item.pending == '0)) break;
+        void'(outstanding[row][port][cls].pop_front());
+      end
+    endfunction
+
+    task feed();
+      forever begin
+        env.wait_slots(1);
+        if (!feeding) continue;
+        for (int row = 0; row < NUM_INPUTS; row++) begin
+          if (!env.cfg.port_enable[row]) continue;
+          for (int port = 0; port < NUM_PORTS; port++) begin
+            if (!feed_ports[row][port] || !env.cfg.port_enable[port]) continue;
+            for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+              retire(row, port, cls);
+              while (outstanding[row][port][cls].size() < feed_depth[cls]) begin
+                rdg_cell item = env.ingress[row].make_unicast(port, 0, cls);
+                env.ingress[row].enqueue(item);
+                outstanding[row][port][cls].push_back(item);
+              end
+            end
+          end
+        end
+      end
+    endtask
+
+    // Four inputs per port and four ports per input, as in the WRR share test
+    function void feed_quads();
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        feed_ports[row] = '0;
+        for (int step_index = 0; step_index < 4; step_index++)
+          feed_ports[row][(row / 4) * 4 + (row + step_index) % 4] = 1'b1;
+      end
+    endfunction
+
+    // Every port the same class settings, committed before the traffic
+    task program_classes();
+      for (int port = 0; port < NUM_PORTS; port++) class_regs.write_output(port, class_mode, class_min_bw);
+      class_regs.commit();
+    endtask
+
+    // Class shares of one port and destination over the measured slots,
+    // against the shares the specification gives for saturated classes
+    function void check_class_shares(int port, int dest, bit print);
+      real expected[NUM_CLASSES];
+      int served = 0;
+      rdg_class_model classes = env.model.classes;
+      classes.saturated_shares(class_mode, class_min_bw, feed_depth, expected);
+      for (int cls = 0; cls < NUM_CLASSES; cls++) served += classes.seen_total[port][dest][cls];
+      if (served == 0) begin
+        tb_error($sformatf("port %0d destination %0d served nothing in the measured slots", port, dest));
+        return;
+      end
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        real share = real'(classes.seen_total[port][dest][cls]) / served;
+        real deviation = share > expected[cls] ? share - expected[cls] : expected[cls] - share;
+        if (print)
+          tb_info($sformatf("port %0d class %0d %s min %0d: share %.4f, specified %.4f (%0d of %0d)", port, cls,
+                            class_mode[cls] ? "strict" : "weighted", class_min_bw[cls], share, expected[cls],
+                            classes.seen_total[port][dest][cls], served));
+        if (expected[cls] > 0.0) deviation = deviation / expected[cls];
+        else if (classes.seen_total[port][dest][cls] == 0) deviation = 0.0;
+        else deviation = 1.0;
+        if (deviation > 0.02)
+          tb_error($sformatf("port %0d class %0d share %.4f, specified %.4f", port, cls, share, expected[cls]));
+        if (deviation > worst_class) worst_class = deviation;
+      end
+    endfunction
+
+    // Model prediction per window against the departures seen
+    function void check_windows(int port, int dest, bit print);
+      rdg_class_model classes = env.model.classes;
+      foreach (classes.windows[index]) begin
+        int predicted = 0;
+        int seen = 0;
+        string line = "";
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          predicted += classes.windows[index].predicted[port][dest][cls];
+          seen += classes.windows[index].seen[port][dest][cls];
+        end
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          int count_predicted = classes.windows[index].predicted[port][dest][cls];
+          int count_seen = classes.windows[index].seen[port][dest][cls];
+          line = {line, $sformatf(" %.3f/%.3f", predicted > 0 ? real'(count_predicted) / predicted : 0.0,
+                                  seen > 0 ? real'(count_seen) / seen : 0.0)};
+          if (count_predicted != count_seen)
+            tb_error($sformatf("port %0d window %0d class %0d: model predicted %0d departures, %0d seen", port,
+                               index, cls, count_predicted, count_seen));
+        end
+        if (print)
+          tb_info($sformatf("port %0d window %0d from slot %0d, class shares predicted/seen:%s", port, index,
+                            classes.windows[index].first_slot, line));
+      end
+    endfunction
+
+    // Crosspoint shares over the measured slots against the WRR weights
+    function void check_row_shares(int port, bit print);
+      int served = 0;
+      int weight_sum = 0;
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        served += env.model.window_departures[port][row];
+        if (feed_ports[row][port]) weight_sum += plan.weight[port][row];
+      end
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        real share, expected, deviation;
+        if (!feed_ports[row][port]) begin
+          if (env.model.window_departures[port][row] != 0)
+            tb_error($sformatf("port %0d row %0d departed with no traffic offered", port, row));
+          continue;
+        end
+        share = real'(env.model.window_departures[port][row]) / served;
+        expected = real'(plan.weight[port][row]) / weight_sum;
+        deviation = (share > expected ? share - expected : expected - share) / expected;
+        if (print)
+          tb_info($sformatf("port %0d row %0d weight %0d: share %.4f, programmed %.4f", port, row,
+                            plan.weight[port][row], share, expected));
+        if (deviation > 0.02)
+          tb_error($sformatf("port %0d row %0d share %.4f, programmed %.4f", port, row, share, expected));
+        if (deviation > worst_row) worst_row = deviation;
+      end
+    endfunction
+
+    // Saturated run over the measured slots, then the checks of every port
+    task measured_run(bit rows_too);
+      int start;
+      env.wait_slots(400);
+      start = env.slot + 2;
+      env.model.classes.measure(start, start + measure_slots, window_slots);
+      env.model.busy_start = start;
+      env.model.busy_end = start + measure_slots;
+      env.wait_slots(measure_slots + 4);
+      feeding = 0;
+      worst_class = 0.0;
+      worst_row = 0.0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        check_class_shares(port, 0, port == 0);
+        check_windows(port, 0, port == 0);
+        if (rows_too) check_row_shares(port, port == 0);
+      end
+      tb_info($sformatf("largest class share deviation over all ports: %.2f%% of the specified share (limit 2%%)",
+                        100.0 * worst_class));
+      if (rows_too)
+        tb_info($sformatf("largest crosspoint share deviation over all ports: %.2f%% of the programmed share (limit 2%%)",
+                          100.0 * worst_row));
+    endtask
+
+    // Tests
+
+    // Class 0 strict floods every port, and three weighted classes get their
+    // minimum bandwidth
+    task test_strict_flood();
+      set_modes("port");
+      set_delays(2, 2);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        plan.eg_limit[port][0] = 4;
+        env.cfg.drain_ppm[port][0] = 500000;
+      end
+      class_mode = 8'b1111_0001;
+      class_min_bw = '{0, 26, 51, 13, 0, 0, 0, 0};
+      feed_depth = '{3, 3, 3, 3, 0, 0, 0, 0};
+      bring_up();
+      program_classes();
+      feed_quads();
+      feeding = 1;
+      measured_run(0);
+      check_steps(1000, 3'b011);
+    endtask
+
+    // All eight classes, strict and weighted, every class of every
+    // crosspoint saturated; class and crosspoint shares at the same time
+    task test_mixed_saturated();
+      int weights[4] = '{10, 20, 40, 80};
+      set_modes("port");
+      set_delays(2, 2);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        plan.eg_limit[port][0] = 4;
+        env.cfg.drain_ppm[port][0] = 500000;
+        for (int row = 0; row < NUM_INPUTS; row++) plan.weight[port][row] = weights[(row + port) % 4];
+      end
+      class_mode = 8'b0001_0010;
+      class_min_bw = '{20, 13, 38, 0, 16, 26, 14, 51};
+      feed_depth = '{3, 3, 3, 3, 3, 3, 3, 3};
+      bring_up();
+      program_classes();
+      feed_quads();
+      feeding = 1;
+      measured_run(1);
+      check_steps(1000, 3'b011);
+    endtask
+
+    // Every class weighted and saturated, so that the round robin over the
+    // classes decides
+    task test_weighted_saturated();
+      set_modes("port");
+      set_delays(2, 2);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        plan.eg_limit[port][0] = 4;
+        env.cfg.drain_ppm[port][0] = 500000;
+      end
+      class_mode = '0;
+      class_min_bw = '{11, 15, 20, 25, 30, 35, 40, 50};
+      feed_depth = '{3, 3, 3, 3, 3, 3, 3, 3};
+      bring_up();
+      program_classes();
+      feed_quads();
+      feeding = 1;
+      measured_run(0);
+      check_steps(1000, 3'b100);
+    endtask
+
+    // New class settings committed four times in mid-traffic, modes mixed
+    task test_class_commit();
+      set_modes("random");
+      set_delays(2, 16);
+      bring_up();
+      set_sources(SOURCE_UNIFORM, 900000, 0, NUM_CLASSES - 1);
+      env.sources_on = 1;
+      for (int round = 0; round < 4; round++) begin
+        env.wait_slots(rng.range(300, 700));
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          int min_bw[NUM_CLASSES];
+          for (int cls = 0; cls < NUM_CLASSES; cls++) min_bw[cls] = rng.chance(300000) ? 0 : rng.range(1, 96);
+          class_regs.write_output(port, NUM_CLASSES'(rng.next()), min_bw);
+        end
+        class_regs.commit();
+      end
+      env.wait_slots(500);
+      env.sources_on = 0;
+      check_steps(50, 3'b111);
+    endtask
+
+    // The named steps of the class rule made enough of the decisions
+    function void check_steps(int least, bit [3:1] steps);
+      int counts[4] = env.model.classes.step_count;
+      tb_info($sformatf("class decisions by step: %0d behind a minimum, %0d strict, %0d weighted", counts[1],
+                        counts[2], counts[3]));
+      for (int step_index = 1; step_index <= 3; step_index++)
+        if (steps[step_index] && counts[step_index] < least)
+          tb_error($sformatf("only %0d decisions from step %0d of the class rule, %0d wanted", counts[step_index],
+                             step_index, least));
+    endfunction
+  endclass
+endpackage
