@@ -43,9 +43,9 @@ First review
      - serious
      - Only disabled outputs are filtered; a draining output stays enabled
        until its drain applies.
-     - hdr_rx_full (an enabled output is never filtered); the mode change
-       under load is not yet covered, because the drain sequencer is not
-       built
+     - hdr_rx_full (an enabled output is never filtered), drain_mode_load
+       (sub-port mode change while the other ports run at full load, no
+       cell lost)
    * - 4
      - A multicast whose only bit is a disabled output allocates nothing and
        returns no credit, so the row's multicast credits leak away.
@@ -67,8 +67,9 @@ First review
      - serious
      - A mode change reloads only the unicast areas; at enable the tracker
        waits for every area to report empty.
-     - ecrd_enable_full (no credit until every area reports empty); the mode
-       change is not yet covered
+     - ecrd_enable_full (no credit until every area reports empty),
+       drain_mode_mc_egress (mode change with multicast copies in the egress
+       buffer)
    * - 7
      - A port with a dead line card (no egress credit) never drains, and every
        later drain waits behind it; a lost egress field at limit 1 stops a
@@ -76,24 +77,26 @@ First review
      - serious
      - A disable flushes its queues; egress reports carry running totals; a
        drain has a time-out.
-     - ecrd_lost_full (lost report healed at limit 1); the flush and the
-       time-out are not yet covered
+     - ecrd_lost_full (lost report healed at limit 1), drain_disable_mc
+       (flush of a disabled port), drain_timeout and drain_credit_2 (stalled
+       egress past the time-out)
    * - 8
      - A double error fences a crosspoint, but allocation still pops its
        corrupted free list and can hand out a live location.
      - serious
      - The fence stops allocation too; a drain reinitializes the crosspoint
        and counts the lost cells.
-     - qm_bank_errors (a double error fences allocation); the reinitializing
-       drain is not yet covered
+     - qm_bank_errors (a double error fences allocation), drain_fence (the
+       recovery drain reinitializes the fenced crosspoints and counts the
+       lost cells)
    * - 9
      - A header with a bad CRC, or an exchange record dropped on a parity
        error, loses credits for good; at limit 1 the domain stops.
      - serious
      - SEC-DED on exchange records; a CRC error starts a resync; updates carry
        running totals and are refreshed.
-     - fcx_full (every single error corrected), review_lost_update; the CRC
-       resync fails in chip_err_crc (known issue)
+     - fcx_full (every single error corrected), review_lost_update,
+       chip_err_crc and drain_credit_5 (CRC resync)
    * - 10
      - With the credit limit equal to a round trip that excludes the core, the
        core holds each credit two more slots, so an output is at most 97%
@@ -158,15 +161,15 @@ Second review
      - serious
      - An aborted drain grants each affected domain its old limit minus its
        occupancy, as a resync does.
-     - credit protocol model case 2 (make model); not yet covered in RTL,
-       because the drain sequencer is not built
+     - credit protocol model case 2 (make model), drain_timeout,
+       drain_credit_2
    * - 16
      - A port cannot be disabled while other inputs keep sending multicast to
        it, because new copies arrive as fast as the flush removes them.
      - serious
      - From the start of the flush the output's bit is cleared from arriving
        multicast headers, with the immediate-release rule.
-     - not yet covered; the drain sequencer is not built
+     - drain_disable_mc, drain_same_slot
    * - 17
      - An egress interface that reports its five areas in turn lengthens the
        egress credit loop, so a permutation at egress limit 64 reaches only

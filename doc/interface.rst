@@ -441,9 +441,70 @@ value is zero. One eight-turn pointer serves both modes, and in port mode its
 parity selects SP0 or MC, so a mode change keeps the pointer and the current
 values.
 
-The class of the destination is picked by strict priority, class 0 first,
-until the multi-layer scheduler is built (``CLASS_MODE`` and
-``CLASS_MIN_BW`` hold its settings). The crosspoint is picked among the
+The class of the chosen destination comes from the multi-layer scheduler.
+Class c of output o has a minimum m, byte c of ``CLASS_MIN_BW[o]`` (0 to
+255, in 1/256 of the decisions of the destination), and it is strict when
+bit c of ``CLASS_MODE[o]`` is set and weighted otherwise. A weighted class
+also has the weight w = m + 1 (1 to 256), so one byte sets both its minimum
+and its share of the rest. A class of a destination is eligible when at
+least one of its crosspoints is eligible. Per output, destination and class
+the arbiter keeps two values, in saturating signed arithmetic:
+
+===== ================= ===== ================================================
+value range             reset meaning
+===== ================= ===== ================================================
+M     -1,024 to 1,023   0     service owed to the minimum, in 1/256 of a cell
+V     -4,096 to 4,095   0     value of the weighted round robin
+===== ================= ===== ================================================
+
+A class is behind its minimum when its M is above zero. Among the eligible
+classes of the destination the arbiter picks:
+
+1. the lowest numbered class that is behind;
+2. otherwise the lowest numbered strict class;
+3. otherwise the class with the largest V, the lowest numbered on a tie
+   (every eligible class is weighted here).
+
+Each decision changes the values of its destination only. Every eligible
+class adds its m to its M, the decided class subtracts 256, and the result
+saturates at -1,024 and 1,023. When the pick came from step 3, every eligible
+class also adds its w to its V, the decided class subtracts the sum of the
+w of the eligible classes, and the result saturates at -4,096 and 4,095.
+After steps 1 and 2 every V stays as it was. Both updates take the eligible
+classes and the settings of the phase 0 sample, and each value is saturated
+once, after its additions and subtraction. The values of the classes of
+every other destination are unchanged.
+
+While the minimums of an output sum to 256 or less, a class that stays
+eligible gets at least m of every 256 decisions of its destination over a
+long window (less a few cells after it becomes eligible), whatever the
+strict classes offer. With strict class 0 and weighted class 5 of minimum
+64 both saturated, for example, the decisions go 0, 5, 0, 0, 0, 5, 0, 0, ...
+and class 5 gets one in four. Weighted classes share what steps 1 and 2
+leave in proportion to w: two saturated weighted classes of minimums 0 and 2
+get one and three of every four such decisions. A minimum of 0 never makes
+its class behind. Minimums that sum to more than 256 cannot all be met, and
+because behind classes go lowest first, the lower classes keep their
+minimums and the higher ones get what is left, with M held at 1,023. The
+floor of -1,024 lets a class run at most four cells ahead of its minimum.
+With it, the uneven gaps of the weighted round robin do not make a class
+behind while its weighted share is well above its minimum, and service
+beyond the minimum from steps 2 and 3 delays a later minimum pick of the
+class by at most 1,024 / m decisions.
+
+A commit of new class settings changes no M or V, and the new settings
+apply from the next phase 0 sample, also to a class that changes between
+strict and weighted. A sub-port mode change also keeps them, as it keeps the
+turn pointer and the crosspoint values (in port mode sub-ports 1 to 3 are
+never decided, so their values wait unchanged). A reset sets every M and V
+to zero, and a decision lost to a slot strobe out of phase changes nothing.
+
+While ``flush`` of an output is high, its arbiter treats every egress area
+of the output as having credit and sets ``discard`` in its decisions (the
+output is still enabled during a flush). A discarded decision updates the
+turn pointer, M, V and the crosspoint values as any other decision does.
+
+The crosspoint is picked among the
 eligible crosspoints of that destination and class by a smooth weighted
 round robin over ``WRR_WEIGHT`` (1 to 255), kept per output and destination
 in signed values that saturate at plus or minus ``2 * NUM_INPUTS * 255`` (which
@@ -451,7 +512,12 @@ a constant eligible set never reaches):
 every eligible crosspoint adds its weight to its current value, the largest
 current value wins (lowest row on a tie), and the winner subtracts the sum of
 the eligible weights. After a warm-up, the shares of saturated crosspoints over a window follow
-their weights.
+their weights. The current values are shared by the classes of a
+destination, so the weights hold for a crosspoint's service summed over its
+classes. The service of one class of one crosspoint is not bounded: when a
+strict class takes most decisions in a fixed rotation, a lower class's picks
+can keep falling on the same phase of it and pass one row over for as long
+as the pattern lasts.
 
 Each decision sends one cell to the egress area of its destination and so
 uses one egress credit. An area has credit while the cells sent minus the
@@ -486,7 +552,9 @@ above ``MC_AREA_MAX`` or a full queue completes with ``pslverr_o`` high and
 queues nothing. A header CRC error on input i marks a hardware resync of
 input i as pending, unless one is already pending or running for that input.
 When the sequencer is free it starts, at phase 0 of the next slot, the
-lowest pending hardware resync, or else the oldest queued request. A second
+lowest pending hardware resync, or else the oldest queued request. A
+``DRAIN_REQ`` write whose access phase falls in phase 0 to 5 of slot t can
+start in slot t + 1, and one in phase 6 or 7 in slot t + 2. A second
 request for a port that is draining waits its turn and is then judged
 against the settings as they are when it starts.
 
@@ -525,7 +593,8 @@ that a reference model can follow them.
    S0, and the revoke of output o (scope output) is that of slot S0 + 1, or of
    S0 when the row is not affected. Grants wait while the sequencer sends a
    revoke.
-2. Wait ``DRAIN_TIME`` slots. Step 3 starts in slot S1 = S0 + ``DRAIN_TIME``.
+2. Wait ``DRAIN_TIME`` slots. Step 3 starts in slot S1 = S0 + ``DRAIN_TIME``
+   (a ``DRAIN_TIME`` of 0 acts as 1).
 3. Empty (mode change, resize, disable). At phase 0 of every slot from S1 on
    the sequencer checks that every covered queue is empty or its crosspoint
    is fenced, and for a mode change that every unicast egress area of output
@@ -553,13 +622,16 @@ that a reference model can follow them.
    ``CNT_CELLS_LOST`` when it was fenced.
 5. Grant. From slot A + 1 every affected domain that is live under the new
    settings gets a grant of its limit minus its occupancy, one per slot, in
-   a free order (after a disable none is live). The request completes in
-   the slot of its last grant, or in slot A when there is none:
+   a free order (after a disable none is live). When a request covers row p
+   and output o, the output's set is handed to the ingress credit manager
+   one slot after the row's, so such a request completes in slot A + 1 at
+   the earliest, except a disable, which leaves nothing live. The request
+   completes in the slot of its last grant, or in slot A when there is none:
    ``IRQ_STATUS.DRAIN_DONE`` is set, and the next request can start in the
    following slot.
 
-A drain that has not passed its check by slot S1 + ``DRAIN_TIMEOUT`` is
-aborted in that slot: the flush ends, the old setting stays, no crosspoint
+A drain whose check has not passed in slots S1 to S1 + ``DRAIN_TIMEOUT`` - 1
+is aborted in slot S1 + ``DRAIN_TIMEOUT`` (in S1 when ``DRAIN_TIMEOUT`` is 0): the flush ends, the old setting stays, no crosspoint
 is reinitialized, and from the next slot every affected live domain is
 granted its limit minus its occupancy as in step 5. ``CNT_DRAIN_ABORT``
 counts, ``IRQ_STATUS.DRAIN_ABORT`` and ``DRAIN_STATUS.ABORTED`` are set, and
@@ -619,6 +691,20 @@ area occupancy in a slot                  Allocations of slot u see the occupanc
                                           departures of slot u.
 multicast allocation and release in one   Both happen. An address released in slot u is free
 row and slot                              for allocation from slot u + 1.
+reinit and arrival of one crosspoint in   The arrival is refused as at a fenced crosspoint
+a slot                                    (``CNT_FENCE_DROP``). A multicast keeps its other
+                                          copies, and one left with none counts as an
+                                          immediate release.
+reinit and departure of one crosspoint    The departure leaves as usual and its cell is not
+in a slot                                 lost. The crosspoint is emptied after it.
+reinit and release of one multicast       An address left with no bit by the departures of
+address in slot A                         slot A alone is released by them (record in slot
+                                          A + 1). One whose remaining bits all belong to
+                                          crosspoints reinitialized in slot A is released
+                                          by the reinit: it is free for allocation from
+                                          slot A + 1, its record goes out in slot A + 2 or
+                                          later, and the occupancy lookup counts it until
+                                          then.
 credit record and update of one domain    The update picked at phase 0 of slot u + 1 includes
                                           every record that landed in slot u.
 revoke and credit record in one slot      The record first, then the revoke.
@@ -894,8 +980,9 @@ rdg_drain           rdg_csr              status                  every clock   D
 rdg_hdr_rx          rdg_drain            crc_error [NUM_INPUTS]  one clock     as to rdg_csr
 rdg_drain           rdg_icrd             drain_scope_t (revoke)  0             control record of the
                                                                                slot
-rdg_drain           rdg_icrd             drain_scope_t (grant)   0 (slot A)    live domains of the set
-                                                                               to grant from slot A + 1
+rdg_drain           rdg_icrd             drain_scope_t (grant)   0 (slot A,    live domains of the set
+                                                                 and A + 1)    to grant from the next
+                                                                               slot on
 rdg_icrd            rdg_drain            grant_busy              every clock   grants outstanding
 rdg_drain           rdg_oarb, rdg_hdr_rx flush [NUM_OUTPUTS]     every clock   changes at the start of
                                                                                phase 0
