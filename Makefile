@@ -87,7 +87,7 @@ endef
 LINT_CHECKS = $(foreach build,$(BUILDS),--check lint/$(build) '$(call lint_cmd,$(build))')
 ELAB_CHECKS = $(foreach build,$(BUILDS),--check elab/$(build) '$(call elab_cmd,$(build))')
 
-.PHONY: ci lint test elab model mutants mutant-draw mutant-proofs check-tools clean
+.PHONY: ci lint test elab model perf mutants mutant-draw mutant-proofs check-tools clean
 
 ci:
 	@rm -rf $(BUILD_DIR)/mutants/base
@@ -109,11 +109,28 @@ model:
 	@test -f model/run.sh || { echo "error: model/run.sh is missing"; exit 1; }
 	@MODEL_BUILD=$(abspath $(BUILD_DIR))/model sh model/run.sh
 
+# Full-size performance run, outside CI
+# The load points of dv/perf/perf.list run four at a time. A run passes only
+# when its log ends in TEST PASSED and holds its figures.
+PERF_LIST ?= dv/perf/perf.list
+PERF_JOBS ?= 4
+PERF_TIMEOUT ?= 2700
+
+perf:
+	@status=0; start=$$(date +%s); \
+	$(PYTHON) scripts/run_tests.py --build $(BUILD_DIR)/perf -j $(PERF_JOBS) --known $(KNOWN_FAILURES) \
+	  --timeout $(PERF_TIMEOUT) --log-limit-mb $(LOG_LIMIT_MB) --list $(PERF_LIST) \
+	  $(if $(TESTS),--tests '$(TESTS)') --results $(BUILD_DIR)/perf/results.json || status=1; \
+	$(PYTHON) scripts/perf_figures.py --list $(PERF_LIST) --logs $(BUILD_DIR)/perf/test \
+	  $(if $(TESTS),--tests '$(TESTS)') || status=1; \
+	echo "make perf took $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
 # Mutants
 # A unit joins CI_MUTANT_UNITS once its own tests pass.
 MUTANT_TABLE ?= dv/mutants.tsv
 export MUTANT_TABLE
-CI_MUTANT_UNITS := common,hdr_rx,dsc,ehb,mcam,qm,oarb,ecrd,icrd,fcx,csr
+CI_MUTANT_UNITS := common,hdr_rx,dsc,ehb,mcam,qm,oarb,ecrd,icrd,fcx,csr,drain
 UNITS ?=
 COUNT ?=
 mutant_ids = $(shell awk -F'\t' -v units=',$(1),' \
@@ -145,4 +162,4 @@ check-tools:
 	exit $$status
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,ci test lint elab model mutant mutants)
+	rm -rf $(addprefix $(BUILD_DIR)/,ci test lint elab model perf mutant mutants)
