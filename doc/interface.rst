@@ -249,7 +249,12 @@ addr      log2 XP_DEPTH  location
 The data slices may reuse a location for a new store only after its retrieve
 command. The core never allocates a location freed by the decision of slot u
 to a header of slot u or earlier, so the new store command (slot u + 2 at
-the earliest) follows the retrieve command (slot u + 1).
+the earliest) follows the retrieve command (slot u + 1). Three kinds of cell
+leave with no retrieve command: a cell discarded by a flush, a cell lost when
+its crosspoint is reinitialized, and a cell dequeued from a memory word with a
+double error. The data slices therefore take a store command as overwriting
+whatever the location held, and the next store to such a location replaces
+its stale payload.
 
 Exchange
 ~~~~~~~~
@@ -327,10 +332,13 @@ the previous slot, in this order:
 4. Otherwise a refresh of the next domain of the refresh round robin.
 
 An update names the domain and its total T, with revoke equal to its frozen
-flag. A refresh of a frozen domain is therefore a repeated revoke. A revoke
-arrives at the interface within ``REVOKE_REPEATS`` slots of being issued
-when no update is lost, and a lost update or revoke is healed within one
-refresh cycle of ``NUM_DOMAINS * REFRESH_PERIOD`` slots.
+flag. A refresh of a frozen domain is therefore a repeated revoke. When n
+domains of one input are frozen at once and no update is lost, every one of
+their revokes and repeats has left within the W slots given below, and a lost
+update or revoke is healed within one refresh cycle of ``NUM_DOMAINS *
+REFRESH_PERIOD`` slots. At a ``REFRESH_PERIOD`` of 1 every slot is a refresh
+turn, so changed domains wait for their turn in the refresh round robin; the
+bound W holds for a period of 2 or more.
 
 Revoke and grant
 ~~~~~~~~~~~~~~~~
@@ -353,7 +361,12 @@ slot on its control record. A domain (i, p, s) is live when input i and port
 p are both enabled and s is 0 or port p is in sub-port mode. A multicast
 domain (i, g) is live when input i is enabled and its multicast area is not
 zero. The wait counts from the first slot after the enable (or after the init
-sweep), and the order of the grants is free. A port enable takes effect for
+sweep), and the order of the grants is free. This wait, ``DRAIN_TIME`` and
+``DRAIN_TIMEOUT`` count aligned slots only, so slots that pass before the
+first slot strobe do not count. A revoke of the drain sequencer holds the
+domains it covers away from the enable grants until the drain hands over its
+grant set for them, or until they stop being live, so a drain that starts
+while enable grants are still waiting never leaves a domain granted twice. A port enable takes effect for
 the arrival path at its grants: headers from the input are dropped until its
 domain has been granted.
 
@@ -551,8 +564,13 @@ operation outside 1 to 4, a port at or above ``NUM_PORTS``, a resize value
 above ``MC_AREA_MAX`` or a full queue completes with ``pslverr_o`` high and
 queues nothing. A header CRC error on input i marks a hardware resync of
 input i as pending, unless one is already pending or running for that input.
-When the sequencer is free it starts, at phase 0 of the next slot, the
-lowest pending hardware resync, or else the oldest queued request. A
+When the sequencer is free it starts, at phase 0 of the next slot, either a
+pending hardware resync or the oldest queued request. After a hardware
+resync the oldest queued request goes first, when there is one, and
+otherwise a pending hardware resync goes first. Pending hardware resyncs are
+served in round-robin order of their inputs, starting after the input served
+last (input 0 first after reset), so that repeated CRC errors on some inputs
+can neither hold back the queue nor the resyncs of other inputs. A
 ``DRAIN_REQ`` write whose access phase falls in phase 0 to 5 of slot t can
 start in slot t + 1, and one in phase 6 or 7 in slot t + 2. A second
 request for a port that is draining waits its turn and is then judged
@@ -577,11 +595,15 @@ operation   affected domains (revoked in step 1)   crosspoints covered
 3 disable   every domain of row p, and the         row p and column o
             unicast domains of output o
 4 resync    as for a disable                       row p and column o
+hardware    every domain of row p                  row p
+resync
 =========== ====================================== ==================================
 
 A mode change takes ``value[0]`` as the new mode, a resize takes ``value``
 as the new ``MC_AREA[p]``, and an enable change takes ``value[0]`` as the new
-enable of port p (0 disables it). A resync ignores ``value``.
+enable of port p (0 disables it). A resync ignores ``value``. A hardware
+resync covers row p only, because a header with a bad CRC can only have
+cost credits of its own input's domains.
 
 Steps
 ~~~~~
@@ -664,14 +686,17 @@ once and leaves the bits of enabled outputs unchanged. A write to
 while it is enabled. A write to ``PORT_EN`` enables the ports whose bits it
 sets, at once, and leaves enabled ports enabled: a port is disabled only
 through ``DRAIN_REQ``. These registers read their current live values.
+``MC_LIMIT[i]`` and ``UC_LIMIT[o]`` take a write only while input i or local
+output o is disabled, and ignore it otherwise, because a limit lowered below
+the cells already queued could not be granted back without a credit
+violation.
 
 Drain time
 ~~~~~~~~~~
 
-The revokes of a drain reach the interface within ``REVOKE_REPEATS``
-egress headers of its port, and the drain time must also cover the cells
-already sent, so ``DRAIN_TIME`` must follow the rule of the credit protocol
-above. Within the window between a revoke and its grant the interface holds
+The revokes of a drain have all left within the W slots of the credit
+protocol above, and the drain time must also cover the cells already sent,
+so ``DRAIN_TIME`` must follow the rule given there. Within the window between a revoke and its grant the interface holds
 no credit of the domain, and the credit invariant is restored by the grant.
 
 Requests that meet
@@ -796,7 +821,7 @@ offset name                access reset        fields
 0x014  PORT_EN_HI          RW     0            ports 63 to 32
 0x018  SUBPORT_MODE        RW     0            [o] local output o in sub-port mode
 0x01C  REFRESH_PERIOD      RW     1024         [15:0] slots between refresh turns (0 reads
-                                               as 1)
+                                               as 1; 2 or more for the revoke bound)
 0x020  DRAIN_TIME          RW     1024         [19:0] slots
 0x024  DRAIN_TIMEOUT       RW     0x10000      [23:0] slots
 0x028  DRAIN_REQ           RW     0            [2:0] operation (1 mode change, 2 multicast

@@ -190,10 +190,11 @@ module rdg_csr_config
     logic select_limit;
     logic select_apply;
 
-    // A direct write of the area of an enabled row is dropped, and a value above the
-    // largest area is clamped to it.
+    // A direct write of the area or limit of an enabled row is dropped, and an area above
+    // the largest one is clamped to it. A limit lowered under live credits could not be
+    // granted back without a credit violation.
     assign select_area  = area_write && write_row == INPUT_W'(i) && !port_enable_q[i];
-    assign select_limit = limit_write && write_row == INPUT_W'(i);
+    assign select_limit = limit_write && write_row == INPUT_W'(i) && !port_enable_q[i];
     assign select_apply = apply_resize && drain_apply_i.port == PORT_W'(i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -231,7 +232,7 @@ module rdg_csr_config
     logic select_eg_low;
     logic select_eg_high;
 
-    assign select_uc = uc_write && write_output == OUTPUT_W'(o);
+    assign select_uc = uc_write && write_output == OUTPUT_W'(o) && !own_enable[o];
     assign select_eg_low = eg_write && write_pair == OUTPUT_W'(o) && !write_addr_i[2];
     assign select_eg_high = eg_write && write_pair == OUTPUT_W'(o) && write_addr_i[2];
 

@@ -382,10 +382,11 @@ module tb_rdg_csr;
       n = (a - 32'h300) / 4;
       if (!m_port_en[n]) m_mc_area[n] = (data[6:0] > MC_AREA_MAX) ? 8'(MC_AREA_MAX) : 8'(data[6:0]);
     end
-    if (a >= 32'h400 && a < 32'h500) m_mc_limit[(a-32'h400)/4] =
+    // Limits of enabled ports are not written
+    if (a >= 32'h400 && a < 32'h500 && !m_port_en[(a-32'h400)/4]) m_mc_limit[(a-32'h400)/4] =
         limit(m_mc_limit[(a-32'h400)/4], data[7:0], strobe[0]);
-    if (a >= 32'h500 && a < 32'h580) m_uc_limit[(a-32'h500)/4] =
-        limit(m_uc_limit[(a-32'h500)/4], data[7:0], strobe[0]);
+    if (a >= 32'h500 && a < 32'h580 && !m_port_en[Group*NUM_OUTPUTS+(a-32'h500)/4])
+      m_uc_limit[(a-32'h500)/4] = limit(m_uc_limit[(a-32'h500)/4], data[7:0], strobe[0]);
     if (a >= 32'h580 && a < 32'h600) begin
       n = (a - 32'h580) / 8;
       if (a % 8 == 0) begin
