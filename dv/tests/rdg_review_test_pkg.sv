@@ -3,31 +3,17 @@
 package rdg_review_test_pkg;
   import rdg_pkg::*;
   import rdg_tb_pkg::*;
+  import rdg_chip_test_pkg::*;
 
-  class rdg_review_test;
-    rdg_env env;
-    rdg_cfg plan;
-    rdg_rand rng;
-    string name;
-    int drain_timeout = 8000;
-    bit [NUM_PORTS-1:0] enables = '1;
+  class rdg_review_test extends rdg_chip_test;
     int busy_ports[$];
-    int busy_target_ppm;
     bit check_share;
     string figures[$];
 
+    // A random stream of its own, so that the cases keep their draws
     function new(virtual rdg_chip_if vif, longint unsigned seed);
-      env = new(vif, seed);
+      super.new(vif, seed);
       rng = new(seed * 11 + 5);
-      plan = new();
-      for (int group = 0; group < NUM_GROUPS; group++) begin
-        plan.drain_time[group] = 220;
-        plan.refresh_period[group] = 1024;
-      end
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        plan.uc_limit[port] = XP_DEPTH;
-        for (int area = 0; area < NUM_AREAS; area++) plan.eg_limit[port][area] = 64;
-      end
     endfunction
 
     // Setup helpers
@@ -36,25 +22,10 @@ package rdg_review_test_pkg;
       env.cfg.credit_delay[row] = credit_delay;
     endfunction
 
-    function void set_round_trips(int low, int high);
-      for (int row = 0; row < NUM_INPUTS; row++) begin
-        int round_trip = rng.range(low, high);
-        int header_delay = rng.range(0, round_trip - 2);
-        set_delay(row, header_delay, round_trip - 2 - header_delay);
-      end
-    endfunction
-
     function void set_modes(string how);
-      for (int port = 0; port < NUM_PORTS; port++)
-        case (how)
-          "port": plan.subport_mode[port] = 0;
-          "alternate": plan.subport_mode[port] = port % 2;
-          default: plan.subport_mode[port] = rng.below(2);
-        endcase
-    endfunction
-
-    function int largest_area(int port);
-      return plan.subport_mode[port] ? XP_DEPTH / NUM_SUBPORTS : XP_DEPTH;
+      if (how == "alternate")
+        for (int port = 0; port < NUM_PORTS; port++) plan.subport_mode[port] = port % 2;
+      else super.set_modes(how);
     endfunction
 
     function void flow(int row, int port, int subport, int cls);
@@ -100,43 +71,19 @@ package rdg_review_test_pkg;
       value = data;
     endtask
 
-    // Flow
-    task bring_up();
-      env.reset_chip();
-      env.regs.wait_init_done();
-      env.regs.program_plan(plan);
-      env.regs.set_port_enable(enables);
-      env.wait_granted(plan.drain_time[0] + 8 * NUM_DOMAINS + 200);
-    endtask
-
-    task traffic(int slots);
-      env.sources_on = 1;
-      env.wait_slots(slots);
-      env.sources_on = 0;
-    endtask
-
     // The test steps on rising edges, so it never races the pin loop, which
     // works on falling edges.
     task wait_phase(int wanted);
       do @(posedge env.vif.clk); while (env.phase != wanted);
     endtask
 
-    task finish();
-      env.wait_drained(drain_timeout);
-      env.model.final_check();
-      env.check_counters();
-      env.report();
+    // Figures of the case in place of the chip tests' measurement, which
+    // takes every enabled port as busy
+    function void measure();
       measure_busy();
       if (check_share) measure_share();
       foreach (figures[index]) $display("FIGURE %s: %s", name, figures[index]);
-      if (error_count == 0) begin
-        $display("TEST PASSED");
-        $finish;
-      end else begin
-        $display("TEST FAILED with %0d errors", error_count);
-        $fatal(1, "%0d errors", error_count);
-      end
-    endtask
+    endfunction
 
     function void measure_busy();
       rdg_ref_model model = env.model;
@@ -262,7 +209,7 @@ package rdg_review_test_pkg;
       int subport_of[NUM_INPUTS];
       set_modes("port");
       plan.subport_mode[port] = 1;
-      set_round_trips(2, 8);
+      set_delays(2, 8);
       plan.uc_limit[port] = XP_DEPTH / NUM_SUBPORTS;
       busy_ports.push_back(port);
       busy_target_ppm = 995000;
@@ -392,14 +339,14 @@ package rdg_review_test_pkg;
       int occupancy[NUM_INPUTS][NUM_PORTS];
       int violations = 0;
       set_modes("alternate");
-      set_round_trips(2, 16);
+      set_delays(2, 16);
       for (int group = 0; group < NUM_GROUPS; group++)
         for (int row = 0; row < NUM_INPUTS; row++) begin
           plan.mc_area[group][row] = (row % 2) ? MC_AREA_MAX : 0;
           plan.mc_limit[group][row] = MC_AREA_MAX;
         end
       for (int port = 0; port < NUM_PORTS; port++) begin
-        plan.uc_limit[port] = largest_area(port);
+        plan.uc_limit[port] = plan_area(port);
         for (int area = 0; area < NUM_AREAS; area++) begin
           plan.eg_limit[port][area] = 4;
           env.cfg.drain_ppm[port][area] = 250000;
@@ -631,7 +578,7 @@ package rdg_review_test_pkg;
       int slot_phase[NUM_GROUPS];
       int target;
       set_modes("random");
-      set_round_trips(2, 8);
+      set_delays(2, 8);
       bring_up();
 
       for (int phase = 0; phase < SLOT_CYCLES; phase++) begin
