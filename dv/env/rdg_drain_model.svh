@@ -30,6 +30,8 @@ class rdg_drain_model;
   drain_job_t queue[$];
   bit hardware_pending[NUM_INPUTS];
   int hardware_slot[NUM_INPUTS];
+  int hardware_next;
+  bit last_hardware;
   logic [31:0] last_request;
 
   // the running request
@@ -67,6 +69,8 @@ class rdg_drain_model;
   function void reset();
     queue.delete();
     for (int row = 0; row < NUM_INPUTS; row++) hardware_pending[row] = 0;
+    hardware_next = 0;
+    last_hardware = 0;
     running = 0;
     last_request = '0;
     busy_from.delete();
@@ -145,21 +149,28 @@ class rdg_drain_model;
     check_reads(u);
   endfunction
 
+  // After a hardware resync the oldest queued request goes first; pending
+  // resyncs take turns from the input after the one served last
   function void try_start(int u);
     int row = -1;
-    for (int index = 0; index < NUM_INPUTS; index++)
+    bit queued = queue.size() > 0 && queue[0].slot < u;
+    for (int offset = 0; offset < NUM_INPUTS; offset++) begin
+      int index = (hardware_next + offset) % NUM_INPUTS;
       if (hardware_pending[index] && hardware_slot[index] < u) begin
         row = index;
         break;
       end
-    if (row >= 0) begin
+    end
+    if (row >= 0 && !(last_hardware && queued)) begin
       hardware_pending[row] = 0;
+      hardware_next = (row + 1) % NUM_INPUTS;
       job = '{DRAIN_RESYNC, row, 0, u, 1};
-    end else if (queue.size() > 0 && queue[0].slot < u) begin
+    end else if (queued) begin
       job = queue.pop_front();
     end else begin
       return;
     end
+    last_hardware = job.hardware;
     start(u);
   endfunction
 
@@ -221,8 +232,9 @@ class rdg_drain_model;
         if (owner) output_revoke_slot = u + 1;
       end
       default: begin
+        // a hardware resync covers its row alone
         row_revoke_slot = u;
-        if (owner) output_revoke_slot = u + 1;
+        if (owner && !job.hardware) output_revoke_slot = u + 1;
       end
     endcase
     if (row_revoke_slot >= 0) begin

@@ -2,9 +2,10 @@
 //
 // Software requests wait in a small FIFO in the order of their DRAIN_REQ writes. A header
 // CRC error marks a resync of its input as pending, unless one is pending or running for
-// it already. We offer the sequencer two candidates: the lowest pending resync and the
-// oldest software request. Both see the events of the current clock, so a request or
-// error that arrives in phase 7 can start in the next slot.
+// it already. We offer the sequencer two candidates: the pending resync that comes next in
+// round-robin order after the input served last, and the oldest software request. Both see
+// the events of the current clock, so a request or error that arrives in phase 7 can start
+// in the next slot.
 
 `include "rdg_assert.svh"
 
@@ -31,25 +32,40 @@ module rdg_drain_queue
   logic [NUM_INPUTS-1:0] pending_q;
   logic [NUM_INPUTS-1:0] raised;
   logic [NUM_INPUTS-1:0] candidates;
-  logic [NUM_INPUTS-1:0] first_onehot;
+  logic [NUM_INPUTS-1:0] pick_onehot;
 
   assign raised = crc_error_i & ~suppress_i;
   assign candidates = pending_q | raised;
 
-  rdg_find_first #(
+  // Round-robin pointer
+  // We keep the input served last and derive the pointer from it, so the increment stays
+  // off the CRC error path. The reset value puts input 0 first.
+  localparam logic [INPUT_W-1:0] LastInput = INPUT_W'(NUM_INPUTS - 1);
+
+  logic [INPUT_W-1:0] served_q;
+  logic [INPUT_W-1:0] pointer;
+
+  assign pointer = (served_q == LastInput) ? '0 : served_q + 1'b1;
+
+  rdg_rr_arb #(
       .N(NUM_INPUTS)
-  ) u_first (
-      .in_i    (candidates),
-      .valid_o (hw_valid_o),
-      .onehot_o(first_onehot),
-      .index_o (hw_row_o)
+  ) u_pick (
+      .req_i        (candidates),
+      .pointer_i    (pointer),
+      .valid_o      (hw_valid_o),
+      .grant_o      (pick_onehot),
+      .grant_index_o(hw_row_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
+      served_q  <= LastInput;
     end else begin
-      pending_q <= candidates & ~(pop_hw_i ? first_onehot : '0);
+      pending_q <= candidates & ~(pop_hw_i ? pick_onehot : '0);
+      if (pop_hw_i) begin
+        served_q <= hw_row_o;
+      end
     end
   end
 

@@ -195,14 +195,19 @@ module rdg_drain_seq
     endcase
   end
 
+  // After a hardware resync a waiting software request goes first, so that CRC errors that
+  // keep coming can never hold back the queue. hardware_q still names the last request.
+  logic hw_first;
+
   assign free = state_q == ST_IDLE || finishing;
-  assign start_hw = tick && free && hw_valid_i;
-  assign start_sw = tick && free && !hw_valid_i && sw_q.valid;
+  assign hw_first = hw_valid_i && !(hardware_q && sw_q.valid);
+  assign start_hw = tick && free && hw_first;
+  assign start_sw = tick && free && !hw_first && sw_q.valid;
   assign start = start_hw || start_sw;
   assign pop_hw_o = start_hw;
   assign pop_sw_o = start_sw;
 
-  // The hardware candidate is always a resync of an existing row
+  // The hardware candidate is always a resync of an existing row, and of the row alone
   drain_op_e                start_op;
   logic        [PORT_W-1:0] start_port;
   logic        [       7:0] start_value;
@@ -211,13 +216,13 @@ module rdg_drain_seq
   logic                     start_cover_column;
 
   always_comb begin
-    if (hw_valid_i) begin
+    if (hw_first) begin
       start_op = DRAIN_RESYNC;
       start_port = PORT_W'(hw_row_i);
       start_value = '0;
       start_kind = KIND_DRAIN;
       start_cover_row = 1'b1;
-      start_cover_column = GROUP_W'(PORT_W'(hw_row_i) >> OUTPUT_W) == group_id_i;
+      start_cover_column = 1'b0;
     end else begin
       start_op = sw_q.op;
       start_port = sw_q.port;

@@ -148,6 +148,7 @@ module tb_rdg_drain;
   int                    m_abort_slot;
   bit                    m_aborted;
   bit                    m_hardware;
+  int                    m_next_input;
   int                    m_second_slot = -1;
   drain_scope_t          m_second_grant;
 
@@ -170,11 +171,12 @@ module tb_rdg_drain;
     return enabled;
   endfunction
 
-  // Judging a request against the settings when it starts
-  task automatic model_start(request_t r);
+  // Judging a request against the settings when it starts. A hardware resync covers its
+  // row only.
+  task automatic model_start(request_t r, bit hardware);
     int column;
     m_run = 1'b1;
-    m_hardware = 1'b0;
+    m_hardware = hardware;
     m_req = r;
     m_row_hit = r.port < NI;
     m_owned = owned_port(r.port);
@@ -210,7 +212,7 @@ module tb_rdg_drain;
         if (m_row_hit || m_owned) begin
           m_kind = KindDrain;
           m_cover_row = m_row_hit;
-          m_cover_column = m_owned;
+          m_cover_column = m_owned && !hardware;
         end
       end
       default: m_kind = KindNoop;
@@ -221,16 +223,16 @@ module tb_rdg_drain;
     m_timeout = cfg_timeout;
     m_apply_slot = -1;
     m_abort_slot = -1;
-    if (m_kind == KindDrain && r.op == 4) begin
-      m_apply_slot = m_s1;
-      if (two_grants()) begin
-        m_second_slot  = m_apply_slot + 1;
-        m_second_grant = scope(1'b0);
-      end
-    end
+    if (m_kind == KindDrain && r.op == 4) m_apply_slot = m_s1;
     if (verbose)
       $display(
-          "slot %0d: start op %0d port %0d value %0d kind %0d", m_s0, r.op, r.port, r.value, m_kind
+          "slot %0d: start op %0d port %0d value %0d kind %0d%s",
+          m_s0,
+          r.op,
+          r.port,
+          r.value,
+          m_kind,
+          hardware ? " (hardware)" : ""
       );
   endtask
 
@@ -400,6 +402,14 @@ module tb_rdg_drain;
       endcase
     end
 
+    // The second grant of a resync is noted in slot A, since the output grant of a disable
+    // that finished in the slot before S0 is still due in S0
+    if (phase_index == 0 && m_run && m_kind == KindDrain && m_req.op == 4 && slot == m_apply_slot &&
+        two_grants()) begin
+      m_second_slot  = m_apply_slot + 1;
+      m_second_grant = scope(1'b0);
+    end
+
     if (phase_index == 0 && m_run && m_kind == KindDrain && m_req.op != 4 &&
         m_apply_slot < 0 && m_abort_slot < 0 && slot >= m_s1) begin
       if (check_passes()) begin
@@ -423,23 +433,23 @@ module tb_rdg_drain;
       m_run = 1'b0;
     end
     m_pending = candidates;
+    // After a hardware resync the oldest request goes first. The oldest request is judged
+    // one clock ahead, so one that arrives in this clock waits for the next slot.
     if (!m_run) begin
-      if (candidates != '0) begin
+      if (candidates != '0 && !(m_hardware && queue_before > 0)) begin
         request_t r;
-        int first;
-        first = 0;
-        while (!candidates[first]) first++;
-        m_pending[first] = 1'b0;
+        int input_index;
+        input_index = m_next_input;
+        while (!candidates[input_index]) input_index = (input_index + 1) % NI;
+        m_pending[input_index] = 1'b0;
+        m_next_input = (input_index + 1) % NI;
         r.op = 4;
-        r.port = first;
+        r.port = input_index;
         r.value = 0;
-        model_start(r);
-        m_hardware = 1'b1;
+        model_start(r, 1'b1);
         n_hw++;
       end else if (queue_before > 0) begin
-        // The oldest request is judged one clock ahead, so one that arrives in this
-        // clock waits for the next slot
-        model_start(m_queue.pop_front());
+        model_start(m_queue.pop_front(), 1'b0);
       end
     end
     if (m_run && m_kind == KindDrain && m_req.op != 4 && m_apply_slot < 0 &&
@@ -501,9 +511,39 @@ module tb_rdg_drain;
     end
   endtask
 
+  // Start order seen on the revokes of the DUT. Every request of the order test covers a
+  // row, so its row revoke in S0 marks its start, and the rows of hw_rows are left to
+  // hardware resyncs.
+  bit            watch_order = 1'b0;
+  logic [NI-1:0] hw_rows;
+  int            hw_since_sw;
+  int            hw_starts;
+  int            sw_starts;
+  int            hw_served          [NI];
+
+  task automatic order_watch();
+    int row;
+    if (!watch_order || phase_index != 0 || !revoke.valid || revoke.scope != SCOPE_INPUT) return;
+    row = int'(revoke.row);
+    if (!hw_rows[row]) begin
+      sw_starts++;
+      hw_since_sw = 0;
+      return;
+    end
+    hw_starts++;
+    hw_served[row]++;
+    hw_since_sw++;
+    if (hw_since_sw > 1 && m_queue.size() > 0) begin
+      fail($sformatf(
+           "resync of input %0d is the second in a row while %0d requests wait", row, m_queue.size()
+           ));
+    end
+  endtask
+
   // Clock loop
   drain_req_t next_req;
   logic [NI-1:0] next_crc;
+  logic [NI-1:0] crc_every_slot;
   bit last_req;
 
   task automatic drive_settings();
@@ -532,7 +572,7 @@ module tb_rdg_drain;
     drive_settings();
     req = next_req;
     next_req = '0;
-    crc_error = (phase_index == 7) ? next_crc : '0;
+    crc_error = (phase_index == 7) ? next_crc | crc_every_slot : '0;
     if (phase_index == 7) next_crc = '0;
     if (phase_index == 1) drive_flags();
     for (int o = 0; o < NO; o++) uc_idle[o] = slot >= idle_from[o];
@@ -540,6 +580,7 @@ module tb_rdg_drain;
     #0.2;
     model_expect();
     compare();
+    order_watch();
     model_step();
     walker_step();
     if (phase_index == 7 && aligned) slot++;
@@ -567,7 +608,8 @@ module tb_rdg_drain;
   task automatic wait_idle();
     int guard;
     guard = 0;
-    while ((m_run || m_queue.size() > 0 || m_pending != '0 || next_crc != '0) && guard < 200000) begin
+    while ((m_run || m_queue.size() > 0 || m_pending != '0 || next_crc != '0 || crc_every_slot != '0) &&
+           guard < 200000) begin
       clock();
       guard++;
     end
@@ -588,10 +630,13 @@ module tb_rdg_drain;
     next_req = '0;
     req = '0;
     next_crc = '0;
+    crc_every_slot = '0;
     crc_error = '0;
     m_queue.delete();
     m_pending = '0;
+    m_next_input = 0;
     m_run = 1'b0;
+    m_hardware = 1'b0;
     m_aborted = 1'b0;
     m_second_slot = -1;
     grants_ready = 0;
@@ -761,6 +806,71 @@ module tb_rdg_drain;
     wait_idle();
   endtask
 
+  // Two inputs raise a CRC error in every slot while software resyncs of other rows wait,
+  // and a third input raises one error partway through.
+  localparam int StormRequests = 6;
+
+  task automatic test_crc_storm();
+    int noisy_a;
+    int noisy_b;
+    int quiet;
+    int rows[StormRequests];
+    int quiet_raised_at;
+    int quiet_served_at;
+    int guard;
+    set_enables(100);
+    cfg_time = 2;
+    cfg_timeout = 20;
+    noisy_a = 3;
+    noisy_b = 9;
+    quiet = NI - 1;
+    rows = '{4, 5, 6, 10, 11, 12};
+    hw_rows = '0;
+    hw_rows[noisy_a] = 1'b1;
+    hw_rows[noisy_b] = 1'b1;
+    hw_rows[quiet] = 1'b1;
+    hw_since_sw = 0;
+    hw_starts = 0;
+    sw_starts = 0;
+    foreach (hw_served[i]) hw_served[i] = 0;
+    watch_order = 1'b1;
+    foreach (rows[k]) write_request(4, rows[k], 0);
+    crc_every_slot[noisy_a] = 1'b1;
+    crc_every_slot[noisy_b] = 1'b1;
+
+    // The quiet input comes in once the pointer stands past the lower noisy input
+    while (hw_served[noisy_a] == 0) clock();
+    raise_crc(quiet);
+    quiet_raised_at = hw_starts;
+    quiet_served_at = -1;
+    guard = 0;
+    while ((sw_starts < StormRequests || hw_served[quiet] == 0) && guard < 400 * SLOT_CYCLES) begin
+      clock();
+      if (quiet_served_at < 0 && hw_served[quiet] > 0) quiet_served_at = hw_starts;
+      guard++;
+    end
+    crc_every_slot = '0;
+    wait_idle();
+    watch_order = 1'b0;
+
+    if (sw_starts != StormRequests) begin
+      fail($sformatf("%0d of %0d software requests started", sw_starts, StormRequests));
+    end
+    if (hw_served[quiet] != 1)
+      fail($sformatf("input %0d resynced %0d times, expected once", quiet, hw_served[quiet]));
+    else if (quiet_served_at - quiet_raised_at > 2) begin
+      fail($sformatf(
+           "input %0d waited for %0d resyncs of other inputs",
+           quiet,
+           quiet_served_at - quiet_raised_at - 1
+           ));
+    end
+    if (hw_served[noisy_a] < 2 || hw_served[noisy_b] < 2) begin
+      fail($sformatf(
+           "noisy inputs resynced %0d and %0d times", hw_served[noisy_a], hw_served[noisy_b]));
+    end
+  endtask
+
   task automatic test_timeout();
     int o;
     set_enables(100);
@@ -904,6 +1014,7 @@ module tb_rdg_drain;
       "noop_direct": test_noop_direct();
       "queue": test_queue();
       "crc": test_crc();
+      "crc_storm": test_crc_storm();
       "timeout": test_timeout();
       "fence": test_fence();
       "reset": test_reset();
@@ -913,6 +1024,7 @@ module tb_rdg_drain;
         test_noop_direct();
         test_queue();
         test_crc();
+        test_crc_storm();
         test_timeout();
         test_fence();
         test_reset();
