@@ -155,7 +155,8 @@ nothing at all is eligible. The class is picked by the multi-layer
 scheduler of the reference paper (crosspoint arbitration, step 3): a class
 behind its minimum bandwidth goes first, then strict classes by priority,
 then weighted classes by a smooth weighted round robin. Its state is updated
-across phases 1 to 4 of the slot, so phase 0 only reads registered flags and
+across phases 1 to 4 of the slot and limited to the weight sums of the
+decision in the clock after, so phase 0 only reads registered flags and
 comparisons. The crosspoint is picked by a smooth
 weighted round robin, which interleaves service in proportion to the weights
 instead of serving one crosspoint its whole weight in a row.

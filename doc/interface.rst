@@ -55,7 +55,10 @@ pulse, and the clock in which it is high is phase 0. It may come every slot
 or every few slots. The first pulse after reset aligns the phase counter
 silently. A later pulse that arrives when the counter is not at phase 0
 counts in ``CNT_SLOT_PHASE``, sets ``IRQ_STATUS.SLOT_PHASE`` and realigns the
-counter. Until the first pulse the instance is unaligned: it ignores the
+counter. In the clock of such a pulse the units still see the old phase, and
+the next clock is phase 1, so the realigned slot has no phase 0. The same
+holds for the first pulse after reset, so the first aligned slot starts at
+phase 1. Until the first pulse the instance is unaligned: it ignores the
 header channels and the exchange, and every valid output stays low.
 
 Slot phases of the ports
@@ -467,7 +470,7 @@ the arbiter keeps two values, in saturating signed arithmetic:
 value range             reset meaning
 ===== ================= ===== ================================================
 M     -1,024 to 1,023   0     service owed to the minimum, in 1/256 of a cell
-V     -4,096 to 4,095   0     value of the weighted round robin
+V     -2,048 to 2,304   0     value of the weighted round robin
 ===== ================= ===== ================================================
 
 A class is behind its minimum when its M is above zero. Among the eligible
@@ -481,12 +484,26 @@ classes of the destination the arbiter picks:
 Each decision changes the values of its destination only. Every eligible
 class adds its m to its M, the decided class subtracts 256, and the result
 saturates at -1,024 and 1,023. When the pick came from step 3, every eligible
-class also adds its w to its V, the decided class subtracts the sum of the
-w of the eligible classes, and the result saturates at -4,096 and 4,095.
-After steps 1 and 2 every V stays as it was. Both updates take the eligible
-classes and the settings of the phase 0 sample, and each value is saturated
-once, after its additions and subtraction. The values of the classes of
-every other destination are unchanged.
+class also adds its w to its V and the decided class subtracts Wc, the sum
+of the w of the eligible classes. The V of every eligible class is then
+limited to the range -Wc to Wc + w, with w its own weight, which keeps V
+within -2,048 to 2,304. After steps 1 and 2 every V stays as it was. Both
+updates take the eligible classes and the settings of the phase 0 sample.
+M is saturated once, after its additions and subtraction, and V is limited
+once, after them. The values of the classes of every other destination are
+unchanged.
+
+The limit on V matters when the eligible set or the weights change. For
+example, weighted class 0 of w = 1 beside six classes of w = 256 drops to
+a V of -1,536 when it is picked. When all of them but class 1 stop being
+eligible, the next step-3 pick brings the V of class 0 to -257, and class 0
+is picked again at the 258th step-3 pick instead of the 897th. The upper
+bound is Wc + w and not Wc because the pick compares V before the class adds
+its w, so V sits w above the value that the crosspoint round robin would
+hold. A bound of Wc would cut the V of classes that are owed service and
+bias the shares (weights 9, 233 and 23 would give the first class about
+2.4% more than its part). With a constant eligible set and constant weights
+the limit leaves the shares as they were.
 
 While the minimums of an output sum to 256 or less, a class that stays
 eligible gets at least m of every 256 decisions of its destination over a
@@ -505,27 +522,50 @@ behind while its weighted share is well above its minimum, and service
 beyond the minimum from steps 2 and 3 delays a later minimum pick of the
 class by at most 1,024 / m decisions.
 
-A commit of new class settings changes no M or V, and the new settings
-apply from the next phase 0 sample, also to a class that changes between
-strict and weighted. A sub-port mode change also keeps them, as it keeps the
-turn pointer and the crosspoint values (in port mode sub-ports 1 to 3 are
-never decided, so their values wait unchanged). A reset sets every M and V
-to zero, and a decision lost to a slot strobe out of phase changes nothing.
+A commit of new class settings applies from the next phase 0 sample, also to
+a class that changes between strict and weighted. It changes no V. The M of
+every class whose minimum or mode changes is set to 0 if it is above 0, in
+every destination of the output, before that sample, so the class is not
+behind at the first pick under the new settings. A class set to minimum 0
+or made strict therefore never goes first through step 1 on service owed
+under its old settings. The M of a class whose settings stay the same is
+kept, and so is an M at or below 0. A sub-port mode change keeps every M and
+V, as it keeps the turn pointer and the crosspoint values (in port mode
+sub-ports 1 to 3 are never decided, so their values wait unchanged). A reset
+sets every M and V to zero.
+
+A decision is sampled in a phase 0 clock and is taken only when the next
+four clocks are phases 1, 2, 3 and 4. A slot strobe out of phase that
+restarts the counter at phase 0 or 1 right after phase 0, 1, 2 or 3 of the
+decision loses it whole: no decision is given, and the turn pointer, M, V
+and the crosspoint values stay as they were. A slot that begins at phase 1
+has no sample and decides nothing. A strobe in phase 4 or later comes after
+the decision of its slot is taken and leaves it as it is.
 
 While ``flush`` of an output is high, its arbiter treats every egress area
 of the output as having credit and sets ``discard`` in its decisions (the
 output is still enabled during a flush). A discarded decision updates the
 turn pointer, M, V and the crosspoint values as any other decision does.
 
-The crosspoint is picked among the
-eligible crosspoints of that destination and class by a smooth weighted
-round robin over ``WRR_WEIGHT`` (1 to 255), kept per output and destination
-in signed values that saturate at plus or minus ``2 * NUM_INPUTS * 255`` (which
-a constant eligible set never reaches):
-every eligible crosspoint adds its weight to its current value, the largest
-current value wins (lowest row on a tie), and the winner subtracts the sum of
-the eligible weights. After a warm-up, the shares of saturated crosspoints over a window follow
-their weights. The current values are shared by the classes of a
+The crosspoint is picked among the eligible crosspoints of that destination
+and class by a smooth weighted round robin over ``WRR_WEIGHT`` (1 to 255),
+with signed current values kept per output and destination (zero after
+reset). Every eligible crosspoint adds its weight to its current value, the
+largest current value wins (lowest row on a tie), and the winner subtracts W,
+the sum of the eligible weights. The current value of every eligible
+crosspoint is then limited to the range -W to W. The others keep their
+values, so no value ever leaves plus or minus ``NUM_INPUTS * 255``. The
+weights are those of the phase 0 sample.
+
+With a constant eligible set and constant weights the limit leaves the
+shares as they were. It stops a crosspoint from waiting on a value left by
+old weights or by a larger eligible set. For
+example, with row 0 at weight 1 among 63 saturated rows at 255, row 0 holds
+about -15,800 after a pick. When the other rows but row 1 become ineligible,
+the first decision brings row 0 to -256 and row 1 to at most 256, and row 0
+is picked again within 386 decisions. After a warm-up, the shares of
+saturated crosspoints over a window follow their weights. The current values
+are shared by the classes of a
 destination, so the weights hold for a crosspoint's service summed over its
 classes. The service of one class of one crosspoint is not bounded: when a
 strict class takes most decisions in a fixed rotation, a lower class's picks

@@ -55,7 +55,8 @@ class rdg_class_sched;
     return number;
   endfunction
 
-  // The step is taken from the values before the update
+  // The step is taken from the values before the update. After a weighted pick V of every
+  // eligible class is clamped to minus the eligible weight sum and the sum plus its own weight.
   function void advance(int cls, bit [NUM_CLASSES-1:0] eligible);
     int weight_sum = 0;
     bit weighted = step_of(eligible) == 3;
@@ -73,6 +74,7 @@ class rdg_class_sched;
       end
       owed[index] = clip(owed_next, -1024, 1023);
       if (weighted) value[index] = clip(value_next, -4096, 4095);
+      if (weighted && eligible[index]) value[index] = clip(value[index], -weight_sum, weight_sum + weight(index));
     end
   endfunction
 endclass
@@ -119,12 +121,19 @@ class rdg_class_model;
     end
   endfunction
 
-  // A COMMIT moves the shadows of its instance to the live copies
+  // A COMMIT moves the shadows of its instance to the live copies, and M of a class whose
+  // mode or minimum changes is cut to at most zero
   function void start_slot(int slot);
     core_slot = slot;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       if (commit_slot[group] < 0 || slot < commit_slot[group]) continue;
       for (int port = group * NUM_OUTPUTS; port < (group + 1) * NUM_OUTPUTS; port++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (shadow_mode[port][cls] == live_mode[port][cls] && shadow_min_bw[port][cls] == live_min_bw[port][cls])
+            continue;
+          for (int dest = 0; dest < NUM_AREAS; dest++)
+            if (sched[port][dest].owed[cls] > 0) sched[port][dest].owed[cls] = 0;
+        end
         live_mode[port] = shadow_mode[port];
         for (int cls = 0; cls < NUM_CLASSES; cls++) live_min_bw[port][cls] = shadow_min_bw[port][cls];
         for (int dest = 0; dest < NUM_AREAS; dest++) begin

@@ -461,7 +461,8 @@ class rdg_ref_model;
     return value;
   endfunction
 
-  // Move the arbiter state past a departure, whether or not we predicted it
+  // Move the arbiter state past a departure, whether or not we predicted it.
+  // Every eligible value is then clamped to the eligible weight sum.
   function void advance_arbiter(int port, int dest, int cls, int row);
     int positions = turn_positions(port);
     int rows[$];
@@ -474,6 +475,11 @@ class rdg_ref_model;
       weight_sum += cfg.weight[port][rows[position]];
     end
     wrr_current[port][dest][row] = saturate(wrr_current[port][dest][row] - weight_sum);
+    foreach (rows[position]) begin
+      longint value = wrr_current[port][dest][rows[position]];
+      if (value > weight_sum) wrr_current[port][dest][rows[position]] = weight_sum;
+      if (value < -weight_sum) wrr_current[port][dest][rows[position]] = -weight_sum;
+    end
     turn[port] = turn[port] % positions;
     for (int step_index = 0; step_index < positions; step_index++) begin
       int position = (turn[port] + step_index) % positions;

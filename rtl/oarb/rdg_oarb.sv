@@ -4,9 +4,9 @@
 // flags with the fences and the egress credit (ignored during a flush), pick a class for every
 // destination from the class state and the destination by its turns, and register the eligible
 // rows of each destination. Phases 1 to 3 run the weighted round robin over the rows of the
-// chosen destination and class while the class state of that destination is worked out, the
-// decision is held during phase 4, and all scheduler state is updated at the end of phase 4,
-// when the queue manager and the egress credit tracker take the decision too.
+// chosen destination and class while the class state of that destination is worked out. A
+// decision whose phases 0 to 4 did not run in five clocks in a row is dropped whole, and
+// otherwise all scheduler state is updated at the end of phase 4, when it is taken elsewhere.
 
 `include "rdg_assert.svh"
 
@@ -105,6 +105,7 @@ module rdg_oarb
       .eligible_i(backlog_q),
       .class_i   (class_q),
       .weighted_i(weighted_q),
+      .strict_i  (class_mode_i),
       .min_bw_i  (class_min_bw_i),
       .update_i  (served),
       .behind_o  (behind),
@@ -136,6 +137,23 @@ module rdg_oarb
 
   // Phase 0 sample
   assign sample = aligned_i & phase_i[PH_DECIDE_START];
+
+  // Phases in a row
+  // A strobe out of phase can restart the counter at phase 0 or at phase 1. Bit k is set when
+  // the last k + 1 clocks were phases 0 to k, so a decision broken anywhere from its sample to
+  // phase 3, or run again from an old sample, never becomes valid.
+  logic [PH_DECISION-2:0] in_order_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_order_q <= '0;
+    end else begin
+      in_order_q[0] <= sample;
+      for (int unsigned step = 1; step < PH_DECISION - 1; step++) begin
+        in_order_q[step] <= in_order_q[step-1] & phase_i[step];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,7 +211,8 @@ module rdg_oarb
     if (!rst_ni) begin
       decision_q <= '0;
     end else begin
-      decision_q.valid <= aligned_i & phase_i[PH_DECISION-1] & winner_valid;
+      decision_q.valid <= aligned_i & phase_i[PH_DECISION-1] & in_order_q[PH_DECISION-2] &
+          winner_valid;
       if (phase_i[PH_DECISION-1]) begin
         decision_q.discard   <= discard_q;
         decision_q.cell_type <= dest_q[MC_DEST] ? CELL_MULTICAST : CELL_UNICAST;
@@ -210,10 +229,11 @@ module rdg_oarb
   `RDG_ASSERT_INIT(a_queue_order, MC_DEST * NUM_CLASSES == UC_QUEUES && PH_DECIDE_START == 0)
   `RDG_ASSERT(a_phase_onehot, aligned_i |-> $onehot(phase_i), clk_i, rst_ni)
   `RDG_ASSERT(a_sample_onehot, $onehot0(dest_q), clk_i, rst_ni)
-  // A slot strobe out of phase restarts the slot at phase 0, so the decision of the broken slot
-  // can show in phase 0. Every unit reads it in phase 4 only, and the state is not updated.
+  // A slot strobe out of phase right after phase 3 shows the decision in phase 0 or 1 instead.
+  // Every unit reads it in phase 4 only, and the state is not updated.
   `RDG_ASSERT(a_decision_phase,
-              decision_o.valid |-> phase_i[PH_DECISION] || phase_i[PH_DECIDE_START], clk_i, rst_ni)
+              decision_o.valid |-> phase_i[PH_DECISION] || phase_i[PH_DECIDE_START] || phase_i[1],
+              clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_decision_known, decision_o, decision_o.valid, clk_i, rst_ni)
   `RDG_ASSERT(a_decision_row, decision_o.valid |-> chosen_rows[decision_o.row], clk_i, rst_ni)
   `RDG_ASSERT(a_winner_when_chosen,

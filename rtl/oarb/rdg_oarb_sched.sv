@@ -3,7 +3,8 @@
 // We keep the owed service M and the weighted value V per destination and class. The pick at
 // phase 0 reads only the behind flags and a registered table of pairwise V comparisons, so the
 // update of the decided destination is spread over the slot: select in phase 1, add in phase 2,
-// compare in phase 3, and write at the end of phase 4 with the rest of the arbiter state.
+// clamp V in phase 3, compare in phase 4, and write at the end of phase 4 with the rest of the
+// arbiter state. A class whose settings change has its M cut to zero at once.
 
 `include "rdg_assert.svh"
 
@@ -18,6 +19,7 @@ module rdg_oarb_sched
     input  logic [  NUM_DESTS-1:0][NUM_CLASSES-1:0] eligible_i,
     input  logic [  NUM_DESTS-1:0][    CLASS_W-1:0] class_i,
     input  logic [  NUM_DESTS-1:0]                  weighted_i,
+    input  logic [NUM_CLASSES-1:0]                  strict_i,
     input  logic [NUM_CLASSES-1:0][   MIN_BW_W-1:0] min_bw_i,
     input  logic                                    update_i,
     output logic [  NUM_DESTS-1:0][NUM_CLASSES-1:0] behind_o,
@@ -54,15 +56,43 @@ module rdg_oarb_sched
   class_value_t [NUM_CLASSES-1:0]                     next_value;
   owed_t        [NUM_CLASSES-1:0]                     owed_s2_q;
   class_value_t [NUM_CLASSES-1:0]                     value_s2_q;
+  logic         [NUM_CLASSES-1:0]                     eligible_s2_q;
+  logic                                               weighted_s2_q;
+  logic         [CLASS_SUM_W-1:0]                     weight_sum_s2_q;
+
+  class_value_t [NUM_CLASSES-1:0]                     clamped_value;
+  class_value_t [NUM_CLASSES-1:0]                     value_s3_q;
 
   logic         [  NUM_PAIRS-1:0]                     next_ahead;
-  logic         [  NUM_PAIRS-1:0]                     ahead_s3_q;
+
+  logic         [NUM_CLASSES-1:0]                     strict_q;
+  logic         [NUM_CLASSES-1:0][      MIN_BW_W-1:0] min_bw_q;
+  logic         [NUM_CLASSES-1:0]                     changed;
+
+  // Settings change
+  // A commit shows as new settings in the phase 0 clock, and the pick of that clock must already
+  // see M at zero, so the changed classes mask the behind flags until the clamp is written.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strict_q <= '1;
+      min_bw_q <= '0;
+    end else begin
+      strict_q <= strict_i;
+      min_bw_q <= min_bw_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      changed[cls] = (strict_i[cls] != strict_q[cls]) || (min_bw_i[cls] != min_bw_q[cls]);
+    end
+  end
 
   // Behind and the comparison table
   always_comb begin
     for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
       for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-        behind_o[dest][cls] = $signed(owed_q[dest][cls]) > 0;
+        behind_o[dest][cls] = $signed(owed_q[dest][cls]) > 0 && !changed[cls];
       end
     end
   end
@@ -155,30 +185,55 @@ module rdg_oarb_sched
 
   always_ff @(posedge clk_i) begin
     if (phase_i[2]) begin
-      owed_s2_q  <= next_owed;
-      value_s2_q <= next_value;
+      owed_s2_q       <= next_owed;
+      value_s2_q      <= next_value;
+      eligible_s2_q   <= eligible_s1_q;
+      weighted_s2_q   <= weighted_s1_q;
+      weight_sum_s2_q <= weight_sum_s1_q;
     end
   end
 
-  // Phase 3: pairwise compares, the lower class winning a tie
+  // Phase 3: clamp V of the eligible classes after a weighted pick
+  // The pick compares V before the class adds its weight, so in steady state V runs up to the
+  // weight sum plus the class's own weight. The upper bound keeps that room, and a bound of the
+  // sum alone would bias the shares.
   always_comb begin
-    int unsigned pair;
-    pair = 0;
-    for (int unsigned a = 0; a < NUM_CLASSES; a++) begin
-      for (int unsigned b = a + 1; b < NUM_CLASSES; b++) begin
-        next_ahead[pair] = $signed(value_s2_q[a]) >= $signed(value_s2_q[b]);
-        pair++;
+    class_value_t floor;
+    class_value_t ceiling;
+    logic         limited;
+    floor = -class_value_t'(weight_sum_s2_q);
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      ceiling = class_value_t'(weight_sum_s2_q) + class_value_t'(weight[cls]);
+      limited = weighted_s2_q & eligible_s2_q[cls];
+      if (limited && $signed(value_s2_q[cls]) > $signed(ceiling)) begin
+        clamped_value[cls] = ceiling;
+      end else if (limited && $signed(value_s2_q[cls]) < $signed(floor)) begin
+        clamped_value[cls] = floor;
+      end else begin
+        clamped_value[cls] = value_s2_q[cls];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (phase_i[3]) begin
-      ahead_s3_q <= next_ahead;
+      value_s3_q <= clamped_value;
     end
   end
 
-  // Write at the end of phase 4
+  // Phase 4: pairwise compares, the lower class winning a tie
+  always_comb begin
+    int unsigned pair;
+    pair = 0;
+    for (int unsigned a = 0; a < NUM_CLASSES; a++) begin
+      for (int unsigned b = a + 1; b < NUM_CLASSES; b++) begin
+        next_ahead[pair] = $signed(value_s3_q[a]) >= $signed(value_s3_q[b]);
+        pair++;
+      end
+    end
+  end
+
+  // Write at the end of phase 4, and the commit clamp of M
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
@@ -188,14 +243,18 @@ module rdg_oarb_sched
         end
       end
       ahead_q <= '1;
-    end else if (phase_i[PH_DECISION] && update_i) begin
+    end else begin
       for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
-        if (dest_i[dest]) begin
-          for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (phase_i[PH_DECISION] && update_i && dest_i[dest]) begin
             owed_q[dest][cls]  <= owed_s2_q[cls];
-            value_q[dest][cls] <= value_s2_q[cls];
+            value_q[dest][cls] <= value_s3_q[cls];
+          end else if (changed[cls] && $signed(owed_q[dest][cls]) > 0) begin
+            owed_q[dest][cls] <= '0;
           end
-          ahead_q[dest] <= ahead_s3_q;
+        end
+        if (phase_i[PH_DECISION] && update_i && dest_i[dest]) begin
+          ahead_q[dest] <= next_ahead;
         end
       end
     end
@@ -206,7 +265,9 @@ module rdg_oarb_sched
   `RDG_ASSERT(a_update_dest, phase_i[PH_DECISION] && update_i |-> $onehot(dest_i), clk_i, rst_ni)
   `RDG_ASSERT(a_update_eligible,
               phase_i[PH_DECISION] && update_i |-> |(eligible_s1_q & decided_s1_q), clk_i, rst_ni)
-  `RDG_ASSERT_KNOWN_IF(a_write_known, {owed_s2_q, value_s2_q, ahead_s3_q},
+  `RDG_ASSERT_KNOWN_IF(a_write_known, {owed_s2_q, value_s3_q, next_ahead},
                        phase_i[PH_DECISION] && update_i, clk_i, rst_ni)
+  // Settings change at the slot boundary, never while a decision is written
+  `RDG_ASSERT(a_change_apart, phase_i[PH_DECISION] && update_i |-> changed == '0, clk_i, rst_ni)
 
 endmodule

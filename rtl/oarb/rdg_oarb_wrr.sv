@@ -3,8 +3,8 @@
 // We keep a value per destination and row. At each decision every eligible row adds its weight
 // to its value, the largest sum wins (the lowest row on a tie), and the winner gives back the sum
 // of the eligible weights. A tree of four-way nodes finds the winner and the weight sum, one
-// level per clock from phase 1, and the values of the served destination are written at the end
-// of phase 4, in time for the next slot.
+// level per clock from phase 1. The values of the served destination are written at the end of
+// phase 4, and in the clock after it every eligible value is clamped to the weight sum.
 
 `include "rdg_assert.svh"
 
@@ -37,6 +37,8 @@ module rdg_oarb_wrr
   logic                        root_valid_q;
   logic       [   INPUT_W-1:0] root_row_q;
   logic       [     SUM_W-1:0] weight_sum_q;
+  wrr_value_t [NUM_INPUTS-1:0] clamped_value;
+  logic                        clamp_q;
 
   // Values of the chosen destination
   always_comb begin
@@ -142,6 +144,34 @@ module rdg_oarb_wrr
     end
   end
 
+  // Clamp
+  // A value left far out by an earlier weight or eligible set would hold its row back or ahead
+  // for thousands of decisions, so every eligible value is pulled into plus or minus the weight
+  // sum of the decision. The clamp runs in its own clock after the write to stay off the update
+  // path. The sample, the eligible rows and the sum still hold then, and no tree level reads the
+  // values in that clock unless a strobe out of phase has already lost the decision of that slot.
+  always_comb begin
+    wrr_value_t bound;
+    bound = wrr_value_t'(weight_sum_q);
+    for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+      if (eligible_i[row] && $signed(current[row]) > $signed(bound)) begin
+        clamped_value[row] = bound;
+      end else if (eligible_i[row] && $signed(current[row]) < -$signed(bound)) begin
+        clamped_value[row] = -bound;
+      end else begin
+        clamped_value[row] = current[row];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clamp_q <= 1'b0;
+    end else begin
+      clamp_q <= phase_i[PH_DECISION] & update_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
@@ -157,6 +187,14 @@ module rdg_oarb_wrr
           end
         end
       end
+    end else if (clamp_q) begin
+      for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
+        if (dest_i[dest]) begin
+          for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+            value_q[dest][row] <= clamped_value[row];
+          end
+        end
+      end
     end
   end
 
@@ -164,5 +202,6 @@ module rdg_oarb_wrr
   `RDG_ASSERT(a_dest_onehot, $onehot0(dest_i), clk_i, rst_ni)
   `RDG_ASSERT(a_update_winner, phase_i[PH_DECISION] && update_i |-> root_valid_q, clk_i, rst_ni)
   `RDG_ASSERT(a_update_dest, phase_i[PH_DECISION] && update_i |-> $onehot(dest_i), clk_i, rst_ni)
+  `RDG_ASSERT(a_clamp_dest, clamp_q |-> $onehot(dest_i) && !phase_i[PH_DECISION], clk_i, rst_ni)
 
 endmodule

@@ -83,6 +83,7 @@ module tb_oarb;
   int           saved_class_value      [  NUM_AREAS] [NUM_CLASSES];
   int unsigned  model_step;
   bit           stale_allowed;
+  bit           decision_pending;
   int unsigned  model_step_of_decision;
   int unsigned  realigns;
 
@@ -101,6 +102,10 @@ module tb_oarb;
   int unsigned  step_count             [          4];
   int unsigned  discard_count;
   int unsigned  owed_ceiling_hits;
+  int unsigned  behind_count           [NUM_CLASSES];
+  bit           watched_row            [ NUM_INPUTS];
+  int unsigned  window_decisions;
+  int           first_watched;
 
   // Clock, phases and watchdog
   initial begin
@@ -209,6 +214,10 @@ module tb_oarb;
         if (cls == chosen) value -= weight_sum;
         if (value > ClassValueMax) value = ClassValueMax;
         if (value < ClassValueMin) value = ClassValueMin;
+        if (eligible[cls] && value > weight_sum + int'(class_min_bw[cls]) + 1) begin
+          value = weight_sum + int'(class_min_bw[cls]) + 1;
+        end
+        if (eligible[cls] && value < -weight_sum) value = -weight_sum;
         model_class_value[dest][cls] = value;
       end
     end
@@ -277,6 +286,11 @@ module tb_oarb;
       end
     end
     model_value[chosen_dest][best_row] -= weight_sum;
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      if (!sample_eligible[chosen_dest][chosen_class][row]) continue;
+      if (model_value[chosen_dest][row] > weight_sum) model_value[chosen_dest][row] = weight_sum;
+      if (model_value[chosen_dest][row] < -weight_sum) model_value[chosen_dest][row] = -weight_sum;
+    end
     for (int row = 0; row < NUM_INPUTS; row++) begin
       if (model_value[chosen_dest][row] >= ValueBound ||
           model_value[chosen_dest][row] <= -ValueBound) begin
@@ -362,6 +376,9 @@ module tb_oarb;
       dest_count[area]++;
       class_count[decision.cls]++;
       step_count[model_step_of_decision]++;
+      if (model_step_of_decision == 1) behind_count[decision.cls]++;
+      window_decisions++;
+      if (first_watched < 0 && watched_row[decision.row]) first_watched = window_decisions;
     end
   endfunction
 
@@ -384,18 +401,26 @@ module tb_oarb;
   endfunction
 
   // Slot engine
-  // A slot strobe out of phase restarts the slot at phase 0. A decision not yet taken at the end
-  // of phase 4 is then lost, so the model goes back to its state before the sample, and a
-  // decision registered in phase 3 may show in the new phase 0, where it must be ignored.
+  // A slot strobe out of phase makes the next clock phase 0 or, as the slot timer of the chip
+  // does, phase 1. A decision whose phases 0 to 4 do not follow in five clocks is lost whole, so
+  // the model goes back to its state before the sample. A slot that starts at phase 1 has no
+  // sample and decides nothing, and a decision registered in phase 3 may show in the next clock,
+  // where it must be ignored.
   always @(posedge clk) begin
     if (rst_n && aligned) begin
       bit realign;
-      realign = phase_index != SLOT_CYCLES - 1 && realign_permille != 0 &&
-          $urandom_range(999) < realign_permille;
-      if (phase_index != 4 && decision.valid !== 1'b0 && !(phase_index == 0 && stale_allowed)) begin
+      bit to_phase_one;
+      realign = realign_permille != 0 && $urandom_range(999) < realign_permille;
+      to_phase_one = $urandom_range(1) == 1;
+      // Settings change at the end of phase 7, so the strobe that skips phase 0 comes earlier
+      if (to_phase_one ? phase_index == 0 || phase_index == SLOT_CYCLES - 1 :
+                         phase_index == SLOT_CYCLES - 1) begin
+        realign = 1'b0;
+      end
+      if (phase_index != 4 && decision.valid !== 1'b0 && !stale_allowed) begin
         fail($sformatf("decision valid in phase %0d", phase_index));
       end
-      if (phase_index == 0) stale_allowed = 1'b0;
+      stale_allowed = 1'b0;
       case (phase_index)
         0: begin
           saved_value = model_value;
@@ -404,18 +429,30 @@ module tb_oarb;
           saved_class_value = model_class_value;
           model_step = 0;
           model_decide();
+          decision_pending = 1'b1;
           model_step_of_decision = model_step;
           for (int area = 0; area < NUM_AREAS; area++) begin
             if (!area_credit[area]) masked_slots++;
           end
         end
         4: begin
+          decision_pending = 1'b0;
           check_decision();
           drive_flags();
         end
         7: begin
           slot_end();
           drive_flags();
+          // A commit cuts M of every changed class to at most zero
+          for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+            if (next_class_mode[cls] == class_mode[cls] &&
+                next_class_min_bw[cls] == class_min_bw[cls]) begin
+              continue;
+            end
+            for (int dest = 0; dest < NUM_AREAS; dest++) begin
+              if (model_owed[dest][cls] > 0) model_owed[dest][cls] = 0;
+            end
+          end
           class_mode   <= next_class_mode;
           class_min_bw <= next_class_min_bw;
           flush        <= next_flush;
@@ -424,16 +461,17 @@ module tb_oarb;
         default: ;
       endcase
       if (realign) begin
-        if (phase_index < 4) begin
+        if (phase_index < 4 && decision_pending) begin
+          decision_pending = 1'b0;
           model_value = saved_value;
           model_turn = saved_turn;
           model_owed = saved_owed;
           model_class_value = saved_class_value;
-          expected_valid = 1'b0;
           stale_allowed = phase_index == 3;
         end
+        expected_valid = 1'b0;
         realigns++;
-        phase_index <= 0;
+        phase_index <= to_phase_one ? 1 : 0;
       end else begin
         phase_index <= (phase_index + 1) % SLOT_CYCLES;
       end
@@ -469,6 +507,7 @@ module tb_oarb;
     aligned <= 1'b0;
     repeat (3) @(posedge clk);
     model_reset();
+    decision_pending = 1'b0;
     // Release with phase 0 in the first clock after reset
     phase_index <= 0;
     aligned <= 1'b1;
@@ -482,8 +521,11 @@ module tb_oarb;
     for (int area = 0; area < NUM_AREAS; area++) dest_count[area] = 0;
     for (int cls = 0; cls < NUM_CLASSES; cls++) class_count[cls] = 0;
     for (int step = 0; step < 4; step++) step_count[step] = 0;
-    busy_slots  = 0;
-    idle_slots  = 0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) behind_count[cls] = 0;
+    window_decisions = 0;
+    first_watched = -1;
+    busy_slots = 0;
+    idle_slots = 0;
     window_open = 1;
   endtask
 
@@ -653,6 +695,82 @@ module tb_oarb;
     open_window();
     wait_slots(10_000);
     check_shares(programmed, selected, 10_000);
+  endtask
+
+  // New weights on saturated rows: the values left by the old weights must not hold the light
+  // rows back once every weight is 1
+  task automatic run_weight_commit();
+    int unsigned programmed[NUM_INPUTS];
+    int unsigned light;
+    int unsigned bound;
+    mode <= MODE_PORT;
+    open_credit();
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      programmed[row] = (row < NUM_INPUTS / 2) ? 1 : MaxWeight;
+      weight[row] <= WEIGHT_W'(programmed[row]);
+      feed[row][queue_of(0, 0)] = FeedSaturate;
+      watched_row[row] = row < NUM_INPUTS / 2;
+    end
+    wait_slots(2000);
+
+    // Commit at a slot boundary
+    @(posedge clk iff phase_index == SLOT_CYCLES - 1);
+    for (int row = 0; row < NUM_INPUTS; row++) weight[row] <= WEIGHT_W'(1);
+    open_window();
+    while (window_decisions < 10_000) @(posedge clk);
+    window_open = 0;
+
+    // The first decision clamps the light rows to minus the weight sum, and they all pass the
+    // heavy rows once each of those has won once more
+    bound = 2 * NUM_INPUTS;
+    light = 0;
+    for (int row = 0; row < NUM_INPUTS / 2; row++) light += served_count[row];
+    $display("weights 1 and %0d set to 1: first light-row pick after %0d decisions, %0d of %0d",
+             MaxWeight, first_watched, light, window_decisions);
+    if (idle_slots != 0) fail("output idle while the rows were saturated");
+    if (first_watched < 0 || first_watched > bound) begin
+      fail($sformatf("first light-row pick after %0d decisions, bound %0d", first_watched, bound));
+    end
+    if (light < 4_900 || light > 5_100) begin
+      fail($sformatf("light rows got %0d of 10,000 decisions, expected 5,000 within 2%%", light));
+    end
+  endtask
+
+  // A row at weight 1 left alone with a heavy row after the others go ineligible
+  task automatic run_shrink();
+    int unsigned bound;
+    int unsigned weight_sum;
+    longint      stop;
+    mode <= MODE_PORT;
+    open_credit();
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      weight[row] <= WEIGHT_W'((row == 0) ? 1 : MaxWeight);
+      feed[row][queue_of(0, 0)] = FeedSaturate;
+      watched_row[row] = row == 0;
+    end
+
+    // Wait for a pick of row 0, which leaves it deep below zero
+    open_window();
+    stop = slot + 4 * NUM_INPUTS * MaxWeight;
+    while (first_watched < 0 && slot < stop) @(posedge clk);
+    if (first_watched < 0) fail("row 0 never picked among the saturated rows");
+    $display("row 0 picked after %0d decisions among %0d rows", first_watched, NUM_INPUTS);
+
+    // Fence every row but 0 and 1 at a slot boundary
+    @(posedge clk iff phase_index == SLOT_CYCLES - 1);
+    for (int row = 2; row < NUM_INPUTS; row++) fence[row] <= 1'b1;
+    open_window();
+    wait_slots(2000);
+
+    // After the first decision row 0 is at -W or above and row 1 at W or below. Row 0 gains 1 a
+    // decision and row 1 loses 1 a win, so row 0 wins within 3W / 2 + 2 decisions.
+    weight_sum = 1 + MaxWeight;
+    bound = 3 * weight_sum / 2 + 2;
+    $display("eligible set cut to rows 0 and 1: row 0 picked after %0d decisions, bound %0d",
+             first_watched, bound);
+    if (first_watched < 0 || first_watched > bound) fail("row 0 waited too long after the cut");
+    if (served_count[0] < 2000 / weight_sum - 2) fail("row 0 below its share after the cut");
+    fence <= '0;
   endtask
 
   task automatic run_random();
@@ -885,6 +1003,41 @@ module tb_oarb;
     class_window("minimums summing to 200 after 350", active, ppm);
   endtask
 
+  // A class held behind its oversubscribed minimum gets minimum 0: it is not behind after the
+  // commit, and its M is cut to zero in the clock the settings change
+  task automatic run_class_minimum_zero();
+    int unsigned minimum[NUM_CLASSES] = '{0, 255, 0, 200, 0, 0, 0, 0};
+    bit          active [NUM_CLASSES] = '{0, 1, 0, 1, 0, 1, 0, 0};
+    int          ppm    [NUM_CLASSES];
+    mode <= MODE_PORT;
+    open_credit();
+    set_classes(8'b0010_0000, minimum);
+    flood_classes(active);
+    owed_ceiling_hits = 0;
+    wait_slots(300);
+    if (owed_ceiling_hits == 0) fail("class 3 never held at the ceiling of M");
+    for (int dest = 0; dest < NUM_AREAS; dest++) begin
+      $display("destination %0d: M of class 3 is %0d before the commit", dest, model_owed[dest][3]);
+    end
+    if (model_owed[0][3] <= 0) fail("class 3 not behind before the commit");
+
+    // Minimum 0 for class 3, then strict for class 1
+    minimum[3] = 0;
+    next_class_min_bw[3] = 8'(minimum[3]);
+    wait_slots(1);
+    open_window();
+    wait_slots(400);
+    $display("class 3 at minimum 0: %0d behind picks, %0d picks", behind_count[3], class_count[3]);
+    if (behind_count[3] != 0) fail("class 3 picked as behind after its minimum went to 0");
+    next_class_mode = 8'b0010_0010;
+    wait_slots(1);
+    open_window();
+    wait_slots(400);
+    $display("class 1 strict: %0d behind picks, %0d picks", behind_count[1], class_count[1]);
+    ppm = '{0, share_ppm(256, 256), 0, 0, 0, 0, 0, 0};
+    check_class_shares("minimum 0 and a strict class after a commit", ppm, 400);
+  endtask
+
   // Random class settings committed in mid-traffic on every destination
   task automatic run_class_commit();
     int unsigned minimum[NUM_CLASSES];
@@ -1017,6 +1170,9 @@ module tb_oarb;
     next_flush = 1'b0;
     discard_count = 0;
     owed_ceiling_hits = 0;
+    for (int row = 0; row < NUM_INPUTS; row++) watched_row[row] = 1'b0;
+    window_decisions = 0;
+    first_watched = -1;
     model_step = 0;
     model_step_of_decision = 0;
     clear_traffic();
@@ -1048,6 +1204,9 @@ module tb_oarb;
       "class_extremes": run_class_extremes();
       "class_oversubscribed": run_class_oversubscribed();
       "class_commit", "class_commit_realign": run_class_commit();
+      "class_minimum_zero": run_class_minimum_zero();
+      "weight_commit": run_weight_commit();
+      "shrink": run_shrink();
       "flush": run_flush();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
