@@ -179,3 +179,112 @@ Second review
        slot of every 1,024.
      - review_egress_loop2, review_egress_loop64 (busy 99.9% with the egress
        limit equal to the egress loop)
+
+Third review
+------------
+
+The drain sequencer and the multi-layer class scheduler were reviewed the
+same way once their rules were in the specification, by reviewers who had
+only the requirements and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 18
+     - Enable grants still waiting when a later drain revokes the same
+       domains go out in the middle of that drain, and the drain's own grant
+       then doubles the credits (enable then mode change, enable then CRC
+       resync, enable then disable).
+     - serious
+     - A revoke holds its domains away from the enable grants until the
+       drain hands over its grant set, or until they stop being live.
+     - icrd_chiptest_group0 (revoke in the middle of a grant set),
+       drain_requests (back-to-back requests)
+   * - 19
+     - A grant of the limit minus the occupancy is negative when the
+       occupancy is above the limit: a limit lowered while cells are queued,
+       or a multicast resize below the addresses that a reinit releases only
+       later.
+     - serious
+     - Credit limits of enabled ports take no direct write. The resize case
+       is not fixed (known issues).
+     - csr_full (limit writes of enabled ports ignored); the resize case is
+       not covered
+   * - 20
+     - Two inputs with frequent header CRC errors take turns in hardware
+       resyncs forever, so no queued request ever starts and the resync of
+       a third input never runs.
+     - serious
+     - After a hardware resync the oldest queued request goes first, and
+       pending hardware resyncs are served in round-robin order.
+     - drain unit tests (see the drain rows of the test list)
+   * - 21
+     - A hardware resync after a CRC error on input p also revokes column p,
+       stalling output p for every input for a drain time.
+     - minor
+     - A hardware resync covers row p only.
+     - drain unit tests
+   * - 22
+     - Cells discarded by a flush, lost at a reinit or read with a double
+       error get no retrieve command, yet their locations are stored again.
+     - minor
+     - The specification states that a store command overwrites the
+       location.
+     - drain_disable_mc, drain_fence (the data-slice model frees such
+       locations)
+   * - 23
+     - The waits could count slots before the first slot strobe, so grants
+       land before any revoke has gone out.
+     - minor
+     - The waits count aligned slots only (as the RTL does), now stated.
+     - icrd_chiptest_group0, drain unit tests
+   * - 24
+     - The stated revoke delivery bound (``REVOKE_REPEATS`` slots) is false
+       when many domains are frozen at once, and the drain-time formula
+       divides by zero at ``REFRESH_PERIOD`` 1.
+     - minor
+     - The bound is the drain-time bound W, valid for a refresh period of 2
+       or more.
+     - credit protocol model (make model)
+   * - 25
+     - A commit of new crosspoint weights keeps the old values, so a light
+       row can wait thousands of decisions and the shares after the commit
+       miss the 2% target; the same when the eligible set shrinks.
+     - serious
+     - Every eligible value is clamped to plus or minus the sum of the
+       eligible weights of its decision.
+     - oarb unit tests
+   * - 26
+     - "The weights hold for a crosspoint's service summed over its classes"
+       is false when rows carry different classes.
+     - minor
+     - The statement is limited to rows eligible in the same decisions.
+     - class_mixed_saturated (rows with the same class mix)
+   * - 27
+     - A strict multicast flood cuts a unicast class's minimum, because
+       minimums hold per destination and the turn rule sets the
+       destination's share first.
+     - minor
+     - The specification states the per-destination minimum and the worst
+       destination share.
+     - class_strict_flood (same-destination flood); the multicast flood is
+       not covered
+   * - 28
+     - A commit that sets a minimum to 0 leaves its class behind, so it
+       still goes first.
+     - minor
+     - At a commit, M of a class whose minimum or mode changed is clamped to
+       at most 0.
+     - oarb unit tests
+   * - 29
+     - A slot strobe out of phase in the middle of the spread update leaves
+       a decision half applied.
+     - minor
+     - The specification states exactly what a realign does to a decision.
+     - oarb_class_commit_realign_full

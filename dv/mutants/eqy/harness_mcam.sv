@@ -10,11 +10,14 @@ module eq_harness
   input  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] fence_i,
   input  logic       [ NUM_INPUTS-1:0][   COUNT_W-1:0] mc_area_i,
   input  dequeue_t   [NUM_OUTPUTS-1:0]                 dequeue_i,
+  input  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_i,
+  input  occ_query_t                                   occ_query_i,
   output mc_alloc_t  [ NUM_INPUTS-1:0]                 mc_alloc_o,
   output violation_t [ NUM_INPUTS-1:0]                 violation_o,
   output logic       [ NUM_INPUTS-1:0]                 fence_release_o,
   output logic       [ NUM_INPUTS-1:0]                 fence_drop_o,
-  output mc_record_t [NUM_OUTPUTS-1:0]                 mc_release_o
+  output mc_record_t [NUM_OUTPUTS-1:0]                 mc_release_o,
+  output logic       [   COUNT_W-1:0]                  mc_occupancy_o
 );
   logic [SLOT_CYCLES-1:0] phase;
   logic aligned;
@@ -27,7 +30,8 @@ module eq_harness
   rdg_mcam u_unit (
     .clk_i(clk_i), .rst_ni(rst_ni), .phase_i(phase), .aligned_i(aligned),
     .arrival_i(arrival_i), .fence_i(fence_i), .mc_area_i(mc_area_i), .dequeue_i(dequeue_i),
-    .mc_alloc_o(mc_alloc_o), .violation_o(violation_o), .fence_release_o(fence_release_o),
-    .fence_drop_o(fence_drop_o), .mc_release_o(mc_release_o)
+    .reinit_i(reinit_i), .occ_query_i(occ_query_i), .mc_alloc_o(mc_alloc_o), .violation_o(violation_o), .fence_release_o(fence_release_o),
+    .fence_drop_o(fence_drop_o), .mc_release_o(mc_release_o),
+    .mc_occupancy_o(mc_occupancy_o)
   );
 endmodule

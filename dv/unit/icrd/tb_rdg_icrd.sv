@@ -1496,6 +1496,29 @@ module tb_rdg_icrd;
         cover_clamp == 0 || cover_held_skip == 0 || cover_revoke_over_grant == 0) begin
       fail("the drain part missed a case");
     end
+
+    // Part 3: aligned from the first clock after a reset, with nothing enabled. The first
+    // phase 3 comes before any phase 7, so no walker register may still ask for a grant.
+    @(negedge clk);
+    rst_n = 1'b0;
+    flow_on = 0;
+    sending = 0;
+    random_mode = 0;
+    input_enable = '0;
+    output_enable = '0;
+    revoke_drive = '0;
+    grant_drive = '0;
+    repeat (3) @(negedge clk);
+    aligned = 1'b1;
+    rst_n = 1'b1;
+    for (int unsigned cycle = 0; cycle < 3 * SLOT_CYCLES; cycle++) begin
+      @(negedge clk);
+      if (records_out.ctrl.kind != CTRL_NONE) begin
+        fail($sformatf("control record %p in clock %0d after a reset with nothing enabled",
+                       records_out.ctrl, cycle));
+      end
+    end
+
     report_result();
     $finish;
   end
