@@ -522,6 +522,13 @@ behind while its weighted share is well above its minimum, and service
 beyond the minimum from steps 2 and 3 delays a later minimum pick of the
 class by at most 1,024 / m decisions.
 
+Minimums hold per destination. A class's minimum is m / 256 of the decisions
+that go to its destination, and the turn rule sets the destination's share
+first. Under a multicast flood, for example, a unicast sub-port gets at
+least 1/2 of the output's decisions in port mode and 1/8 in sub-port mode
+with all four sub-ports loaded (1/5 with only SP0 and multicast loaded), and
+the minimums of its classes apply to that share.
+
 A commit of new class settings applies from the next phase 0 sample, also to
 a class that changes between strict and weighted. It changes no V. The M of
 every class whose minimum or mode changes is set to 0 if it is above 0, in
@@ -564,10 +571,13 @@ example, with row 0 at weight 1 among 63 saturated rows at 255, row 0 holds
 about -15,800 after a pick. When the other rows but row 1 become ineligible,
 the first decision brings row 0 to -256 and row 1 to at most 256, and row 0
 is picked again within 386 decisions. After a warm-up, the shares of
-saturated crosspoints over a window follow their weights. The current values
-are shared by the classes of a
-destination, so the weights hold for a crosspoint's service summed over its
-classes. The service of one class of one crosspoint is not bounded: when a
+saturated crosspoints over a window follow their weights when the crosspoints
+are eligible in the same decisions, that is when they carry the same mix of
+classes. When rows carry different classes, the class layer sets their
+shares: with row X holding only weighted class 5 (m = 64) and row Y only
+strict class 0, both saturated and of equal weight, X gets one decision in
+four and Y three. The current values are shared by the classes of a
+destination. The service of one class of one crosspoint is not bounded: when a
 strict class takes most decisions in a fixed rotation, a lower class's picks
 can keep falling on the same phase of it and pass one row over for as long
 as the pattern lasts.

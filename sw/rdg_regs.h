@@ -50,7 +50,9 @@
  * output o) and MC_AREA(i) read their live values. They change through
  * DRAIN_REQ. Directly, a PORT_EN write only enables the ports whose bits it
  * sets, a SUBPORT_MODE write changes only the bits of disabled outputs, and an
- * MC_AREA(i) write takes effect only while input i is disabled.
+ * MC_AREA(i) write takes effect only while input i is disabled. MC_LIMIT(i)
+ * and UC_LIMIT(o) take a write only while input i or local output o is
+ * disabled.
  */
 
 /* REFRESH_PERIOD, DRAIN_TIME, DRAIN_TIMEOUT */
@@ -169,7 +171,13 @@
 #define RDG_EG_LIMIT_AREA_SHIFT(a)    (8u * (unsigned)(a))
 #define RDG_EG_LIMIT_MC(o)            (0x584u + 8u * (unsigned)(o))
 
-/* Shadowed: written and read at the shadow, live after COMMIT */
+/*
+ * Shadowed: written and read at the shadow, live after COMMIT.
+ * CLASS_MODE bit c set makes class c strict, clear makes it weighted. The
+ * CLASS_MIN_BW byte of class c is its minimum bandwidth in 1/256 of the
+ * destination's decisions (0 for none), and a weighted class takes part in
+ * the weighted step with weight byte + 1.
+ */
 #define RDG_CLASS_MODE(o)             (0x600u + 16u * (unsigned)(o))
 #define RDG_CLASS_MIN_BW_LO(o)        (0x604u + 16u * (unsigned)(o))
 #define RDG_CLASS_MIN_BW_HI(o)        (0x608u + 16u * (unsigned)(o))
