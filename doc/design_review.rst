@@ -223,13 +223,13 @@ only the requirements and the specification.
      - serious
      - After a hardware resync the oldest queued request goes first, and
        pending hardware resyncs are served in round-robin order.
-     - drain unit tests (see the drain rows of the test list)
+     - drain_unit_crc_storm_chiptest, drain_unit_crc_storm_full
    * - 21
      - A hardware resync after a CRC error on input p also revokes column p,
        stalling output p for every input for a drain time.
      - minor
      - A hardware resync covers row p only.
-     - drain unit tests
+     - drain_unit_crc_chiptest, drain_unit_crc_full
    * - 22
      - Cells discarded by a flush, lost at a reinit or read with a double
        error get no retrieve command, yet their locations are stored again.
@@ -243,7 +243,8 @@ only the requirements and the specification.
        land before any revoke has gone out.
      - minor
      - The waits count aligned slots only (as the RTL does), now stated.
-     - icrd_chiptest_group0, drain unit tests
+     - icrd_chiptest_group0 (a reset aligned from its first clock),
+       drain_unit_reset_chiptest
    * - 24
      - The stated revoke delivery bound (``REVOKE_REPEATS`` slots) is false
        when many domains are frozen at once, and the drain-time formula
@@ -257,9 +258,10 @@ only the requirements and the specification.
        row can wait thousands of decisions and the shares after the commit
        miss the 2% target; the same when the eligible set shrinks.
      - serious
-     - Every eligible value is clamped to plus or minus the sum of the
-       eligible weights of its decision.
-     - oarb unit tests
+     - Every eligible value is limited by the sum of the eligible weights
+       of its decision.
+     - oarb_weight_commit_full, oarb_weight_commit_chiptest,
+       oarb_shrink_full
    * - 26
      - "The weights hold for a crosspoint's service summed over its classes"
        is false when rows carry different classes.
@@ -281,10 +283,11 @@ only the requirements and the specification.
      - minor
      - At a commit, M of a class whose minimum or mode changed is clamped to
        at most 0.
-     - oarb unit tests
+     - oarb_class_minimum_zero_full
    * - 29
      - A slot strobe out of phase in the middle of the spread update leaves
        a decision half applied.
      - minor
-     - The specification states exactly what a realign does to a decision.
-     - oarb_class_commit_realign_full
+     - A decision counts only when phases 0 to 4 come in five consecutive
+       clocks; otherwise nothing of it is written.
+     - oarb_class_commit_realign_full, oarb_class_commit_realign_chiptest
