@@ -2,9 +2,9 @@ Known issues
 ============
 
 Every item below is a feature not yet built, a check that fails, a target not
-yet met or a weakness found by a model, a test or by reading the design. Tests
-that fail and stay in the suite are also listed, with their reason, in
-``dv/known_failures.txt``, which the test runner reads.
+yet met or a weakness found by a model, a test, a review or by reading the
+design. Tests that fail and stay in the suite are also listed, with their
+reason, in ``dv/known_failures.txt``, which the test runner reads.
 
 Features not yet built
 ----------------------
@@ -15,31 +15,37 @@ Features not yet built
 
    * - item
      - effect
-   * - Drain sequencer
-     - ``DRAIN_REQ`` is stored and read back, but no drain runs:
-       ``DRAIN_STATUS`` and ``STATUS.DRAIN_BUSY`` read 0, no sub-port mode
-       change, multicast resize or port disable goes through a drain, no
-       flush, no time-out and no abort. A header CRC error starts no resync
-       (test ``chip_err_crc`` fails for this reason). Crosspoints are never
-       reinitialized, so a fenced crosspoint stays fenced until reset and
-       ``CNT_CELLS_LOST`` stays 0. ``SUBPORT_MODE`` and ``MC_AREA`` can only
-       be set before the ports concerned carry traffic.
-   * - Revokes outside reset
-     - Without the drain sequencer nothing revokes a domain after reset.
-       Disabling and re-enabling a port regrants domains that were never
-       revoked, against the rule that a grant only goes to a frozen domain,
-       and cells still queued for a disabled port stay queued.
-   * - Multi-layer class scheduler
-     - The class step is strict priority. ``CLASS_MODE`` and
-       ``CLASS_MIN_BW`` are stored, shadowed and committed, but nothing reads
-       them, so weighted classes have no minimum bandwidth.
-   * - Egress reload on a mode change
-     - The egress credit tracker has no step that reloads the unicast areas
-       after a mode change, since mode changes need the drain sequencer.
-   * - Coverage, formal, make perf, make pnr
-     - Line and branch coverage, the formal proofs, the full-size performance
-       run and the layout flow have no make target yet. The chip-level
-       testbench builds and runs in Verilator, which will measure coverage.
+   * - Coverage, formal, make pnr
+     - Line and branch coverage, the formal proofs and the layout flow
+       (``make pnr``, the equivalence check of a routed netlist, the
+       gate-level test and hold at the fast corner) have no make target yet.
+       The chip-level testbench builds and runs in Verilator, which will
+       measure coverage.
+
+Targets not met
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - target
+     - best figure and cause
+   * - Throughput within 1% of offered load up to 98%
+     - Missed at 95% load (98.8% of the offered load delivered) and at 98%
+       (97.6%), each over a 20,000-slot window after a 3,000-slot warm-up
+       (``make perf``, points ``perf_throughput_95`` and
+       ``perf_throughput_98``; the first attempt, with 5,000-slot windows,
+       gave 96.5% and 95.6%). 50, 80 and 90% meet it. Most of the shortfall
+       is the window: an ideal output-queued switch fed the same cells
+       delivers 99.0% and 97.9%, because the output queues of bursty traffic
+       are still filling, and the chip delivers 99.7% to 99.8% of what that
+       switch does. The chip's own part builds up at the inputs: a sub-port
+       domain holds 32 credits over a 64-slot round trip, the coalescer adds
+       up to 13 or 14 slots under load (one update per egress header), and
+       the third of the bursts that are longer than 32 cells wait for
+       credit. A literal measurement needs some 100,000 slots per point,
+       hours at full size, and was not run.
 
 Design limits found
 -------------------
@@ -50,6 +56,27 @@ Design limits found
 
    * - item
      - detail
+   * - Per-class crosspoint service
+     - The crosspoint values of the weighted round robin are shared by the
+       classes of a destination. When a strict class takes most decisions in
+       a fixed rotation, the picks of a lower class can keep falling on the
+       same phase of it and pass one row over for as long as the pattern
+       lasts: in ``class_strict_flood`` (class 0 strict, classes 1 to 3
+       weighted, four rows of equal weight per port) one row's class-3 queue
+       was not served in 10,000 slots on 11 of the 16 ports, while class 3 as
+       a whole got its share. Keeping the values per class would cost about
+       eight times the round-robin state (some 700,000 flops at full size),
+       so it waits for an architecture decision. No test checks the service
+       of one class of one crosspoint.
+   * - Grant above the limit after a resize
+     - A multicast resize that covers a fenced crosspoint reinitializes it,
+       and the release records of its addresses can go out after the row's
+       grant, which counts them as occupied. If the new area is smaller than
+       those addresses, the grant is clamped at 0 and the late records give
+       the interface more credits than the new area holds, so compliant
+       cells can be dropped as violations. Lowering a credit limit under
+       queued cells, the other way to reach this, is prevented: limits of
+       enabled ports take no write.
    * - Multicast credit share
      - A multicast location's credit leaves in slot u + 2 for a last copy
        departing in slot u, one slot later than unicast, because the release
@@ -59,46 +86,48 @@ Design limits found
    * - Refresh bound
      - At ``REFRESH_PERIOD`` 1,024 and 260 domains, a lost update is healed
        within 266,240 slots (about 4 ms) in the worst case.
-
-   * - Layout, equivalence, hold
-     - ``make pnr`` and the equivalence check of a routed netlist are not
-       built or run, so hold and the fast corner are not timed yet.
-   * - Reads past an array's end
-     - The elaboration check and synthesis warn of possible reads past the
-       end of tables in ``rdg_icrd_input``, ``rdg_icrd_grant`` and
-       ``rdg_csr``. The tables are padded to the index range, but no assertion
-       shows that the index stays in range, and the warnings were not
-       examined further.
-   * - Chip-level gaps
-     - Memory double-bit errors (fence, ``FENCE`` registers) and egress
-       overflow are tested in the unit testbenches only. Exchange SEC-DED
-       errors cannot be reached from the chip's pins and are tested in the
-       exchange's own testbench. Line and branch coverage is not measured.
+   * - Reinit release records
+     - The records of multicast addresses emptied by a reinit use only the
+       exchange lanes of outputs that departed no multicast cell in the
+       previous slot. While every output departs a multicast cell in every
+       slot they wait, and the occupancy lookup counts their addresses as
+       occupied until they go, so the row's next grant is smaller by that
+       many credits, which come back later as records.
    * - Core share under load
      - With several changed domains on one input, one update per slot means
-       a credit can wait up to a dozen slots in the coalescer (seen in
-       ``chip_uc_bursty``). The two-slot share holds for a single changed
-       domain, as the specification states.
+       a credit can wait up to about ten slots in the coalescer under load
+       (seen in ``chip_uc_bursty`` and ``make perf``). The two-slot share
+       holds for a single changed domain, as the specification states.
+   * - Chip-level gaps
+     - Egress overflow is tested in the unit testbenches only. Memory
+       double-bit errors reach the chip's pins in ``drain_fence`` only, with
+       one injection into the link memory, and multicast cells in a fenced
+       crosspoint and the spread release records of a reinit are followed
+       only loosely by the chip-level model. Exchange SEC-DED errors cannot
+       be reached from the chip's pins and are tested in the exchange's own
+       testbench. A strict multicast flood against a unicast class's
+       minimum is not tested at chip level.
 
 Tests that fail
 ---------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - reason
-   * - chip_err_crc
-     - A header CRC error starts no resync, because the drain sequencer is
-       not built (case dv/cases/fail_1.txt).
+No test of the list fails at present.
 
 Mutants that survive
 --------------------
 
-Thirty mutants (deliberate one-line test bugs in copies of the RTL, listed in
-``dv/mutants.tsv``) run in CI. Four survive and are listed in
-``dv/known_failures.txt``. Three (m007, m023, m024) are proven equivalent by
-``make mutant-proofs``. One (m030) is waived as equivalent without a proof:
-the register it changes is loaded in phase 5 together with the valid flag
-that gates its only use in phase 7.
+Thirty-five mutants (deliberate one-line test bugs in copies of the RTL,
+listed in ``dv/mutants.tsv``) run in CI; two earlier rows left the table
+because their lines were rewritten. Four survive and are listed in
+``dv/known_failures.txt``. Two (m007, m023) are proven equivalent by
+``make mutant-proofs``. Two are waived without a proof:
+
+* m030: the register it changes is loaded in phase 5 together with the valid
+  flag that gates its only use in phase 7.
+* m024: the grant walker's register it changes is rewritten at every phase
+  7 before its use in phase 3, so its reset value shows only when slot
+  strobes keep the phase counter from phase 7 after a reset while
+  ``DRAIN_TIME`` is 0 and a port is enabled, which the specified strobe
+  pattern never does. The grant walker was rebuilt for run-time grant sets,
+  and its earlier proof no longer applies. A proof under specified strobes
+  did not finish within 20 minutes, and no test kills the mutant.

@@ -39,6 +39,7 @@ module rdg_oarb_wrr
   logic       [     SUM_W-1:0] weight_sum_q;
   wrr_value_t [NUM_INPUTS-1:0] clamped_value;
   logic                        clamp_q;
+  logic       [NUM_INPUTS-1:0][WideWidth-1:0] raised_q;
 
   // Values of the chosen destination
   always_comb begin
@@ -124,13 +125,22 @@ module rdg_oarb_wrr
   // back their sum, and with a fixed eligible set each value stays within the sum of the weights.
   // Changing sets can push a value further, so the update saturates at the limits of VALUE_W,
   // twice the largest weight sum. That keeps every value bounded whatever the traffic does.
+  // The values of the destination and the eligible weights do not change between phase 0 and
+  // the write at the end of phase 4, so their sum is taken in phase 3 and registered, which
+  // keeps the destination select and the add off the path of the write.
+  always_ff @(posedge clk_i) begin
+    if (phase_i[PH_DECISION-1]) begin
+      for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+        raised_q[row] <= {{2{current[row][VALUE_W-1]}}, current[row]} +
+            (eligible_i[row] ? WideWidth'(weight_i[row]) : '0);
+      end
+    end
+  end
+
   always_comb begin
     logic [WideWidth-1:0] wide;
     for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-      wide = {{2{current[row][VALUE_W-1]}}, current[row]};
-      if (eligible_i[row]) begin
-        wide = wide + WideWidth'(weight_i[row]);
-      end
+      wide = raised_q[row];
       if (root_valid_q && root_row_q == INPUT_W'(row)) begin
         wide = wide - WideWidth'(weight_sum_q);
       end

@@ -3,6 +3,5 @@
 set -euo pipefail
 prove=dv/mutants/eqy/prove.sh
 
-MATCH='*_o' bash $prove m024 harness_grant.sv "rtl/common/rdg_pkg.sv rtl/icrd/rdg_icrd_pkg.sv rtl/common/rdg_find_first.sv rtl/hdr_rx/rdg_slot_timer.sv rtl/icrd/rdg_icrd_grant.sv" '*started_q*' 'u_timer.*' '*phase*' '*aligned*' '*domain_valid_q*' '*since_reset_q*' '*slot_end_seen_q*' '*settled*'
 bash $prove m007 harness_fcx.sv "rtl/common/rdg_pkg.sv rtl/icrd/rdg_icrd_pkg.sv rtl/common/rdg_popcount.sv rtl/common/rdg_secded_enc.sv rtl/common/rdg_secded_dec.sv rtl/hdr_rx/rdg_slot_timer.sv rtl/fcx/rdg_fcx.sv" 'u_timer.*' '*phase*' '*aligned*' '*records_o*' 'records' '*receive*' '*send*'
-MATCH='*_q' bash $prove m023 harness_mcam.sv "rtl/common/rdg_pkg.sv rtl/mcam/rdg_mcam_pkg.sv rtl/common/rdg_find_first.sv rtl/hdr_rx/rdg_slot_timer.sv rtl/mcam/rdg_mcam_row.sv rtl/mcam/rdg_mcam_release.sv rtl/mcam/rdg_mcam_reinit.sv rtl/mcam/rdg_mcam_occupancy.sv rtl/mcam/rdg_mcam.sv" 'u_timer.*' '*phase*' '*aligned*' '*free_valid*' '*multicast*' '*u_row.arrival_i' '*scan_i'
+MATCH='*_q' bash $prove m023 harness_mcam.sv "rtl/common/rdg_pkg.sv rtl/mcam/rdg_mcam_pkg.sv rtl/common/rdg_find_first.sv rtl/common/rdg_popcount.sv rtl/hdr_rx/rdg_slot_timer.sv rtl/mcam/rdg_mcam_row.sv rtl/mcam/rdg_mcam_release.sv rtl/mcam/rdg_mcam_reinit.sv rtl/mcam/rdg_mcam_occupancy.sv rtl/mcam/rdg_mcam.sv" 'u_timer.*' '*phase*' '*aligned*' '*free_valid*' '*multicast*' '*u_row.arrival_i' '*scan_i'
