@@ -33,9 +33,10 @@ NUM_SUBPORTS   4         4           4          sub-ports per port
 SLOT_CYCLES    8         8           8          clocks per cell slot
 BANK_ROWS      4         4           4          input rows per queue bank
 NUM_DOMAINS    260       68          260        flow-control domains per input
-define         (none)    RDG_SIZE_   RDG_SIZE_
-                         CHIPTEST    LAYOUT
 ============== ========= =========== ========== ========================================
+
+The chip-test size is selected by the define ``RDG_SIZE_CHIPTEST``, the
+layout size by ``RDG_SIZE_LAYOUT``, and the full size needs none.
 
 Input port numbers run from 0 to ``NUM_INPUTS - 1``. The inputs whose port
 numbers instance g owns are ``g * NUM_OUTPUTS`` to ``g * NUM_OUTPUTS +
@@ -240,14 +241,14 @@ Retrieve command
 One per local output, valid during phase 3 of slot u + 1 for a departure
 decided in slot u.
 
-========= ============== =====================================================
-field     width          meaning
-========= ============== =====================================================
+========= =============== =====================================================
+field     width           meaning
+========= =============== =====================================================
 valid     1
-type      1              0 unicast, 1 multicast
+type      1               0 unicast, 1 multicast
 row       log2 NUM_INPUTS input row of the crosspoint
-addr      log2 XP_DEPTH  location
-========= ============== =====================================================
+addr      log2 XP_DEPTH   location
+========= =============== =====================================================
 
 The data slices may reuse a location for a new store only after its retrieve
 command. The core never allocates a location freed by the decision of slot u
