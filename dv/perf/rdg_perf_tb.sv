@@ -10,33 +10,7 @@ module rdg_perf_tb;
 
   rdg_chip_if bus (.clk(clk));
 
-  rdg_chip dut (
-    .clk_i(clk),
-    .rst_ni(bus.rst_n),
-    .slot_sync_i(bus.slot_sync),
-    .hdr_valid_i(bus.hdr_valid),
-    .hdr_i(bus.hdr),
-    .egress_field_i(bus.egress_field),
-    .store_cmd_o(bus.store_cmd),
-    .retrieve_cmd_o(bus.retrieve_cmd),
-    .egress_valid_o(bus.egress_valid),
-    .egress_hdr_o(bus.egress_hdr),
-    .paddr_i(bus.paddr),
-    .psel_i(bus.psel),
-    .penable_i(bus.penable),
-    .pwrite_i(bus.pwrite),
-    .pwdata_i(bus.pwdata),
-    .pstrb_i(bus.pstrb),
-    .pprot_i(bus.pprot),
-    .prdata_o(bus.prdata),
-    .pready_o(bus.pready),
-    .pslverr_o(bus.pslverr),
-    .irq_o(bus.irq)
-  );
-
-  apb_ready: assert property (@(posedge clk) disable iff (bus.rst_n !== 1'b1)
-    bus.psel && bus.penable |-> bus.pready)
-    else $error("pready low in an APB access phase");
+  rdg_chip_dut u_chip (.bus(bus));
 
   initial begin
     rdg_perf_test_pkg::rdg_perf_test perf_test;

@@ -10,44 +10,8 @@ module rdg_chip_tb;
 
   rdg_chip_if bus (.clk(clk));
 
-  rdg_chip dut (
-    .clk_i(clk),
-    .rst_ni(bus.rst_n),
-    .slot_sync_i(bus.slot_sync),
-    .hdr_valid_i(bus.hdr_valid),
-    .hdr_i(bus.hdr),
-    .egress_field_i(bus.egress_field),
-    .store_cmd_o(bus.store_cmd),
-    .retrieve_cmd_o(bus.retrieve_cmd),
-    .egress_valid_o(bus.egress_valid),
-    .egress_hdr_o(bus.egress_hdr),
-    .paddr_i(bus.paddr),
-    .psel_i(bus.psel),
-    .penable_i(bus.penable),
-    .pwrite_i(bus.pwrite),
-    .pwdata_i(bus.pwdata),
-    .pstrb_i(bus.pstrb),
-    .pprot_i(bus.pprot),
-    .prdata_o(bus.prdata),
-    .pready_o(bus.pready),
-    .pslverr_o(bus.pslverr),
-    .irq_o(bus.irq)
-  );
+  rdg_chip_dut u_chip (.bus(bus));
 
-  // Pin assertions
-  apb_ready: assert property (@(posedge clk) disable iff (bus.rst_n !== 1'b1)
-    bus.psel && bus.penable |-> bus.pready)
-    else $error("pready low in an APB access phase");
-
-  irq_known: assert property (@(posedge clk) disable iff (bus.rst_n !== 1'b1)
-    !$isunknown(bus.irq))
-    else $error("irq_o unknown");
-
-  retrieve_with_header: assert property (@(posedge clk) disable iff (bus.rst_n !== 1'b1)
-    bus.retrieve_cmd[0].valid |-> bus.egress_valid[0])
-    else $error("retrieve command of port 0 without item valid");
-
-  // Tests of the review cases, the class scheduler and the drain sequencer have their own packages
   initial begin
     rdg_chip_test_pkg::rdg_chip_test chip_test;
     rdg_review_test_pkg::rdg_review_test review_test;
