@@ -543,24 +543,34 @@ package rdg_drain_test_pkg;
       env.sources_on = 0;
     endtask
 
+    // Row at full load onto sub-port 0 of one port
+    function void flood(int row, int busy_port);
+      env.ingress[row].source = SOURCE_PERMUTATION;
+      env.ingress[row].load_ppm = 1000000;
+      env.ingress[row].dest_port = busy_port;
+      env.ingress[row].dest_subport = 0;
+    endfunction
+
+    // Port mode and short delays, the drained port at limit 1 beside a busy port
+    task bring_up_beside_busy(int port, int busy_port, int refresh_period);
+      set_modes("port");
+      set_delays(2, 2);
+      for (int group = 0; group < NUM_GROUPS; group++) plan.refresh_period[group] = refresh_period;
+      plan.uc_limit[port] = 1;
+      plan.uc_limit[busy_port] = 2;
+      bring_up();
+      keep_off(port);
+      keep_off(busy_port);
+    endtask
+
     // Credit model case 3: the grant of a domain at limit 1 is lost while
     // another domain of the input runs at full rate; a refresh turn heals it
     task test_lost_grant();
       int port = 9;
       int row = 2;
       int busy_port = 14;
-      set_modes("port");
-      set_delays(2, 2);
-      for (int group = 0; group < NUM_GROUPS; group++) plan.refresh_period[group] = 4;
-      plan.uc_limit[port] = 1;
-      plan.uc_limit[busy_port] = 2;
-      bring_up();
-      keep_off(port);
-      keep_off(busy_port);
-      env.ingress[row].source = SOURCE_PERMUTATION;
-      env.ingress[row].load_ppm = 1000000;
-      env.ingress[row].dest_port = busy_port;
-      env.ingress[row].dest_subport = 0;
+      bring_up_beside_busy(port, busy_port, 4);
+      flood(row, busy_port);
       env.sources_on = 1;
       env.wait_slots(100);
       env.ingress[row].lose_grant[env.cfg.uc_domain_of(port, 0)] = 1;
@@ -578,18 +588,8 @@ package rdg_drain_test_pkg;
       int port = 3;
       int row = 8;
       int busy_port = 12;
-      set_modes("port");
-      set_delays(2, 2);
-      for (int group = 0; group < NUM_GROUPS; group++) plan.refresh_period[group] = 6;
-      plan.uc_limit[port] = 1;
-      plan.uc_limit[busy_port] = 2;
-      bring_up();
-      keep_off(port);
-      keep_off(busy_port);
-      env.ingress[row].source = SOURCE_PERMUTATION;
-      env.ingress[row].load_ppm = 1000000;
-      env.ingress[row].dest_port = busy_port;
-      env.ingress[row].dest_subport = 0;
+      bring_up_beside_busy(port, busy_port, 6);
+      flood(row, busy_port);
       env.sources_on = 1;
       env.wait_slots(100);
       env.ingress[row].lose_revoke[env.cfg.uc_domain_of(port, 0)] = 1;
@@ -617,10 +617,7 @@ package rdg_drain_test_pkg;
       bring_up();
       keep_off(busy_port);
       set_sources(SOURCE_UNIFORM, 300000, 0, 0);
-      env.ingress[row].source = SOURCE_PERMUTATION;
-      env.ingress[row].load_ppm = 1000000;
-      env.ingress[row].dest_port = busy_port;
-      env.ingress[row].dest_subport = 0;
+      flood(row, busy_port);
       env.sources_on = 1;
       env.wait_slots(200);
       env.ingress[row].lose_revoke[env.cfg.uc_domain_of(busy_port, 0)] = 1;
