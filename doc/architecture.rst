@@ -199,6 +199,37 @@ A revoke freezes a domain and tells the interface to zero its count, and a
 grant of the limit minus the occupancy unfreezes it. This resync needs no
 empty queues, and it restores credits lost to a bad header or a reset.
 
+Drain sequencer
+---------------
+
+``rdg_drain`` runs one request at a time: a sub-port mode change, a
+multicast resize, a port enable or disable, or a resync. Software requests
+wait in a queue of eight, and a header CRC error marks a resync of its input
+as pending. After a hardware resync a queued request goes first, and pending
+resyncs take turns, so a noisy link can hold back neither.
+
+A request revokes its domains (one control record per slot through the
+ingress credit manager), waits ``DRAIN_TIME`` slots so that no cell sent
+under the old credits is still on its way, and then checks at every slot
+start that the queues it covers are empty. It reduces the 40,960 non-empty
+flags to one flag per row and per column in registered stages, so nothing
+walks the flags. A disable flushes its output instead: the arbiter takes one
+cell per slot regardless of egress credit and marks the decision discard, so
+the location is freed with no retrieve command, and the header receiver
+treats the output as disabled for new headers. Two slots after the check
+passes, the new setting goes to its register, the covered crosspoints are
+reinitialized at phase 7, and the ingress credit manager grants each live
+domain its limit minus its occupancy, one domain per slot. A request whose
+check has not passed after ``DRAIN_TIMEOUT`` slots is aborted and its domains
+are granted under the old setting.
+
+The grant of a domain must equal its limit minus the locations that its
+records have not yet returned, so the ingress credit manager looks up the
+occupancy of the crosspoint (or the row's live multicast addresses) in the
+slot of the grant and adds one when the decision of that slot departs from
+the same domain, because that departure's record is absorbed by the still
+frozen domain.
+
 Configuration
 -------------
 
