@@ -78,13 +78,11 @@ module rdg_drain_queue
   logic       [    DRAIN_COUNT_W-1:0] count_q;
   logic                               empty;
   logic                               push;
-  logic                               store;
   logic                               take;
 
   assign empty = count_q == '0;
   assign push  = push_i.valid;
   assign sw_o  = empty ? push_i : entry_q[head_q];
-  assign store = push;
   assign take  = pop_sw_i && !empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -94,14 +92,14 @@ module rdg_drain_queue
       tail_q  <= '0;
       count_q <= '0;
     end else begin
-      if (store) begin
+      if (push) begin
         entry_q[tail_q] <= push_i;
         tail_q          <= tail_q + 1'b1;
       end
       if (take) begin
         head_q <= head_q + 1'b1;
       end
-      count_q <= count_q + DRAIN_COUNT_W'(store) - DRAIN_COUNT_W'(take);
+      count_q <= count_q + DRAIN_COUNT_W'(push) - DRAIN_COUNT_W'(take);
     end
   end
 
