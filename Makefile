@@ -115,12 +115,18 @@ model:
 PERF_LIST ?= dv/perf/perf.list
 PERF_JOBS ?= 4
 PERF_TIMEOUT ?= 2700
+# PERF_WARM and PERF_WINDOW, in slots, replace the list's warm-up and window
+# of every point run, for example for a long run of the throughput points.
+PERF_WARM ?=
+PERF_WINDOW ?=
+PERF_PLUSARGS = $(if $(PERF_WARM),+warm=$(PERF_WARM)) $(if $(PERF_WINDOW),+window=$(PERF_WINDOW))
 
 perf:
 	@status=0; start=$$(date +%s); \
 	$(PYTHON) scripts/run_tests.py --build $(BUILD_DIR)/perf -j $(PERF_JOBS) --known $(KNOWN_FAILURES) \
 	  --timeout $(PERF_TIMEOUT) --log-limit-mb $(LOG_LIMIT_MB) --list $(PERF_LIST) \
-	  $(if $(TESTS),--tests '$(TESTS)') --results $(BUILD_DIR)/perf/results.json || status=1; \
+	  $(if $(TESTS),--tests '$(TESTS)') $(if $(strip $(PERF_PLUSARGS)),--plusargs '$(strip $(PERF_PLUSARGS))') \
+	  --results $(BUILD_DIR)/perf/results.json || status=1; \
 	$(PYTHON) scripts/perf_figures.py --list $(PERF_LIST) --logs $(BUILD_DIR)/perf/test \
 	  $(if $(TESTS),--tests '$(TESTS)') || status=1; \
 	echo "make perf took $$(( $$(date +%s) - start )) s"; \

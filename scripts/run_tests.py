@@ -322,7 +322,15 @@ def build_jobs(settings):
                 picked += [t for t in hits if t not in picked]
             tests = picked
         template = settings.build_cmd if settings.build_only else settings.sim_cmd
+        extra = shlex.split(settings.plusargs)
+        bad = [word for word in extra if not (word.startswith("+") and len(word) > 1)]
+        if bad:
+            job = Job("plusargs", "test", settings.build / "test" / "plusargs.log")
+            job.setup_error = f"{bad[0]!r} is not a plusarg"
+            add(job)
+            tests = []
         for test in tests:
+            test["plusargs"] = extra + test["plusargs"]
             job = Job(test["name"], "test", settings.build / "test" / f"{test['name']}.log")
             job.timeout = test["timeout"] or settings.timeout
             if not template:
@@ -365,6 +373,8 @@ def main():
                         help="stop a run whose log grows past this size")
     parser.add_argument("--build-only", action="store_true",
                         help="only build each test with the build command")
+    parser.add_argument("--plusargs", default="",
+                        help="plusargs given ahead of each listed test's own, so they take precedence")
     parser.add_argument("--results", help="JSON file for the results")
     parser.add_argument("--show-last-line", action="store_true",
                         help="print the last log line of a check that passes")
