@@ -817,6 +817,9 @@ exchange single-bit error          correct; ``CNT_XCH_SINGLE``
 exchange double-bit error          drop the record; ``CNT_XCH_DOUBLE``; IRQ XCH_DOUBLE (fatal)
 slot strobe out of phase           ``CNT_SLOT_PHASE``; IRQ SLOT_PHASE; realign
 drain time-out                     abort; ``CNT_DRAIN_ABORT``; IRQ DRAIN_ABORT
+arbiter context parity error       use zeros and the context's round-robin pointer for that
+                                   decision, write zeros back; ``CNT_CONTEXT_PARITY``; IRQ
+                                   CONTEXT_PARITY
 ================================== ===========================================================
 
 Reset
@@ -884,8 +887,9 @@ offset name                access reset        fields
                                                queued, [16] a hardware resync pending
 0x030  SCRUB_CTRL          RW     1            [0] scrubber enabled
 0x034  ERR_INJECT          RW     0            [0] arm, [1] pointer memory, [2] double,
-                                               [15:8] bank, [23:16] bit; flips bits of the
-                                               bank's next write, clears when done
+                                               [3] arbiter context memory, [15:8] bank (the
+                                               output for [3]), [23:16] bit; flips bits of
+                                               the next write, clears when done
 0x040  IRQ_STATUS          W1C    0            see below
 0x044  IRQ_ENABLE          RW     0            same bits; ``irq_o`` = OR of status and enable
 0x048  IRQ_TEST            WO     0            a write sets the written status bits
@@ -897,7 +901,11 @@ offset name                access reset        fields
 
 Interrupt bits: [0] CRC_ERROR, [1] ECF_ERROR, [2] VIOLATION, [3]
 EGRESS_OVERFLOW, [4] RAM_DOUBLE (fatal), [5] XCH_DOUBLE (fatal), [6]
-SLOT_PHASE, [7] DRAIN_DONE, [8] DRAIN_ABORT.
+SLOT_PHASE, [7] DRAIN_DONE, [8] DRAIN_ABORT, [9] CONTEXT_PARITY.
+
+With ``ERR_INJECT[3]`` set, bit [23:16] of the next context word that the
+arbiter of output [11:8] writes is flipped (bits [1] and [2] are ignored), so
+that word fails its parity check at its next read.
 
 Limit fields reset to 1 (``EG_LIMIT`` reads 0x01010101 and 0x00000001).
 ``VIOLATION_CAPTURE`` of a multicast violation holds output 0 and area 4.
@@ -926,6 +934,7 @@ offset name                counts
 0x13C  CNT_DRAIN_ABORT     drains aborted by the time-out
 0x140  CNT_ARRIVALS        accepted cells
 0x144  CNT_DEPARTURES      departures (retrieve commands)
+0x148  CNT_CONTEXT_PARITY  arbiter context words read with a parity error
 0x200  CNT_CRC_INPUT[i]    per input i, at 0x200 + 4 i, CRC errors
 ====== =================== =====================================================
 
@@ -1032,8 +1041,17 @@ rdg_qm              rdg_oarb             nonempty [o][i][q],     every clock   f
                                          fence [o][i]
 rdg_ecrd            rdg_oarb             area_credit [o][a]      every clock   area has credit, read at
                                                                                phase 0
+rdg_oarb            rdg_qm, rdg_mcam     pick_t [NUM_OUTPUTS]    1             destination and class of
+                                                                               the slot's decision, for
+                                                                               lookups beside the
+                                                                               context read
 rdg_oarb            rdg_qm, rdg_ecrd,    decision_t              4             one decision per output
                     rdg_icrd
+rdg_oarb            rdg_csr              context_parity          one clock     a context word read with
+                                         [NUM_OUTPUTS]                         a parity error
+rdg_csr             rdg_oarb             inject_t                every clock   ``ERR_INJECT`` with [3]
+rdg_drain           rdg_oarb             clear [NUM_OUTPUTS]     0 (slot A)    contexts of the output
+                                                                               become not valid
 rdg_qm              rdg_dsc, rdg_ehb,    dequeue_t               7             the departing cell and its
                     rdg_mcam             [NUM_OUTPUTS]                         address
 rdg_icrd            rdg_fcx              xch_records_t           4             this slot's own records
@@ -1069,6 +1087,9 @@ rdg_drain           rdg_ecrd             reload [NUM_OUTPUTS]    0 (slot A)    u
 rdg_ecrd            rdg_drain            uc_idle [NUM_OUTPUTS]   every clock   every unicast area at its
                                                                                limit
 rdg_qm              rdg_drain            nonempty, fence         every clock   as to rdg_oarb
+rdg_mcam            rdg_drain            records_pending         every clock   release records of a
+                                         [NUM_INPUTS]                          reinit of the row not
+                                                                               yet on the exchange
 rdg_icrd            rdg_qm, rdg_mcam     occ_query_t             0             crosspoint to look up
 rdg_qm              rdg_icrd             occupancy [4]           3             unicast area counts of the
                                                                                crosspoint

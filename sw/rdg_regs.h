@@ -103,6 +103,7 @@
 #define RDG_ERR_INJECT_ARM            0x00000001u
 #define RDG_ERR_INJECT_POINTER_RAM    0x00000002u
 #define RDG_ERR_INJECT_DOUBLE         0x00000004u
+#define RDG_ERR_INJECT_CONTEXT_RAM    0x00000008u
 #define RDG_ERR_INJECT_BANK_SHIFT     8
 #define RDG_ERR_INJECT_BANK_MASK      0x0000FF00u
 #define RDG_ERR_INJECT_BIT_SHIFT      16
@@ -118,7 +119,8 @@
 #define RDG_IRQ_SLOT_PHASE            0x00000040u
 #define RDG_IRQ_DRAIN_DONE            0x00000080u
 #define RDG_IRQ_DRAIN_ABORT           0x00000100u
-#define RDG_IRQ_ALL                   0x000001FFu
+#define RDG_IRQ_CONTEXT_PARITY        0x00000200u
+#define RDG_IRQ_ALL                   0x000003FFu
 
 /* VIOLATION_CAPTURE */
 #define RDG_VIOLATION_VALID           0x80000000u
@@ -159,6 +161,7 @@
 #define RDG_CNT_DRAIN_ABORT           0x13Cu
 #define RDG_CNT_ARRIVALS              0x140u
 #define RDG_CNT_DEPARTURES            0x144u
+#define RDG_CNT_CONTEXT_PARITY        0x148u
 #define RDG_CNT_CRC_INPUT(i)          (0x200u + 4u * (unsigned)(i))
 
 /* Tables */

@@ -168,6 +168,15 @@ package rdg_pkg;
     logic [CLASS_W-1:0]    cls;
   } decision_t;
 
+  // Destination and class of the coming decision, per output, valid during phase 1 of the
+  // decision slot. Lookups that the decided row will select from start from it.
+  typedef struct packed {
+    logic                  valid;
+    cell_type_e            cell_type;
+    logic [SUBPORT_W-1:0]  subport;
+    logic [CLASS_W-1:0]    cls;
+  } pick_t;
+
   // Dequeue result, per output, valid during PH_DEQUEUE of the decision slot
   typedef struct packed {
     logic                  valid;
@@ -276,6 +285,7 @@ package rdg_pkg;
     logic                     arm;
     logic                     pointer_ram;
     logic                     double_error;
+    logic                     context_ram;
     logic [INJECT_BANK_W-1:0] bank;
     logic [INJECT_BIT_W-1:0]  bit_index;
   } inject_t;

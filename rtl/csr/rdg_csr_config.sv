@@ -338,6 +338,7 @@ module rdg_csr_config
           arm: err_inject_q[0],
           pointer_ram: err_inject_q[1],
           double_error: err_inject_q[2],
+          context_ram: err_inject_q[3],
           bank: err_inject_q[15:8],
           bit_index: err_inject_q[23:16]
       };

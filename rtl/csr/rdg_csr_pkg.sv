@@ -45,7 +45,7 @@ package rdg_csr_pkg;
   localparam logic [19:0] DRAIN_TIME_RESET = 20'd1024;
   localparam logic [23:0] DRAIN_TIMEOUT_RESET = 24'h01_0000;
   localparam logic [31:0] DRAIN_REQ_MASK = 32'h00FF_3F07;
-  localparam logic [31:0] ERR_INJECT_MASK = 32'h00FF_FF07;
+  localparam logic [31:0] ERR_INJECT_MASK = 32'h00FF_FF0F;
 
   // Counters in address order
   typedef enum int unsigned {

@@ -31,7 +31,8 @@ module rdg_qm_inject
   logic [ PTR_CODE_W-1:0] ptr_flip;
 
   // One injection per arming: the request is ignored once taken until arm drops
-  assign inject_here = inject_i.arm && !inject_taken_q && 32'(inject_i.bank) == BANK_INDEX;
+  assign inject_here = inject_i.arm && !inject_i.context_ram && !inject_taken_q
+      && 32'(inject_i.bank) == BANK_INDEX;
   assign inject_link = inject_here && !inject_i.pointer_ram && link_wr_en_i;
   assign inject_ptr = inject_here && inject_i.pointer_ram && ptr_wr_en_i;
   assign inject_done_o = inject_done_q;
