@@ -444,9 +444,7 @@ class rdg_drain_model;
       model.mc_fanout[group][row][addr][output_number] = 1'b0;
       if (model.mc_fanout[group][row][addr] == '0) begin
         model.mc_live[group][row]--;
-        // several releases of one slot may go out over the following slots
-        model.mc_records.push_back('{u + 1, row, MC_DOMAIN_BASE + group});
-        model.loose_until[row][MC_DOMAIN_BASE + group] = u + NUM_INPUTS + 8;
+        model.reinit_release(group, row, u);
       end
     end
   endfunction
@@ -507,7 +505,7 @@ class rdg_drain_model;
       model.mc_fanout[group][item.input_port][item.addr][output_number] = 1'b0;
       if (model.mc_fanout[group][item.input_port][item.addr] == '0) begin
         model.mc_live[group][item.input_port]--;
-        model.mc_records.push_back('{core_slot + 1, item.input_port, MC_DOMAIN_BASE + group});
+        model.mc_records.push_back('{model.mc_release_land(core_slot), item.input_port, MC_DOMAIN_BASE + group});
       end
     end else begin
       int xp = model.xp_index(port, item.input_port);

@@ -114,6 +114,11 @@ class rdg_egress_model;
     field_line.push_back(entry);
   endfunction
 
+  // A faulty interface that reports more freed locations than it was sent
+  function void over_report(int area, int extra);
+    freed_total[area] = mod256(freed_total[area] + extra);
+  endfunction
+
   // An area counts as empty only when no item is on its way to it either
   function bit area_inbound(int area);
     foreach (cell_line[position]) if (cell_line[position].area == area) return 1;

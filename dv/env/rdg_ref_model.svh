@@ -123,6 +123,18 @@ class rdg_ref_model;
   record_t mc_records[$];
   share_wait_t share_wait[NUM_INPUTS][NUM_DOMAINS][$];
 
+  // release records of a reinit still to go, and the multicast lanes taken
+  // by the departures of the slot before
+  int reinit_waiting[NUM_GROUPS][NUM_INPUTS];
+  int reinit_first_slot[NUM_GROUPS][NUM_INPUTS];
+  int reinit_next_row[NUM_GROUPS];
+  bit [NUM_OUTPUTS-1:0] mc_lanes_taken[NUM_GROUPS];
+  int reinit_records_sent;
+  int reinit_record_last_slot = -1;
+
+  // crosspoints that a double error may fence in a slot not seen outside
+  bit fence_risk[NUM_XP];
+
   // drain sequencers: flush, fences, egress reload, revokes and grants
   bit flush_on[NUM_PORTS];
   rdg_cell flush_pick[NUM_PORTS];
@@ -252,6 +264,7 @@ class rdg_ref_model;
       end
     end
     mc_records.delete();
+    reset_releases();
     for (int index = 0; index < RING; index++) begin
       arrival_slot[index] = -1;
       arrival_class[index] = 0;
@@ -372,7 +385,8 @@ class rdg_ref_model;
                         port, area, field.total, eg_sent[port][area], eg_reported[port][area]));
       counter[group][CNT_EGRESS_OVERFLOW]++;
       irq[group][IRQ_EGRESS_OVERFLOW] = 1;
-      eg_reported[port][area] = eg_sent[port][area];
+      eg_sent[port][area] = field.total;
+      eg_reported[port][area] = field.total;
       return;
     end
     eg_reported[port][area] = field.total;
@@ -565,6 +579,7 @@ class rdg_ref_model;
         note_violation(group, row, 0, MC_AREA_INDEX);
         return FATE_VIOLATION;
       end
+      mc_fence_filter(group, row, fanout);
     end
     counter[group][CNT_ARRIVALS]++;
     return FATE_ACCEPT;
@@ -647,7 +662,7 @@ class rdg_ref_model;
 
   // Multicast releases whose record has not landed yet
   function int releases_pending(int row, int domain);
-    int count = 0;
+    int count = reinit_waiting[domain - MC_DOMAIN_BASE][row];
     foreach (mc_records[position])
       if (mc_records[position].row == row && mc_records[position].domain == domain) count++;
     return count;
@@ -749,6 +764,8 @@ class rdg_ref_model;
           counter[group][CNT_FENCE_DROP]++;
           fates[group][row] = FATE_DROP;
         end
+        if (fates[group][row] == FATE_ACCEPT) infer_fence(group, row, arrival_cell[ring][row], command, fates[group][row],
+                                                         fanouts[group][row]);
         if (fates[group][row] == FATE_ACCEPT) begin
           check_store(group, row, arrival_cell[ring][row], fanouts[group][row], command);
         end else if (fates[group][row] != FATE_UNKNOWN && command.valid === 1'b1) begin
@@ -773,7 +790,7 @@ class rdg_ref_model;
         mc_fanout[group][item.input_port][item.addr][port % NUM_OUTPUTS] = 1'b0;
         if (mc_fanout[group][item.input_port][item.addr] == '0) begin
           mc_live[group][item.input_port]--;
-          mc_records.push_back('{core_slot + 1, item.input_port, MC_DOMAIN_BASE + group});
+          mc_records.push_back('{mc_release_land(core_slot), item.input_port, MC_DOMAIN_BASE + group});
         end
       end else begin
         int xp = xp_index(port, item.input_port);
@@ -787,6 +804,8 @@ class rdg_ref_model;
 
     for (int port = 0; port < NUM_PORTS; port++)
       if (flush_pick[port] != null) drains[port / NUM_OUTPUTS].apply_discard(port, flush_pick[port], core_slot);
+    reinit_records_out(core_slot);
+    note_mc_lanes(departing);
 
     // Apply arrivals
     for (int row = 0; row < NUM_INPUTS; row++) begin
@@ -1093,7 +1112,7 @@ class rdg_ref_model;
   endfunction
 
   function bit drained();
-    if (cell_by_id.num() != 0 || mc_records.size() != 0) return 0;
+    if (cell_by_id.num() != 0 || mc_records.size() != 0 || reinit_total() != 0) return 0;
     for (int row = 0; row < NUM_INPUTS; row++) begin
       if (!ingress[row].idle()) return 0;
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
@@ -1109,5 +1128,121 @@ class rdg_ref_model;
     int count = 0;
     for (int port = 0; port < NUM_PORTS; port++) count += port_queued[port];
     return count;
+  endfunction
+
+  // Multicast releases
+  // A departure's release record goes on the exchange in the slot after
+  // the departure and lands there.
+  function int mc_release_land(int core_slot);
+    return core_slot + 1;
+  endfunction
+
+  function void reset_releases();
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      reinit_next_row[group] = 0;
+      mc_lanes_taken[group] = '0;
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        reinit_waiting[group][row] = 0;
+        reinit_first_slot[group][row] = 0;
+      end
+    end
+    for (int xp = 0; xp < NUM_XP; xp++) fence_risk[xp] = 0;
+  endfunction
+
+  // An address that a reinit at phase 7 of slot A leaves with no bit is
+  // free from A + 1, and its record waits for a lane from slot A + 2
+  function void reinit_release(int group, int row, int apply_slot);
+    reinit_waiting[group][row]++;
+    reinit_first_slot[group][row] = apply_slot + 2;
+  endfunction
+
+  function int reinit_records_pending(int group, int row);
+    return reinit_waiting[group][row];
+  endfunction
+
+  function int reinit_total();
+    int count = 0;
+    for (int group = 0; group < NUM_GROUPS; group++)
+      for (int row = 0; row < NUM_INPUTS; row++) count += reinit_waiting[group][row];
+    return count;
+  endfunction
+
+  // Lanes of outputs that departed a multicast cell in the slot before are
+  // taken; each free lane carries one waiting record, rows in turn
+  function void reinit_records_out(int core_slot);
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      int lanes = NUM_OUTPUTS - popcount16(16'(mc_lanes_taken[group]));
+      for (int step_index = 0; step_index < NUM_INPUTS && lanes > 0; step_index++) begin
+        int row = (reinit_next_row[group] + step_index) % NUM_INPUTS;
+        while (lanes > 0 && reinit_waiting[group][row] > 0 && reinit_first_slot[group][row] <= core_slot) begin
+          reinit_waiting[group][row]--;
+          lanes--;
+          mc_records.push_back('{core_slot, row, MC_DOMAIN_BASE + group});
+          reinit_records_sent++;
+          reinit_record_last_slot = core_slot;
+          if (reinit_waiting[group][row] == 0) begin
+            reinit_next_row[group] = (row + 1) % NUM_INPUTS;
+            tb_info($sformatf("instance %0d row %0d: the last release record of the reinit goes out in slot %0d, %0d slots after its reinit",
+                              group, row, core_slot, core_slot - reinit_first_slot[group][row] + 2));
+          end
+        end
+      end
+    end
+  endfunction
+
+  function void note_mc_lanes(rdg_cell departing[NUM_PORTS]);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      rdg_cell item = departing[port] != null ? departing[port] : flush_pick[port];
+      mc_lanes_taken[port / NUM_OUTPUTS][port % NUM_OUTPUTS] = item != null && item.multicast;
+    end
+  endfunction
+
+  // Fenced crosspoints leave a multicast fan-out, each counted as a fence drop
+  function void mc_fence_filter(int group, int row, ref logic [NUM_OUTPUTS-1:0] fanout);
+    for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++) begin
+      if (!fanout[output_index] || !fenced[xp_index(group * NUM_OUTPUTS + output_index, row)]) continue;
+      fanout[output_index] = 1'b0;
+      counter[group][CNT_FENCE_DROP]++;
+    end
+    if (fanout == '0) tb_error($sformatf("instance %0d row %0d: every crosspoint of a multicast fan-out is fenced", group, row));
+  endfunction
+
+  // A store command that leaves out a crosspoint at risk of a fence, or is
+  // missing for a unicast cell to one, shows that the fence has come
+  function void infer_fence(int group, int row, rdg_cell item, store_cmd_t command, ref fate_e fate,
+                            ref logic [NUM_OUTPUTS-1:0] fanout);
+    logic [NUM_OUTPUTS-1:0] missing;
+    if (command.valid !== 1'b1) begin
+      int output_index = 0;
+      int xp;
+      if (item.multicast) return;
+      for (int index = 0; index < NUM_OUTPUTS; index++) if (fanout[index]) output_index = index;
+      xp = xp_index(group * NUM_OUTPUTS + output_index, row);
+      if (!fence_risk[xp]) return;
+      note_fence(xp);
+      tb_info($sformatf("instance %0d row %0d: unicast cell dropped at a crosspoint just fenced", group, row));
+      counter[group][CNT_ARRIVALS]--;
+      counter[group][CNT_FENCE_DROP]++;
+      fate = FATE_DROP;
+      return;
+    end
+    if (!item.multicast) return;
+    missing = fanout & ~command.fanout;
+    for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++) begin
+      int xp = xp_index(group * NUM_OUTPUTS + output_index, row);
+      if (!missing[output_index] || !fence_risk[xp]) continue;
+      note_fence(xp);
+      tb_info($sformatf("instance %0d row %0d: output %0d left a multicast fan-out, its crosspoint is fenced", group,
+                        row, output_index));
+      fanout[output_index] = 1'b0;
+      counter[group][CNT_FENCE_DROP]++;
+    end
+  endfunction
+
+  function void note_fence(int xp);
+    fence_risk[xp] = 0;
+    if (fenced[xp]) return;
+    fenced[xp] = 1;
+    fenced_count[xp / NUM_INPUTS]++;
   endfunction
 endclass
