@@ -30,6 +30,11 @@ package rdg_perf_test_pkg;
     longint offered;
     longint ideal_delivered;
 
+    // Multicast permutation: one-bit fan-outs kept queued at every input
+    bit mc_feeding;
+    int mc_group[NUM_INPUTS];
+    logic [BITMAP_W-1:0] mc_bitmap[NUM_INPUTS];
+
     function new(virtual rdg_chip_if vif, longint unsigned seed);
       super.new(vif, seed);
       void'($value$plusargs("warm=%d", warm_slots));
@@ -68,6 +73,7 @@ package rdg_perf_test_pkg;
         "perf_work_conservation": test_work_conservation();
         "perf_latency": test_latency();
         "perf_shares": test_weighted_shares();
+        "perf_mc_permutation": test_mc_work_conservation();
         default: $fatal(1, "unknown test %s", name);
       endcase
       finish();
@@ -118,6 +124,10 @@ package rdg_perf_test_pkg;
       forever begin
         env.wait_slots(1);
         if (bursting) generate_slot(env.slot);
+        if (mc_feeding)
+          for (int row = 0; row < NUM_INPUTS; row++)
+            if (env.ingress[row].queued < 4)
+              env.ingress[row].enqueue(env.ingress[row].make_multicast(mc_group[row], mc_bitmap[row], 1));
         ideal_slot(env.slot);
       end
     endtask
@@ -205,6 +215,44 @@ package rdg_perf_test_pkg;
         end
       figure($sformatf("round trip %0d, credit limit %0d: least busy output %0d in %.3f%% of %0d slots after warm-up (target 99.5%%)",
                        round_trip, plan.uc_limit[env.ingress[0].dest_port], worst_port, 100.0 * worst / window, window));
+    endtask
+
+    // Work conservation of multicast: each input sends one-bit fan-outs to
+    // its own output, with the multicast limit and area equal to the round
+    // trip, outputs in both modes
+    task test_mc_work_conservation();
+      int window;
+      int worst = 1 << 30;
+      int worst_port = -1;
+      set_modes("random");
+      set_delays(round_trip, round_trip);
+      set_permutation();
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        int port = env.ingress[row].dest_port;
+        int group = port / NUM_OUTPUTS;
+        if (round_trip > MC_AREA_MAX) $fatal(1, "round trip %0d above the largest multicast area", round_trip);
+        plan.mc_area[group][row] = round_trip;
+        plan.mc_limit[group][row] = round_trip;
+        for (int area = 0; area < NUM_AREAS; area++) plan.eg_limit[port][area] = 255;
+        mc_group[row] = group;
+        mc_bitmap[row] = '0;
+        mc_bitmap[row][port % NUM_OUTPUTS] = 1'b1;
+      end
+      busy_target_ppm = 995000;
+      bring_up();
+      mc_feeding = 1;
+      env.model.busy_start = env.slot + 100;
+      env.model.busy_end = env.slot + window_slots + 100;
+      env.wait_slots(window_slots + 102);
+      mc_feeding = 0;
+      window = env.model.busy_end - env.model.busy_start;
+      for (int port = 0; port < NUM_PORTS; port++)
+        if (env.model.busy_slots[port] < worst) begin
+          worst = env.model.busy_slots[port];
+          worst_port = port;
+        end
+      figure($sformatf("multicast permutation, round trip %0d, multicast limit and area %0d: least busy output %0d in %.3f%% of %0d slots after warm-up (target 99.5%%)",
+                       round_trip, round_trip, worst_port, 100.0 * worst / window, window));
     endtask
 
     // Latency at an empty crosspoint with credit, round trip 2
