@@ -99,19 +99,35 @@ Design limits found
        (seen in ``chip_uc_bursty`` and ``make perf``). The two-slot share
        holds for a single changed domain, as the specification states.
    * - Chip-level gaps
-     - Egress overflow is tested in the unit testbenches only. Memory
-       double-bit errors reach the chip's pins in ``drain_fence`` only, with
-       one injection into the link memory, and multicast cells in a fenced
-       crosspoint and the spread release records of a reinit are followed
-       only loosely by the chip-level model. Exchange SEC-DED errors cannot
-       be reached from the chip's pins and are tested in the exchange's own
-       testbench. A strict multicast flood against a unicast class's
-       minimum is not tested at chip level.
+     - Exchange SEC-DED errors cannot be reached from the chip's pins and
+       are tested in the exchange's own testbench. A strict multicast flood
+       against a unicast class's minimum is not tested at chip level. Double
+       errors in the pointer memory reach the chip's pins only through the
+       scrubber's rows in ``chip_err_ram_single`` (single errors). The
+       chip-level model learns the slot of a fence from the store commands
+       or from ``FENCE``, so the scheduling of a fenced crosspoint's output
+       is not checked from the injection to the end of the test.
 
 Tests that fail
 ---------------
 
-No test of the list fails at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - reason
+   * - ``mc_perm_rtt2``, ``mc_perm_rtt16``
+     - A multicast location's credit leaves one slot after a unicast one
+       (see Multicast credit share above), so with the multicast limit equal
+       to the round trip an output is busy in 66.6% of the slots at a round
+       trip of 2 and in 94.0% at 16 (target 99.5%). ``make perf`` point
+       ``perf_mc_perm`` measures the same load at full size and was not run.
+   * - ``mc_resize_fence``
+     - The row's grant after a resize over a fenced multicast crosspoint goes
+       out while 15 release records of the reinit wait for lanes, and is
+       clamped at 0. The late records then give the interface more credits
+       than the new area of 4 (see Grant above the limit after a resize).
 
 Mutants that survive
 --------------------

@@ -43,7 +43,8 @@ package rdg_mc_test_pkg;
         "mc_perm_rtt16": test_permutation_mc(MC_AREA_MAX);
         "mc_resize_fence": test_resize_fence();
         "mc_fence_resync": test_fence_resync();
-        "mc_err_free_list": test_free_list();
+        "mc_err_free_list": test_unicast_double(0);
+        "mc_err_pointer": test_unicast_double(1);
         "mc_err_egress_overflow": test_egress_overflow();
         default: $fatal(1, "unknown test %s", name);
       endcase
@@ -308,12 +309,13 @@ package rdg_mc_test_pkg;
       expect_no_violation();
     endtask
 
-    // A double error written by a free-list push: the scrubber is off and
-    // the bank's only traffic is one row's unicast cells, held while the
-    // injection is armed, so the first write after it is the push of the
-    // first departure. The pop that later reaches the word fences the
-    // crosspoint.
-    task test_free_list();
+    // A double error written by the first departure after the injection is
+    // armed: the scrubber is off and the bank's only traffic is one row's
+    // unicast cells, held while it is armed. In the link memory that write
+    // is the departure's free-list push, and the pop that later reaches the
+    // word fences the crosspoint. In the pointer memory it is the new head,
+    // and the next dequeue fences it.
+    task test_unicast_double(bit pointer_memory);
       int group = 3;
       int row = 5;
       int output_number = 0;
@@ -339,13 +341,14 @@ package rdg_mc_test_pkg;
       env.model.fence_risk[env.model.xp_index(port, row)] = 1;
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[row][port * NUM_SUBPORTS + subport] = 1 << 30;
       request[0] = 1'b1;
+      request[1] = pointer_memory;
       request[2] = 1'b1;
       request[15:8] = 8'((row / BANK_ROWS) * NUM_OUTPUTS + output_number);
       request[23:16] = 8'd1;
       env.apb.write(group, REG_ERR_INJECT, request);
       env.cfg.drain_ppm[port][0] = 1000000;
       env.ingress[row].enqueue_unicast(port, 0, 2, 3 * XP_DEPTH);
-      wait_fence(group, row, output_number, 0);
+      wait_fence(group, row, output_number, pointer_memory);
       env.wait_slots(50);
 
       lost_before = env.model.counter[group][CNT_CELLS_LOST];
