@@ -230,6 +230,17 @@ slot of the grant and adds one when the decision of that slot departs from
 the same domain, because that departure's record is absorbed by the still
 frozen domain.
 
+A reinit can release many multicast addresses of a row at once, and their
+records trickle out on spare exchange lanes. If one of them left after the
+row's grant, the interface would get a credit that the grant had already
+counted, which breaks the limit after a resize to a smaller area. So the
+multicast address manager tells the sequencer which rows still have reinit
+records to send, and the sequencer holds the row's grant set until they are
+gone. Spare lanes can all be busy under a multicast load, so every row with
+records to send also uses its own immediate-release bit whenever no header
+needs it. A drained input sends nothing, so its records leave at one per
+slot at least, and the hold is bounded by the number of addresses released.
+
 Configuration
 -------------
 

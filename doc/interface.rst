@@ -284,7 +284,9 @@ local output)                                     was released through output o'
                                                   departure in the previous slot
 immediate        one bit per input row, in        a good multicast header of this
                  chunks of 16 bits                row with an empty filtered fan-out
-                                                  arrived in the previous slot
+                                                  arrived in the previous slot, or
+                                                  else one release of the row by a
+                                                  reinit
 ctrl (one)       kind (none, revoke, grant),      revoke or grant of the sender's
                  scope (domain, output, input),   domains of one input row
                  mc, row, output, sub-port,
@@ -703,6 +705,32 @@ that a reference model can follow them.
    ``IRQ_STATUS.DRAIN_DONE`` is set, and the next request can start in the
    following slot.
 
+Reinit release records hold the grants of the row. Those of row p that go on
+the exchange after the row's grant would give the interface credits for
+addresses that the grant already counted as free, more than a smaller new
+area holds. The grant set of row p is therefore held when, at the end of the
+slot before it is due (A - 1, or the slot before an abort), a release record
+of a reinit of row p is still to go on the exchange, or the request applies
+and a crosspoint of row p is fenced. A held set is handed over at phase 0 of
+the first slot G from A + 2 (after a fenced crosspoint) or from the due slot
+plus 1 (otherwise) that follows a slot at whose end no record of row p is
+pending. The grants of the row follow from slot G + 1 and the output's set,
+for a request that covers both, in slot G + 1. A disable that applies is
+never held, because nothing is live after it.
+
+A row's reinit records go on the exchange lanes of outputs that departed no
+multicast cell in the previous slot, and in every slot in which the row's
+immediate record carries no immediate release, one goes on it. An input that
+sends nothing, as one being drained, therefore loses at least one record per
+slot from slot A + 2 on. With N records of row p pending at the end of slot
+A + 1 (N is at most the old ``MC_AREA[p]`` plus the records left from earlier
+reinits), the held set is handed over in slot A + N + 2 at the latest, and
+after an abort in slot X the same holds with X in place of A. For
+example, a resize of a row whose fenced crosspoint holds 10 multicast cells
+grants the row from slot A + 13 at the latest, and from slot A + 3 when no
+cell was there. A record counts as pending from the reinit until the end of
+the slot before the one in which it goes on the exchange.
+
 A drain whose check has not passed in slots S1 to S1 + ``DRAIN_TIMEOUT`` - 1
 is aborted in slot S1 + ``DRAIN_TIMEOUT`` (in S1 when ``DRAIN_TIMEOUT`` is 0): the flush ends, the old setting stays, no crosspoint
 is reinitialized, and from the next slot every affected live domain is
@@ -1033,6 +1061,9 @@ rdg_hdr_rx          rdg_qm               arrival_t [NUM_INPUTS]  7             c
 rdg_hdr_rx          rdg_ecrd             egress_report_t         7             good egress fields of
                                          [NUM_OUTPUTS]                         the local outputs
 rdg_hdr_rx          rdg_icrd, rdg_mcam   immediate [NUM_INPUTS]  7             empty multicast fan-out
+rdg_mcam            rdg_icrd             immediate [NUM_INPUTS]  7             fenced fan-outs and reinit
+                                                                               records, ORed with the
+                                                                               header receiver's
 rdg_mcam            rdg_qm               mc_alloc_t              7             multicast address of the
                                          [NUM_INPUTS]                          row's arrival
 rdg_qm              rdg_dsc              store_cmd_t             0 (slot t+1)  accepted cells
