@@ -3,7 +3,8 @@
 // One request runs at a time. It starts at phase 0 of the slot after it was picked
 // (S0), sends its revokes in S0 and S0 + 1, waits DRAIN_TIME slots, checks its covered
 // queues every slot from S1 until they are clear, applies two slots after the first good
-// check and then waits until the ingress credit manager has sent every grant. States
+// check and then waits until the ingress credit manager has sent every grant. The row's
+// grant set waits while reinit release records of the row are still to go out. States
 // change only at the end of phase 7, and every record to another unit comes from a
 // register that is loaded at the edge before its phase.
 
@@ -38,6 +39,7 @@ module rdg_drain_seq
     input  logic                                                          pass_i,
     input  logic         [               NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] fence_i,
     input  logic                                                          grant_busy_i,
+    input  logic         [                NUM_INPUTS-1:0]                 records_pending_i,
     output drain_scope_t                                                  revoke_o,
     output drain_scope_t                                                  grant_o,
     output drain_req_t                                                    apply_o,
@@ -51,6 +53,13 @@ module rdg_drain_seq
 );
 
   localparam int unsigned TimeW = rdg_icrd_pkg::DRAIN_TIME_W;
+
+  function automatic logic [NUM_OUTPUTS-1:0] fence_column(
+      input logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] fence, input logic [INPUT_W-1:0] row);
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      fence_column[o] = fence[o][row];
+    end
+  endfunction
 
   logic tick;
   assign tick = aligned_i && phase_i[SLOT_CYCLES-1];
@@ -185,12 +194,15 @@ module rdg_drain_seq
   logic start_sw;
   logic start;
 
+  logic row_hold_q;
+
   always_comb begin
     unique case (state_q)
       ST_FINISH: finishing = 1'b1;
-      ST_APPLY:  finishing = (!second_grant_q || op_q == DRAIN_ENABLE) && !grant_busy_i;
-      ST_ABORT:  finishing = !second_grant_q && !grant_busy_i;
-      ST_GRANT:  finishing = !grant_busy_i;
+      ST_APPLY:  finishing = (!second_grant_q || op_q == DRAIN_ENABLE) && !grant_busy_i &&
+          !row_hold_q;
+      ST_ABORT:  finishing = !second_grant_q && !grant_busy_i && !row_hold_q;
+      ST_GRANT:  finishing = !grant_busy_i && !row_hold_q && !second_grant_q;
       default:   finishing = 1'b0;
     endcase
   end
@@ -335,6 +347,47 @@ module rdg_drain_seq
 
   assign apply_setting = tick && state_q == ST_HOLD;
 
+  // Row grant hold
+  // Reinit release records of the row that go out after its grant would give the interface
+  // credits for addresses that the grant already counted free, above a smaller new area.
+  // So the row's set waits until no record of the row is pending. The reinit of slot A
+  // shows in records_pending_i only from phase 4 of slot A + 1, so when it covers a fenced
+  // crosspoint of the row, the first look is at the end of slot A + 1. A disable that
+  // applies leaves nothing live and never waits.
+  logic row_fenced;
+  logic grant_due;
+  logic row_hold;
+  logic row_release;
+  logic row_grant;
+  logic row_floor_q;
+
+  assign row_fenced = |fence_column(fence_i, row_q);
+  assign grant_due = enter_apply || enter_abort;
+  assign row_hold = grant_due && cover_row_q && !(enter_apply && op_q == DRAIN_ENABLE) &&
+      (records_pending_i[row_q] || (enter_apply && row_fenced));
+  assign row_release = tick && row_hold_q && !row_floor_q && !records_pending_i[row_q];
+  assign row_grant = (grant_due && cover_row_q && !row_hold) || row_release;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_hold_q  <= 1'b0;
+      row_floor_q <= 1'b0;
+    end else if (tick) begin
+      if (start) begin
+        row_hold_q  <= 1'b0;
+        row_floor_q <= 1'b0;
+      end else if (row_hold) begin
+        row_hold_q  <= 1'b1;
+        row_floor_q <= enter_apply && row_fenced;
+      end else begin
+        row_floor_q <= 1'b0;
+        if (row_release) begin
+          row_hold_q <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       apply_q        <= '0;
@@ -348,11 +401,11 @@ module rdg_drain_seq
       apply_q.op <= apply_setting ? op_q : sw_q.op;
       apply_q.port <= apply_setting ? port_q : sw_q.port;
       apply_q.value <= apply_setting ? value_q : sw_q.value;
-      grant_q.valid <= enter_apply || enter_abort || second_grant_q;
-      grant_q.scope <= ((enter_apply || enter_abort) && cover_row_q) ? SCOPE_INPUT : SCOPE_OUTPUT;
+      grant_q.valid <= (grant_due && !row_hold) || row_release || second_grant_q;
+      grant_q.scope <= row_grant ? SCOPE_INPUT : SCOPE_OUTPUT;
       grant_q.row <= row_q;
       grant_q.output_index <= column_q;
-      second_grant_q <= (enter_apply || enter_abort) && cover_row_q && cover_column_q;
+      second_grant_q <= row_grant && cover_column_q;
       reload_q <= '0;
       if (apply_setting && op_q == DRAIN_MODE) begin
         reload_q[column_q] <= 1'b1;
@@ -472,7 +525,9 @@ module rdg_drain_seq
   `RDG_ASSERT(a_reinit_in_phase7, |reinit_o |-> phase_i[SLOT_CYCLES-1], clk_i, rst_ni)
   `RDG_ASSERT(a_one_flush, $onehot0(flush_o), clk_i, rst_ni)
   `RDG_ASSERT(a_flush_steady, !phase_i[0] |-> $stable(flush_o), clk_i, rst_ni)
-  `RDG_ASSERT(a_one_grant_per_slot, !(second_grant_q && tick && (enter_apply || enter_abort)),
+  `RDG_ASSERT(a_one_grant_per_slot, !(second_grant_q && tick && (grant_due || row_release)),
+              clk_i, rst_ni)
+  `RDG_ASSERT(a_hold_after_grant_due, row_hold_q |-> state_q inside {ST_APPLY, ST_ABORT, ST_GRANT},
               clk_i, rst_ni)
   `RDG_ASSERT(a_start_when_free, start |-> free, clk_i, rst_ni)
   `RDG_ASSERT(a_done_when_busy, done_o |-> busy_o, clk_i, rst_ni)

@@ -9,7 +9,9 @@
 // it can be allocated again from that slot on. A reinit of crosspoint (i, o) at phase 7
 // refuses that phase's copy to it, as a fence does, and clears bit o of every address of
 // row i at the end of phase 3 of the next slot, after the departures' release lookups, so
-// an address is released either by a departure or by the reinit, never by both.
+// an address is released either by a departure or by the reinit, never by both. The
+// reinit's records leave on free lanes and on the row's free immediate bit, and
+// records_pending_o tells the drain sequencer which rows still have some to send.
 
 `include "rdg_assert.svh"
 
@@ -27,9 +29,12 @@ module rdg_mcam
     input  dequeue_t   [NUM_OUTPUTS-1:0]                 dequeue_i,
     input  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_i,
     input  occ_query_t                                   occ_query_i,
+    input  logic       [ NUM_INPUTS-1:0]                 immediate_i,
     output mc_alloc_t  [ NUM_INPUTS-1:0]                 mc_alloc_o,
     output violation_t [ NUM_INPUTS-1:0]                 violation_o,
     output logic       [ NUM_INPUTS-1:0]                 fence_release_o,
+    output logic       [ NUM_INPUTS-1:0]                 reinit_release_o,
+    output logic       [ NUM_INPUTS-1:0]                 records_pending_o,
     output logic       [ NUM_INPUTS-1:0]                 fence_drop_o,
     output mc_record_t [NUM_OUTPUTS-1:0]                 mc_release_o,
     output logic       [    COUNT_W-1:0]                 mc_occupancy_o
@@ -228,9 +233,14 @@ module rdg_mcam
   logic       [    INPUT_W-1:0]              sent_row;
   logic       [     OUTPUT_W:0]              sent_count;
 
+  logic       [ NUM_INPUTS-1:0]              immediate_busy;
+  logic       [ NUM_INPUTS-1:0]              reinit_immediate;
+
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_lane
     assign lane_busy[o] = departure_q[o].valid;
   end
+
+  assign immediate_busy = immediate_i | all_fenced | ~{NUM_INPUTS{arrival_phase}};
 
   rdg_mcam_reinit u_reinit (
       .clk_i       (clk_i),
@@ -238,12 +248,29 @@ module rdg_mcam
       .phase_i     (phase_i),
       .released_i  (released),
       .lane_busy_i (lane_busy),
+      .immediate_busy_i(immediate_busy),
+      .immediate_o (reinit_immediate),
       .record_o    (reinit_record),
       .pending_o   (pending),
       .sent_valid_o(sent_valid),
       .sent_row_o  (sent_row),
       .sent_count_o(sent_count)
   );
+
+  assign reinit_release_o = reinit_immediate;
+
+  // Rows with reinit records still to send, from the reinit's phase 7 on
+  logic [NUM_INPUTS-1:0] reinit_row_q;
+
+  always_comb begin
+    for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+      reinit_row_q[row] = 1'b0;
+      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+        reinit_row_q[row] = reinit_row_q[row] | reinit_q[o][row];
+      end
+      records_pending_o[row] = reinit_row_q[row] || released[row] != '0 || pending[row] != '0;
+    end
+  end
 
   // Releases
   rdg_mcam_release u_release (

@@ -6,7 +6,10 @@
 // (such a lane cannot carry a departure's record), up to its count. The records join the
 // departure records at phase 3 and are valid during phase 4, and the count drops then. A
 // lane's rank counts only the free lanes below it, not the records taken, so no lane waits
-// on another lane's choice.
+// on another lane's choice. Lanes can stay busy for as long as every output departs
+// multicast, so at phase 7 every row with a count also sends one record on its own
+// immediate bit when no immediate release of the row needs it; a row whose input is
+// silent, as during a drain, therefore loses one record per slot at least.
 
 `include "rdg_assert.svh"
 
@@ -19,6 +22,8 @@ module rdg_mcam_reinit
     input  logic       [SLOT_CYCLES-1:0]                 phase_i,
     input  logic       [ NUM_INPUTS-1:0][MC_COUNT_W-1:0] released_i,
     input  logic       [NUM_OUTPUTS-1:0]                 lane_busy_i,
+    input  logic       [ NUM_INPUTS-1:0]                 immediate_busy_i,
+    output logic       [ NUM_INPUTS-1:0]                 immediate_o,
     output mc_record_t [NUM_OUTPUTS-1:0]                 record_o,
     output logic       [ NUM_INPUTS-1:0][   COUNT_W-1:0] pending_o,
     output logic                                         sent_valid_o,
@@ -79,11 +84,18 @@ module rdg_mcam_reinit
     end
   end
 
-  // Counts: new releases in, in the clock after their clear, and this slot's records out
-  // at phase 3
+  // Immediate bits at phase 7
   always_comb begin
     for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-      pending_d[row] = pending_q[row] + COUNT_W'(released_i[row]);
+      immediate_o[row] = phase_i[PH_ARRIVAL] && waiting[row] && !immediate_busy_i[row];
+    end
+  end
+
+  // Counts: new releases in, in the clock after their clear, this slot's lane records out
+  // at phase 3 and the immediate ones at phase 7
+  always_comb begin
+    for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+      pending_d[row] = pending_q[row] + COUNT_W'(released_i[row]) - COUNT_W'(immediate_o[row]);
       if (phase_i[PH_REINIT] && sent_valid_q && select_row_q == INPUT_W'(row)) begin
         pending_d[row] = pending_d[row] - COUNT_W'(sent_count_q);
       end

@@ -72,6 +72,8 @@ module rdg_cicq
   mc_alloc_t [NUM_INPUTS-1:0] mc_alloc;
   violation_t [NUM_INPUTS-1:0] mc_violation;
   logic [NUM_INPUTS-1:0] fence_release;
+  logic [NUM_INPUTS-1:0] reinit_release;
+  logic [NUM_INPUTS-1:0] records_pending;
   logic [NUM_INPUTS-1:0] mc_fence_drop;
   mc_record_t [NUM_OUTPUTS-1:0] mc_release;
 
@@ -238,9 +240,12 @@ module rdg_cicq
     .dequeue_i       (dequeue),
     .reinit_i        (reinit),
     .occ_query_i     (occ_query),
+    .immediate_i     (rx_immediate),
     .mc_alloc_o      (mc_alloc),
     .violation_o     (mc_violation),
     .fence_release_o (fence_release),
+    .reinit_release_o(reinit_release),
+    .records_pending_o(records_pending),
     .fence_drop_o    (mc_fence_drop),
     .mc_release_o    (mc_release),
     .mc_occupancy_o  (mc_occupancy)
@@ -338,6 +343,7 @@ module rdg_cicq
     .fence_i         (fence),
     .uc_idle_i       (uc_idle),
     .grant_busy_i    (grant_busy),
+    .records_pending_i(records_pending),
     .revoke_o        (revoke),
     .grant_o         (regrant),
     .apply_o         (drain_apply),
@@ -381,7 +387,7 @@ module rdg_cicq
     .refresh_period_i(refresh_period),
     .decision_i      (decision),
     .mc_release_i    (mc_release),
-    .immediate_i     (rx_immediate | fence_release),
+    .immediate_i     (rx_immediate | fence_release | reinit_release),
     .revoke_i        (revoke),
     .grant_i         (regrant),
     .occ_query_o     (occ_query),

@@ -3,7 +3,8 @@
 // A slot-level model of the drain steps, written from the specification, predicts every
 // record of the sequencer in every clock. The testbench plays the register block (it
 // applies the apply records to its copy of the settings), the queue flags, the fences,
-// the egress idle flags and the grant walker of the ingress credit manager.
+// the egress idle flags, the grant walker of the ingress credit manager and the reinit
+// records still pending in the multicast address manager.
 
 `timescale 1ns / 1ps
 
@@ -37,6 +38,7 @@ module tb_rdg_drain;
   logic         [             NO-1:0][     NI-1:0]         fence;
   logic         [             NO-1:0]                      uc_idle;
   logic                                                    grant_busy;
+  logic         [             NI-1:0]                      records_pending;
   drain_scope_t                                            revoke;
   drain_scope_t                                            grant;
   drain_req_t                                              apply;
@@ -69,6 +71,7 @@ module tb_rdg_drain;
       .fence_i         (fence),
       .uc_idle_i       (uc_idle),
       .grant_busy_i    (grant_busy),
+      .records_pending_i(records_pending),
       .revoke_o        (revoke),
       .grant_o         (grant),
       .apply_o         (apply),
@@ -152,12 +155,21 @@ module tb_rdg_drain;
   int                    m_second_slot = -1;
   drain_scope_t          m_second_grant;
 
+  // Row grant held for reinit records: the first end of slot that may release it, and the
+  // slot of the row's grant once known
+  bit                    m_hold;
+  int                    m_hold_from;
+  int                    m_row_grant_slot;
+
   // Counts for the summary, so that a test that exercised nothing fails
   int                    n_done              [5] [3];
   int                    n_abort = 0;
   int                    n_hw = 0;
   int                    n_reinit_fenced = 0;
   int                    n_flush_slots = 0;
+  int                    n_hold = 0;
+  int                    n_hold_fenced = 0;
+  int                    n_hold_slots = 0;
 
   function automatic bit owned_port(int port);
     return port / NO == int'(group);
@@ -223,6 +235,8 @@ module tb_rdg_drain;
     m_timeout = cfg_timeout;
     m_apply_slot = -1;
     m_abort_slot = -1;
+    m_hold = 1'b0;
+    m_row_grant_slot = -1;
     if (m_kind == KindDrain && r.op == 4) m_apply_slot = m_s1;
     if (verbose)
       $display(
@@ -247,6 +261,18 @@ module tb_rdg_drain;
 
   function automatic int grant_slot();
     return (m_apply_slot >= 0) ? m_apply_slot : m_abort_slot;
+  endfunction
+
+  // Slot of the first grant set: the row's, which may be held, or the output's alone
+  function automatic int first_grant_slot();
+    if (m_hold) return -1;
+    if (m_row_grant_slot >= 0) return m_row_grant_slot;
+    return grant_slot();
+  endfunction
+
+  function automatic bit row_fenced(int row);
+    for (int o = 0; o < NO; o++) if (fence[o][row]) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Step 3: covered queues empty or fenced, and the unicast areas idle for a mode change
@@ -303,7 +329,7 @@ module tb_rdg_drain;
     if (!aligned) return;
     if (phase_index == 0 && slot == m_second_slot) e_grant = m_second_grant;
     if (!m_run) return;
-    g = grant_slot();
+    g = first_grant_slot();
     if (m_kind == KindDrain) begin
       if (phase_index == 0 && slot == m_s0) e_revoke = scope(m_cover_row);
       if (phase_index == 0 && slot == m_s0 + 1 && two_grants()) e_revoke = scope(1'b0);
@@ -316,6 +342,7 @@ module tb_rdg_drain;
       end
       if (phase_index == 0 && slot == m_apply_slot && m_req.op == 1) e_reload[m_column] = 1'b1;
       if (phase_index == 0 && slot == m_abort_slot) e_abort = 1'b1;
+      if (phase_index == 0 && m_hold && slot >= grant_slot()) n_hold_slots++;
       if (m_req.op == 3 && m_cover_column && slot >= m_s1 &&
           (m_apply_slot < 0 || slot < m_apply_slot) && (m_abort_slot < 0 || slot < m_abort_slot)) begin
         e_flush[m_column] = 1'b1;
@@ -405,7 +432,7 @@ module tb_rdg_drain;
     // The second grant of a resync is noted in slot A, since the output grant of a disable
     // that finished in the slot before S0 is still due in S0
     if (phase_index == 0 && m_run && m_kind == KindDrain && m_req.op == 4 && slot == m_apply_slot &&
-        two_grants()) begin
+        two_grants() && !m_hold && m_row_grant_slot < 0) begin
       m_second_slot  = m_apply_slot + 1;
       m_second_grant = scope(1'b0);
     end
@@ -422,6 +449,30 @@ module tb_rdg_drain;
     end
 
     if (phase_index != 7) return;
+
+    // Row grant hold, decided at the end of the slot before the grant. The reinit of slot A
+    // is seen as pending from the end of slot A + 1 on, so a fenced row looks first then.
+    if (m_run && m_kind == KindDrain && m_hold && slot >= m_hold_from && !records_pending[m_row])
+    begin
+      m_hold = 1'b0;
+      m_row_grant_slot = slot + 1;
+      if (two_grants()) begin
+        m_second_slot  = slot + 2;
+        m_second_grant = scope(1'b0);
+      end
+    end
+    if (m_run && m_kind == KindDrain && m_cover_row && grant_slot() == slot + 1 && !m_hold &&
+        m_row_grant_slot < 0 && !(m_req.op == 3 && m_apply_slot >= 0)) begin
+      bit fenced;
+      fenced = m_apply_slot >= 0 && row_fenced(m_row);
+      if (records_pending[m_row] || fenced) begin
+        m_hold = 1'b1;
+        m_hold_from = fenced ? slot + 2 : slot + 1;
+        n_hold++;
+        if (fenced) n_hold_fenced++;
+        if (m_second_slot > slot) m_second_slot = -1;
+      end
+    end
 
     suppress = '0;
     if (m_run && m_hardware) suppress[m_row] = 1'b1;
@@ -456,7 +507,11 @@ module tb_rdg_drain;
         m_abort_slot < 0 && slot + 1 == m_s1 + m_timeout) begin
       m_abort_slot = slot + 1;
       n_abort++;
-      if (two_grants()) begin
+      if (m_cover_row && records_pending[m_row]) begin
+        m_hold = 1'b1;
+        m_hold_from = slot + 1;
+        n_hold++;
+      end else if (two_grants()) begin
         m_second_slot  = m_abort_slot + 1;
         m_second_grant = scope(1'b0);
       end
@@ -482,6 +537,39 @@ module tb_rdg_drain;
       grants_new = 0;
       if (enable_wait > 0) enable_wait--;
     end
+  endtask
+
+  // Reinit records of the multicast address manager: a reinit of a fenced crosspoint at
+  // phase 7 of slot A leaves records of its row pending from the end of slot A + 1 for a
+  // few slots, and rows can also have records left from earlier reinits.
+  int pending_from[NI];
+  int pending_until[NI];
+  int max_records = 5;
+
+  task automatic drive_records();
+    for (int i = 0; i < NI; i++) begin
+      records_pending[i] = slot >= pending_from[i] && slot < pending_until[i];
+    end
+  endtask
+
+  task automatic note_reinit_records();
+    if (phase_index != 7 || !aligned) return;
+    for (int i = 0; i < NI; i++) begin
+      bit fenced;
+      fenced = 1'b0;
+      for (int o = 0; o < NO; o++) if (reinit[o][i] && fence[o][i]) fenced = 1'b1;
+      if (fenced) begin
+        int last;
+        last = slot + 1 + $urandom_range(max_records, 0);
+        if (!records_pending[i]) pending_from[i] = slot + 1;
+        if (last > pending_until[i]) pending_until[i] = last;
+      end
+    end
+  endtask
+
+  task automatic old_records(int row, int slots);
+    pending_from[row]  = slot;
+    pending_until[row] = slot + slots;
   endtask
 
   // Queue flags: busy locations that clear at a given slot
@@ -577,10 +665,12 @@ module tb_rdg_drain;
     if (phase_index == 1) drive_flags();
     for (int o = 0; o < NO; o++) uc_idle[o] = slot >= idle_from[o];
     grant_busy = grants_ready + grants_new > 0 || enable_wait > 0;
+    drive_records();
     #0.2;
     model_expect();
     compare();
     order_watch();
+    note_reinit_records();
     model_step();
     walker_step();
     if (phase_index == 7 && aligned) slot++;
@@ -642,6 +732,11 @@ module tb_rdg_drain;
     grants_ready = 0;
     grants_new = 0;
     enable_wait = 0;
+    foreach (pending_from[i]) pending_from[i] = 0;
+    foreach (pending_until[i]) pending_until[i] = 0;
+    records_pending = '0;
+    m_hold = 1'b0;
+    m_row_grant_slot = -1;
     cfg_input_enable = '0;
     cfg_output_enable = '0;
     cfg_mode = '0;
@@ -916,6 +1011,21 @@ module tb_rdg_drain;
     write_request(3, own_port(o), 0);
     wait_idle();
     if (n_reinit_fenced == 0) fail("no fenced crosspoint was reinitialized");
+    // A resize and a resync of a row with a fenced crosspoint, each with records left
+    // from an earlier reinit
+    for (int k = 0; k < 2; k++) begin
+      int row;
+      row = own_port(o) % NI;
+      cfg_input_enable[row] = 1'b1;
+      fence[$urandom_range(NO-1, 0)][row] = 1'b1;
+      old_records(row, 4 + cfg_time);
+      write_request(2, row, (cfg_area[row] + 1) % (MC_AREA_MAX + 1));
+      wait_idle();
+      fence[$urandom_range(NO-1, 0)][row] = 1'b1;
+      write_request(4, row, 0);
+      wait_idle();
+    end
+    if (n_hold_fenced == 0) fail("no row grant waited for a fenced reinit");
     fence = '0;
     busy_list.delete();
   endtask
@@ -960,6 +1070,7 @@ module tb_rdg_drain;
         cfg_time = $urandom_range(6, 0);
         cfg_timeout = $urandom_range(40, 0);
         max_grants = $urandom_range(3, 0);
+        max_records = $urandom_range(12, 0);
       end
       op   = $urandom_range(4, 1);
       port = $urandom_range(NUM_PORTS - 1, 0);
@@ -977,6 +1088,7 @@ module tb_rdg_drain;
       if ($urandom_range(7, 0) == 0)
         fence[$urandom_range(NO-1, 0)][$urandom_range(NI-1, 0)] ^= 1'b1;
       if ($urandom_range(5, 0) == 0) raise_crc($urandom_range(NI - 1, 0));
+      if ($urandom_range(3, 0) == 0) old_records($urandom_range(NI - 1, 0), $urandom_range(40, 1));
       if ($urandom_range(9, 0) == 0) begin
         // Direct writes of the register block
         cfg_input_enable[$urandom_range(NI-1, 0)]  = 1'b1;
@@ -1041,6 +1153,8 @@ module tb_rdg_drain;
     end
     $display("aborts %0d, hardware resyncs %0d, flush slots %0d, fenced reinit slots %0d", n_abort,
              n_hw, n_flush_slots, n_reinit_fenced);
+    $display("row grants held %0d (after a fenced reinit %0d), slots held %0d", n_hold,
+             n_hold_fenced, n_hold_slots);
     case (test_name)
       "operations": begin
         for (int op = 1; op <= 4; op++)
@@ -1056,7 +1170,8 @@ module tb_rdg_drain;
       "crc": if (n_hw < 3) fail("too few hardware resyncs");
       "timeout": if (n_abort < 3) fail("too few aborts");
       "random":
-      if (n_abort == 0 || n_hw == 0 || n_done[3][KindDrain] == 0) fail("random run too narrow");
+      if (n_abort == 0 || n_hw == 0 || n_done[3][KindDrain] == 0 || n_hold == 0)
+        fail("random run too narrow");
       default: ;
     endcase
     rdg_unit_check_pkg::report_result();

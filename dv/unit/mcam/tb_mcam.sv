@@ -9,8 +9,11 @@
 // Reinits of crosspoints, rows and columns come now and then at phase 7. The model clears
 // their bits after the slot's departures and counts, per row, the addresses they emptied;
 // their records may come on any lane whose output has no departure record due, in any
-// later slot. Every slot one row's occupancy is looked up and checked against the live
-// addresses plus the reinit records not yet seen, counting those seen in that slot.
+// later slot, and at every phase 7 a row with records due must send one on its immediate
+// bit when neither an immediate release from the header receiver nor a fenced fan-out
+// needs it. The rows with records due are checked at phase 7. Every slot one row's
+// occupancy is looked up and checked against the live addresses plus the reinit records
+// not yet seen, counting those seen in that slot.
 
 module tb_mcam;
 
@@ -43,6 +46,9 @@ module tb_mcam;
   logic       [         NO-1:0][     NI-1:0] reinit;
   occ_query_t                                occ_query;
   logic       [    COUNT_W-1:0]              mc_occupancy;
+  logic       [         NI-1:0]              immediate;
+  logic       [         NI-1:0]              reinit_release;
+  logic       [         NI-1:0]              records_pending;
 
   always #5 clk = ~clk;
 
@@ -57,9 +63,12 @@ module tb_mcam;
       .dequeue_i      (dequeue),
       .reinit_i       (reinit),
       .occ_query_i    (occ_query),
+      .immediate_i    (immediate),
       .mc_alloc_o     (mc_alloc),
       .violation_o    (violation),
       .fence_release_o(fence_release),
+      .reinit_release_o(reinit_release),
+      .records_pending_o(records_pending),
       .fence_drop_o   (fence_drop),
       .mc_release_o   (mc_release),
       .mc_occupancy_o (mc_occupancy)
@@ -150,6 +159,9 @@ module tb_mcam;
   int unsigned                  count_reinit_arrival;
   int unsigned                  count_lookup;
   int unsigned                  count_lookup_pending;
+  int unsigned                  count_immediate_record;
+  int unsigned                  count_immediate_blocked;
+  int unsigned                  immediate_permille;
 
   function automatic void fail(input string text);
     rdg_unit_check_pkg::fail($sformatf("cycle %0d phase %0d: %s", cycle, slot_phase, text));
@@ -357,6 +369,14 @@ module tb_mcam;
       directed_reinit = '0;
     end
 
+    // Immediate releases of the header receiver, valid at phase 7 only
+    immediate = '0;
+    if (arrival_clock && !directed) begin
+      for (int unsigned row = 0; row < NI; row++) begin
+        immediate[row] = $urandom_range(999) < immediate_permille;
+      end
+    end
+
     // Occupancy query at phase 0
     occ_query = junk ? occ_query_t'($urandom()) : '0;
     occ_query.valid = 1'b0;
@@ -520,6 +540,33 @@ module tb_mcam;
       if (fence_release[row] !== expect_release) begin
         fail($sformatf(
              "row %0d fence release %b, expected %b", row, fence_release[row], expect_release));
+      end
+
+      // Reinit records on the immediate bit, before this clock's reinit counts in
+      if (arrival_clock && loose_slots == 0) begin
+        bit expect_pending;
+        bit expect_record;
+        expect_pending = reinit_pending[row] > 0;
+        expect_record = expect_pending && !immediate[row] && !expect_release;
+        if (records_pending[row] !== expect_pending) begin
+          fail($sformatf("row %0d records pending %b, expected %b (%0d due)", row,
+                         records_pending[row], expect_pending, reinit_pending[row]));
+        end
+        if (reinit_release[row] !== expect_record) begin
+          fail($sformatf("row %0d reinit record on the immediate bit %b, expected %b", row,
+                         reinit_release[row], expect_record));
+        end
+        if (expect_pending && !expect_record) count_immediate_blocked++;
+      end else if (reinit_release[row] === 1'b1 && !arrival_clock) begin
+        fail($sformatf("row %0d reinit record on the immediate bit outside phase 7", row));
+      end
+      if (arrival_clock && reinit_release[row] === 1'b1) begin
+        if (reinit_pending[row] == 0) begin
+          fail($sformatf("row %0d reinit record on the immediate bit, none due", row));
+        end else begin
+          reinit_pending[row]--;
+          count_immediate_record++;
+        end
       end
 
       if (arrival_clock) begin
@@ -961,6 +1008,8 @@ module tb_mcam;
     lockstep = 1'b0;
     fence_permille = 0;
     reinit_permille = 0;
+    immediate_permille = 0;
+    immediate = '0;
     reinit = '0;
     occ_query = '0;
     directed_reinit = '0;
@@ -990,6 +1039,7 @@ module tb_mcam;
     for (int unsigned row = 0; row < NI; row++) area[row] = random_area();
     area_change_percent = 20;
     reinit_permille = 30;
+    immediate_permille = 300;
     epoch("light", slot_count, 50, 100, 0, 1'b0, 5);
     epoch("overload", slot_count / 2, 300, 60, 0, 1'b0, 5);
     epoch("drain", slot_count, 30, 100, 2, 1'b0, 5);
@@ -1021,6 +1071,8 @@ module tb_mcam;
              count_reinit_multi, count_reinit_departure, count_reinit_shared);
     $display("by both), beside an arrival %0d; lookups %0d (%0d with reinit records due)",
              count_reinit_arrival, count_lookup, count_lookup_pending);
+    $display("reinit records on the immediate bit %0d, rows with records due and the bit busy %0d",
+             count_immediate_record, count_immediate_blocked);
     check("every case was seen",
           count_alloc > 0 && count_violation > 0 && count_violation_no_area > 0 &&
           count_fence_release > 0 && count_partial_fence > 0 && count_release > 0 &&
@@ -1028,7 +1080,7 @@ module tb_mcam;
           count_reuse > 0 && count_first_slot > 0 && count_refill > 0 && count_resets > 0 &&
           count_realigns > 0 && count_reinit_multi > 0 && count_reinit_spread > 0 &&
           count_reinit_departure > 0 && count_reinit_shared > 0 && count_reinit_arrival > 0 &&
-          count_lookup_pending > 0);
+          count_lookup_pending > 0 && count_immediate_record > 0 && count_immediate_blocked > 0);
 
     report_result();
     $finish;
