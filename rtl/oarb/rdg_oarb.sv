@@ -27,6 +27,7 @@ module rdg_oarb
     input  logic       [NUM_CLASSES-1:0]                class_mode_i,
     input  logic       [NUM_CLASSES-1:0][          7:0] class_min_bw_i,
     input  logic                                        flush_i,
+    output pick_t                                       pick_o,
     output decision_t                                   decision_o
 );
 
@@ -192,6 +193,14 @@ module rdg_oarb
       chosen_subport = chosen_subport | (dest_q[dest] ? SUBPORT_W'(dest) : '0);
     end
   end
+
+  // Destination and class of the coming decision
+  assign pick_o = '{
+      valid: aligned_i & phase_i[1] & in_order_q[0] & (|dest_q),
+      cell_type: dest_q[MC_DEST] ? CELL_MULTICAST : CELL_UNICAST,
+      subport: chosen_subport,
+      cls: chosen_class
+  };
 
   // Crosspoint
   rdg_oarb_wrr u_wrr (

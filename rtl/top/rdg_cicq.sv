@@ -92,6 +92,10 @@ module rdg_cicq
   logic [NUM_SUBPORTS-1:0][COUNT_W-1:0] uc_occupancy;
 
   // Departure path and credits
+  // No unit reads the pick yet
+  // verilator lint_off UNUSEDSIGNAL
+  pick_t [NUM_OUTPUTS-1:0] pick;
+  // verilator lint_on UNUSEDSIGNAL
   decision_t [NUM_OUTPUTS-1:0] decision;
   logic [NUM_OUTPUTS-1:0][NUM_AREAS-1:0] area_credit;
   logic [NUM_OUTPUTS-1:0] egress_overflow;
@@ -297,6 +301,7 @@ module rdg_cicq
       .class_mode_i   (class_mode[o]),
       .class_min_bw_i (class_min_bw[o]),
       .flush_i        (flush[o]),
+      .pick_o         (pick[o]),
       .decision_o     (decision[o])
     );
 

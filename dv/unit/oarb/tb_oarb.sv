@@ -36,6 +36,7 @@ module tb_oarb;
   logic       [NUM_CLASSES-1:0]                class_mode;
   logic       [NUM_CLASSES-1:0][          7:0] class_min_bw;
   logic                                        flush;
+  pick_t                                       pick;
   decision_t                                   decision;
 
   // Settings that take effect at the next slot boundary, as a commit or the drain sequencer does
@@ -57,6 +58,7 @@ module tb_oarb;
       .class_mode_i   (class_mode),
       .class_min_bw_i (class_min_bw),
       .flush_i        (flush),
+      .pick_o         (pick),
       .decision_o     (decision)
   );
 
@@ -382,6 +384,26 @@ module tb_oarb;
     end
   endfunction
 
+  // The pick in phase 1 names the destination and class of the decision
+  function automatic void check_pick();
+    logic expected_pick;
+    expected_pick = decision_pending && expected_valid;
+    if (pick.valid !== expected_pick) begin
+      fail($sformatf("pick valid %b, model %b", pick.valid, expected_pick));
+    end else if (expected_pick && (pick.cell_type !== expected.cell_type ||
+                                   pick.subport !== expected.subport || pick.cls !== expected.cls)) begin
+      fail($sformatf(
+           "pick type %0d sub-port %0d class %0d, model type %0d sub-port %0d class %0d",
+           pick.cell_type,
+           pick.subport,
+           pick.cls,
+           expected.cell_type,
+           expected.subport,
+           expected.cls
+           ));
+    end
+  endfunction
+
   // Arrivals and egress frees at the end of phase 7
   function automatic void slot_end();
     for (int row = 0; row < NUM_INPUTS; row++) begin
@@ -435,6 +457,7 @@ module tb_oarb;
             if (!area_credit[area]) masked_slots++;
           end
         end
+        1: check_pick();
         4: begin
           decision_pending = 1'b0;
           check_decision();
