@@ -57,12 +57,20 @@ t       5                 header channels sampled
 t       6                 CRC-8, group filter, enables, malformed check
 t       7                 area check, allocation, non-empty and last-cell flags set
 t+1     0                 arbiter samples flags and egress credit; mask
-t+1     1                 store command out; arbiter destination and class
+t+1     1                 store command out; arbiter destination and class; each
+                          bank selects its multicast heads of the picked class
 t+1     1 to 3            arbiter crosspoint pick (smooth weighted round robin)
+t+1     2                 multicast heads decoded; per row and address, whether
+                          every copy sits at the head of a picked queue; equal
+                          heads of pairs of outputs
+t+1     3                 per output and row, whether its head copy can be the
+                          last one
 t+1     4                 decision; non-empty cleared from last-cell, egress credit
-                          used; unicast record encoded for the exchange; pointer
-                          memory read of the head
-t+1     5                 exchange bus out; head address decoded
+                          used; the decided row's last-copy answer selected;
+                          unicast and multicast records encoded for the exchange;
+                          pointer memory read of the head
+t+1     5                 exchange bus out; head address decoded; multicast
+                          fan-out bits of the departures cleared
 t+1     6                 exchange bus in (one chip-top register); records decoded;
                           link read of the next head
 t+1     7                 records land in the coalescer counters; last-cell flag
@@ -75,7 +83,8 @@ t+2     3                 retrieve command and egress header out
 t+2     5                 the ingress interface spends the credit on a new header
 ======= ================= ===========================================================
 
-This is the budget behind the two-slot core share of the round trip. A
+This is the budget behind the two-slot core share of the round trip, for
+unicast and multicast alike. A
 foreign credit crosses the exchange in the same phases as a local one,
 because every record of a slot travels in parallel on one wide bus (535 bits
 at full size) instead of being serialized over the slot, and local records
@@ -83,11 +92,29 @@ are delayed by the same clock to keep one timing. Each clock above holds at
 most a SEC-DED decode, a counter increment or one level of a 260-way round
 robin, which fits in 1.875 ns at the slow corner.
 
-Multicast credits are the exception. A multicast location is freed when its
-last copy departs, and we only learn the copy's address from the pointer
-memory after the decision. The release is found at phase 7 and goes on the
-exchange one slot later, so multicast domains have a core share of three
-slots.
+Multicast credits need the last copy found by phase 4, and the pointer
+memory gives the copy's address only at phase 5. So every bank keeps a copy
+of its multicast head addresses in flops (four rows by eight classes), written
+at phase 7 with the new head of a departure or the address of an arrival to
+an empty queue. At phase 1 the arbiter's pick gives each output's destination
+and class, and the banks of that column hand the heads of that class to the
+multicast address manager. Over phases 2 and 3 it works out, for every
+output and row, whether the head copy would be the last one if that row were
+decided. An address's copies all leave in one slot only when each of them
+sits at the head of a queue whose class was picked, so we check that per row
+and address, and we compare the heads of each pair of outputs. In phase 4
+the decided row selects the answer, and the check that every other output
+with the same head also decided that row closes it. Only the valid bit of
+the record comes late, so the exchange encoder codes the row ahead and
+applies the valid bit last.
+
+Two cases are left to a slower path. The grant walker needs the row's
+occupancy before the slot's departures, so a release of the row it looks up
+in that slot is deferred. An address whose other copies a reinit cleared in
+the slot before is only found empty after the clears. In both cases the drop
+of the row's live count across the departures' clear, less the records
+already sent, is added to the row's pending records, which go out like those
+of a reinit.
 
 Arrival path
 ------------

@@ -103,17 +103,17 @@ allocation, queueing, flags set     slot t (phase 7)
 store command                       slot t + 1, phase 1
 departure decision                  slot t + 1 (phases 0 to 3)
 retrieve command, egress header     slot t + 2, phase 3
-unicast credit in an egress header  slot t + 2, phase 3 (local input or
-                                    through the exchange)
-multicast credit (last copy)        slot t + 3, phase 3
+credit in an egress header          slot t + 2, phase 3 (unicast, or the
+                                    last copy of a multicast; local input
+                                    or through the exchange)
 =================================== ===================================
 
 A departure decided in slot u always gives its retrieve command and egress
-header in slot u + 1, and the credit of a unicast location it frees leaves in
-the egress header of slot u + 1, whether the input's coalescer is local or in
-another instance. A multicast location is freed when its last copy departs,
-and its credit leaves one slot later (slot u + 2), because the release is
-found only after the pointer memory gives the copy's address.
+header in slot u + 1, and the credit of the location it frees leaves in the
+egress header of slot u + 1, whether the input's coalescer is local or in
+another instance. A multicast location is freed when its last copy departs.
+Its credit leaves in the same slot as a unicast one, except for the deferred
+releases described under Departures and records, which take a later slot.
 
 The round trip
 ~~~~~~~~~~~~~~
@@ -122,13 +122,13 @@ The round trip of a domain counts from the slot in which the ingress
 interface sends a cell to the slot in which it can spend that cell's credit
 again, when the cell departs at once (as in section 4.3 of the reference
 paper on the 4-Tb/s CICQ switch). The core's share is two slots on every
-unicast path: the header of slot t departs in slot t + 1 and its credit
-leaves in slot t + 2. The header and credit delay lines outside the core add
+path, unicast or multicast: the header of slot t departs in slot t + 1 and
+its credit leaves in slot t + 2. The header and credit delay lines outside the core add
 the rest, so a round trip of R slots is two delay lines of total length
 R - 2. A round trip of 2 is two delay lines of zero. With a credit limit
-equal to the round trip a single unicast flow keeps its output busy in every
-slot except that a refresh turn (one slot in ``REFRESH_PERIOD``) can hold its
-credit back by one slot. Multicast domains have a core share of three slots.
+equal to the round trip a single flow keeps its output busy in every slot
+except that a refresh turn (one slot in ``REFRESH_PERIOD``) can hold its
+credit back by one slot.
 
 Formats
 -------
@@ -281,7 +281,9 @@ local output)                                     unicast cell of this input row
                                                   (sender's port of o, sub-port)
 mc[o] (one per   valid, row                       a multicast address of this row
 local output)                                     was released through output o's
-                                                  departure in the previous slot
+                                                  departure in this slot, or one
+                                                  deferred or reinit release of
+                                                  the row
 immediate        one bit per input row, in        a good multicast header of this
                  chunks of 16 bits                row with an empty filtered fan-out
                                                   arrived in the previous slot, or
@@ -312,9 +314,25 @@ its location at once, and its record names (row, sub-port) on the lane of
 its output. A multicast location is freed when its last copy departs, and
 its record names its row on the lane of the output whose departure cleared
 the last fan-out bit (the lowest numbered one when several clear in one
-slot). A multicast header whose filtered fan-out is empty frees nothing, but
-it counts as one immediate release of its row, because the interface spent a
+slot). Both records go on the exchange in the slot of the departure. A
+multicast header whose filtered fan-out is empty frees nothing, but it
+counts as one immediate release of its row, because the interface spent a
 credit on it.
+
+Two cases defer a multicast release to a later slot:
+
+* the grant walker looks up the row's occupancy in the slot of the
+  departure, which it does for a grant of any domain of the row;
+* some of the address's fan-out bits at the start of the slot belonged to
+  crosspoints reinitialized at phase 7 of the slot before.
+
+A deferred release goes out like the release records of a reinit (Drain and
+resync, Steps): on the lane of an output that decides no multicast cell in
+that slot, or on the row's immediate record when no immediate release needs
+it, from the slot after the departure on. For example, when outputs 2 and 5
+take the last two copies of address 7 of row 9 in slot u, lane 2 carries the
+record of row 9 in slot u, unless the grant walker looked up row 9 in slot
+u.
 
 Coalescer
 ~~~~~~~~~
@@ -718,8 +736,8 @@ pending. The grants of the row follow from slot G + 1 and the output's set,
 for a request that covers both, in slot G + 1. A disable that applies is
 never held, because nothing is live after it.
 
-A row's reinit records go on the exchange lanes of outputs that departed no
-multicast cell in the previous slot, and in every slot in which the row's
+A row's reinit records go on the exchange lanes of outputs that decide no
+multicast cell in the slot, and in every slot in which the row's
 immediate record carries no immediate release, one goes on it. An input that
 sends nothing, as one being drained, therefore loses at least one record per
 slot from slot A + 2 on. With N records of row p pending at the end of slot
@@ -803,12 +821,14 @@ reinit and departure of one crosspoint    The departure leaves as usual and its 
 in a slot                                 lost. The crosspoint is emptied after it.
 reinit and release of one multicast       An address left with no bit by the departures of
 address in slot A                         slot A alone is released by them (record in slot
-                                          A + 1). One whose remaining bits all belong to
+                                          A). One whose remaining bits all belong to
                                           crosspoints reinitialized in slot A is released
                                           by the reinit: it is free for allocation from
                                           slot A + 1, its record goes out in slot A + 2 or
                                           later, and the occupancy lookup counts it until
-                                          then.
+                                          then. One whose last bits depart in slot A + 1
+                                          after the reinit cleared its other bits is a
+                                          deferred release.
 credit record and update of one domain    The update picked at phase 0 of slot u + 1 includes
                                           every record that landed in slot u.
 revoke and credit record in one slot      The record first, then the revoke.
@@ -1077,14 +1097,22 @@ rdg_oarb            rdg_qm, rdg_mcam     pick_t [NUM_OUTPUTS]    1             d
                                                                                lookups beside the
                                                                                context read
 rdg_oarb            rdg_qm, rdg_ecrd,    decision_t              4             one decision per output
-                    rdg_icrd
+                    rdg_icrd, rdg_mcam
+rdg_qm              rdg_mcam             mc_head_t [o][i]        2 (until the  head address of the
+                                                                 next 1)       multicast queue of the
+                                                                               picked class, valid when
+                                                                               it is non-empty and not
+                                                                               fenced
+rdg_mcam            rdg_icrd             mc_record_t             4 (not from   release records of the
+                                         [NUM_OUTPUTS]           a register)   slot's departures and
+                                                                               deferred and reinit ones
 rdg_oarb            rdg_csr              context_parity          one clock     a context word read with
                                          [NUM_OUTPUTS]                         a parity error
 rdg_csr             rdg_oarb             inject_t                every clock   ``ERR_INJECT`` with [3]
 rdg_drain           rdg_oarb             clear [NUM_OUTPUTS]     0 (slot A)    contexts of the output
                                                                                become not valid
-rdg_qm              rdg_dsc, rdg_ehb,    dequeue_t               7             the departing cell and its
-                    rdg_mcam             [NUM_OUTPUTS]                         address
+rdg_qm              rdg_dsc, rdg_ehb     dequeue_t               7             the departing cell and its
+                                         [NUM_OUTPUTS]                         address
 rdg_icrd            rdg_fcx              xch_records_t           4             this slot's own records
 rdg_fcx             rdg_icrd             xch_records_t [4]       7             own (index 0) and peers'
                                                                                records, decoded
@@ -1138,10 +1166,16 @@ sees both at its next sampling. Arrivals set their flags at the end of phase
 take effect at the end of phase 7 of slot u, after the allocations of that
 phase.
 
-Multicast records of a departure in slot u go on the exchange in slot u + 1
-(``rdg_mcam`` hands them to ``rdg_icrd`` during phase 4 of slot u + 1), and
-immediate releases found at phase 7 of slot t go on the exchange in slot
-t + 1.
+Multicast records of a departure in slot u go on the exchange in slot u,
+and immediate releases found at phase 7 of slot t in slot t + 1. ``rdg_mcam``
+reads the head addresses of the picked class of every row at phase 2, finds
+by phase 3 for every row whether its head copy would be the last one, and
+selects the decided row's answer during phase 4. The records it hands to
+``rdg_icrd`` in that phase are therefore the one record between units that
+is not taken from a register. Their row field is valid whether or not the
+valid bit is set, and the exchange encoder codes the row early and applies
+the valid bit last. The fan-out bits of the slot's departures clear at the
+end of phase 5.
 
 A decision with ``discard`` set comes from a flush. The queue manager
 dequeues the cell and frees its location, the multicast address manager
@@ -1153,10 +1187,12 @@ builder sends an idle header. The top gives the header receiver
 
 The occupancy lookup answers with the counts before the departures of the
 slot. The unicast areas are the crosspoint's area counters (area 0 alone in
-port mode). The multicast count is the row's live addresses, where an
-address whose release record goes on the exchange in this slot or earlier
-counts as free. A grant sent in slot u is the domain's limit minus that
-occupancy, plus one when the decision of slot u of the same output departs
-from the same unicast domain, so that it equals the limit minus the
-occupancy after the departures of slot u.
+port mode). The multicast count is the row's live addresses before the
+departures of the slot plus its deferred and reinit release records not yet
+on the exchange, where a record that goes on the exchange in this slot counts
+as free. A grant sent in slot u is the domain's limit minus that occupancy,
+plus one when the decision of slot u of the same output departs from the
+same unicast domain, so that it equals the limit minus the occupancy after
+the departures of slot u. A multicast release of the looked-up row in slot u
+is deferred, so it reaches the interface after the grant.
 

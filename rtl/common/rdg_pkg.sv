@@ -177,6 +177,13 @@ package rdg_pkg;
     logic [CLASS_W-1:0]    cls;
   } pick_t;
 
+  // Head of the multicast queue of the picked class of one crosspoint, valid from phase 2 of
+  // the decision slot until the next phase 1, and low when the queue is empty or fenced
+  typedef struct packed {
+    logic              valid;
+    logic [ADDR_W-1:0] addr;
+  } mc_head_t;
+
   // Dequeue result, per output, valid during PH_DEQUEUE of the decision slot
   typedef struct packed {
     logic                  valid;
