@@ -123,11 +123,6 @@ Tests that fail
        to the round trip an output is busy in 66.6% of the slots at a round
        trip of 2 and in 94.0% at 16 (target 99.5%). ``make perf`` point
        ``perf_mc_perm`` measures the same load at full size and was not run.
-   * - ``mc_resize_fence``
-     - The row's grant after a resize over a fenced multicast crosspoint goes
-       out while 15 release records of the reinit wait for lanes, and is
-       clamped at 0. The late records then give the interface more credits
-       than the new area of 4 (see Grant above the limit after a resize).
 
 Mutants that survive
 --------------------

@@ -4,6 +4,7 @@ typedef enum int {
   STEP_WAIT,
   STEP_EMPTY,
   STEP_APPLY,
+  STEP_HOLD,
   STEP_GRANT
 } drain_step_e;
 
@@ -46,6 +47,11 @@ class rdg_drain_model;
   int check_start;
   int apply_slot;
   int done_slot;
+  int grant_base;
+  bit hold;
+  int hold_until;
+  int hold_base;
+  int hold_records;
   bit aborted;
   int affected[$];
   int now;
@@ -122,6 +128,7 @@ class rdg_drain_model;
           if (job.op == DRAIN_RESYNC) begin
             apply_slot = u;
             step = STEP_APPLY;
+            decide_hold(u, 1);
           end else begin
             step = STEP_EMPTY;
             if (job.op == DRAIN_ENABLE && owner) model.flush_on[job.port] = 1;
@@ -142,7 +149,19 @@ class rdg_drain_model;
       if (u == output_revoke_slot) freeze_output();
       if (step == STEP_APPLY && u == apply_slot) begin
         reinit_covered(u);
-        start_grants(u);
+        if (hold) step = STEP_HOLD;
+        else start_grants(u);
+      end
+      // the row's grant set waits until no release record of the row is
+      // pending, at most N + 2 slots after A for N records at the end of A + 1
+      if (step == STEP_HOLD && u == hold_base + 1) hold_records = model.row_records_pending(group, job.port, u);
+      if (step == STEP_HOLD && u + 1 >= hold_until && model.row_records_pending(group, job.port, u) == 0) begin
+        tb_info($sformatf("instance %0d drain of port %0d: the row's grant set held from slot %0d to %0d", group, job.port,
+                          hold_base, u + 1));
+        if (u + 1 > hold_base + hold_records + 2)
+          tb_error($sformatf("instance %0d: the model holds the grants of row %0d to slot %0d, beyond A + N + 2 (A %0d, N %0d)",
+                             group, job.port, u + 1, hold_base, hold_records));
+        start_grants(u + 1);
       end
       if (step == STEP_GRANT && u == done_slot) finish(u);
     end
@@ -185,6 +204,7 @@ class rdg_drain_model;
     owner = port / NUM_OUTPUTS == group;
     output_index = port % NUM_OUTPUTS;
     affected.delete();
+    hold = 0;
     row_revoke_slot = -1;
     output_revoke_slot = -1;
     tb_info($sformatf("instance %0d starts drain request %0d (port %0d, value %0d)%s", group, job.op, port,
@@ -257,6 +277,7 @@ class rdg_drain_model;
   function void complete_now(int u);
     step = STEP_GRANT;
     apply_slot = u;
+    grant_base = u;
     done_slot = u;
     output_revoke_slot = -1;
     row_revoke_slot = -1;
@@ -273,6 +294,11 @@ class rdg_drain_model;
     for (int row = 0; row < NUM_INPUTS; row++)
       for (int domain = 0; domain < NUM_DOMAINS; domain++)
         if (domain_of_port(row, domain, port)) model.grant_earliest[row][domain] = -1;
+    // the enable grants look up rows in an order not seen here, and a
+    // multicast release of a looked-up row is deferred
+    if (model.mc_same_slot)
+      for (int row = 0; row < NUM_INPUTS; row++)
+        model.loose_until[row][MC_DOMAIN_BASE + group] = now + cfg.drain_time[group] + 4 * NUM_DOMAINS;
   endfunction
 
   // Domains of this instance that a change of port touches
@@ -359,12 +385,43 @@ class rdg_drain_model;
     aborts++;
     model.counter[group][CNT_DRAIN_ABORT]++;
     model.irq[group][IRQ_DRAIN_ABORT] = 1'b1;
-    start_grants(u);
+    decide_hold(u, 0);
+    if (hold) step = STEP_HOLD;
+    else start_grants(u);
+  endfunction
+
+  // The row's grant set is held while a release record of a reinit of the
+  // row is pending, or when the request applies over a fenced crosspoint
+  // of the row
+  function void decide_hold(int u, bit applies);
+    bit fenced_row = 0;
+    hold = 0;
+    hold_base = u;
+    hold_records = 0;
+    if (row_revoke_slot < 0) return;
+    for (int output_number = 0; output_number < NUM_OUTPUTS; output_number++)
+      if (model.fenced[model.xp_index(port_of(output_number), job.port)]) fenced_row = 1;
+    if (applies && job.op != DRAIN_ENABLE && fenced_row) begin
+      hold = 1;
+      hold_until = u + 2;
+    end else if (model.row_records_pending(group, job.port, u - 1) > 0) begin
+      hold = 1;
+      hold_until = u + 1;
+    end
+  endfunction
+
+  // Grants of the set in slot u: 1 of the row alone, -1 of a row unknown
+  // here (the order of the grants is free), 0 none
+  function int looks_up(int row, int u);
+    if (!running || step != STEP_GRANT || u <= grant_base || u > done_slot) return 0;
+    if (output_revoke_slot < 0) return row == job.port;
+    return -1;
   endfunction
 
   // Step 4 at phase 0 of slot A
   function void apply_setting(int u);
     int port = job.port;
+    decide_hold(u, 1);
     case (job.op)
       DRAIN_MODE: begin
         cfg.subport_mode[port] = job.value[0];
@@ -445,6 +502,8 @@ class rdg_drain_model;
       if (model.mc_fanout[group][row][addr] == '0) begin
         model.mc_live[group][row]--;
         model.reinit_release(group, row, u);
+      end else begin
+        model.reinit_touch(group, row, addr, u);
       end
     end
   endfunction
@@ -469,6 +528,7 @@ class rdg_drain_model;
     end
     step = STEP_GRANT;
     apply_slot = base;
+    grant_base = base;
     done_slot = base + count;
     // the output's set goes to the ingress credit manager one slot after
     // the row's, so a request with both ends no earlier than the next slot,
@@ -505,7 +565,7 @@ class rdg_drain_model;
       model.mc_fanout[group][item.input_port][item.addr][output_number] = 1'b0;
       if (model.mc_fanout[group][item.input_port][item.addr] == '0) begin
         model.mc_live[group][item.input_port]--;
-        model.mc_records.push_back('{model.mc_release_land(core_slot), item.input_port, MC_DOMAIN_BASE + group});
+        model.mc_release(group, item.input_port, item.addr, core_slot);
       end
     end else begin
       int xp = model.xp_index(port, item.input_port);

@@ -50,6 +50,7 @@ typedef struct {
   int land_slot;
   int row;
   int domain;
+  bit reinit;
 } record_t;
 
 typedef struct {
@@ -123,14 +124,21 @@ class rdg_ref_model;
   record_t mc_records[$];
   share_wait_t share_wait[NUM_INPUTS][NUM_DOMAINS][$];
 
-  // release records of a reinit still to go, and the multicast lanes taken
-  // by the departures of the slot before
-  int reinit_waiting[NUM_GROUPS][NUM_INPUTS];
-  int reinit_first_slot[NUM_GROUPS][NUM_INPUTS];
-  int reinit_next_row[NUM_GROUPS];
+  // Reinit and deferred release records still to go: the first slot in
+  // which each may be on the exchange. The lanes of outputs that decide a
+  // multicast cell are taken, and so is a row's immediate record by an
+  // immediate release.
+  int release_from[NUM_GROUPS][NUM_INPUTS][$];
+  int release_reinit_slot[NUM_GROUPS][NUM_INPUTS];
   bit [NUM_OUTPUTS-1:0] mc_lanes_taken[NUM_GROUPS];
-  int reinit_records_sent;
-  int reinit_record_last_slot = -1;
+  bit [NUM_OUTPUTS-1:0] mc_lanes_before[NUM_GROUPS];
+  bit immediate_used[NUM_GROUPS][NUM_INPUTS];
+  int reinit_cleared[NUM_GROUPS][NUM_INPUTS][XP_DEPTH];
+  int deferred_count;
+  // Multicast releases of a departure go on the exchange in the slot of the
+  // departure; before that change they went one slot later, on the lanes
+  // left free by the multicast departures of the slot before.
+  bit mc_same_slot = 0;
 
   // crosspoints that a double error may fence in a slot not seen outside
   bit fence_risk[NUM_XP];
@@ -580,6 +588,7 @@ class rdg_ref_model;
         return FATE_VIOLATION;
       end
       mc_fence_filter(group, row, fanout);
+      if (fanout == '0) return FATE_MC_EMPTY;
     end
     counter[group][CNT_ARRIVALS]++;
     return FATE_ACCEPT;
@@ -662,7 +671,7 @@ class rdg_ref_model;
 
   // Multicast releases whose record has not landed yet
   function int releases_pending(int row, int domain);
-    int count = reinit_waiting[domain - MC_DOMAIN_BASE][row];
+    int count = release_from[domain - MC_DOMAIN_BASE][row].size();
     foreach (mc_records[position])
       if (mc_records[position].row == row && mc_records[position].domain == domain) count++;
     return count;
@@ -754,6 +763,7 @@ class rdg_ref_model;
         else begin
           cell_header_t header = arrival_word[ring][row];
           fates[group][row] = evaluate(group, row, arrival_word[ring][row], fanouts[group][row]);
+          if (fates[group][row] == FATE_MC_EMPTY) immediate_used[group][row] = 1;
           if (fates[group][row] != FATE_NONE) coverage.arrival_cg.sample(reason, header.cell_type == CELL_MULTICAST);
         end
         // A cell sent while a double error may already have fenced its
@@ -790,7 +800,7 @@ class rdg_ref_model;
         mc_fanout[group][item.input_port][item.addr][port % NUM_OUTPUTS] = 1'b0;
         if (mc_fanout[group][item.input_port][item.addr] == '0) begin
           mc_live[group][item.input_port]--;
-          mc_records.push_back('{mc_release_land(core_slot), item.input_port, MC_DOMAIN_BASE + group});
+          mc_release(group, item.input_port, item.addr, core_slot);
         end
       end else begin
         int xp = xp_index(port, item.input_port);
@@ -804,8 +814,7 @@ class rdg_ref_model;
 
     for (int port = 0; port < NUM_PORTS; port++)
       if (flush_pick[port] != null) drains[port / NUM_OUTPUTS].apply_discard(port, flush_pick[port], core_slot);
-    reinit_records_out(core_slot);
-    note_mc_lanes(departing);
+    releases_out(core_slot, departing);
 
     // Apply arrivals
     for (int row = 0; row < NUM_INPUTS; row++) begin
@@ -822,7 +831,7 @@ class rdg_ref_model;
           any_accept = 1;
         end
         if (fates[group][row] == FATE_MC_EMPTY) begin
-          mc_records.push_back('{core_slot + 1, row, MC_DOMAIN_BASE + group});
+          mc_records.push_back('{core_slot + 1, row, MC_DOMAIN_BASE + group, 0});
           any_accept = 1;
         end
         if (fates[group][row] == FATE_UNKNOWN) any_unknown = 1;
@@ -1112,7 +1121,7 @@ class rdg_ref_model;
   endfunction
 
   function bit drained();
-    if (cell_by_id.num() != 0 || mc_records.size() != 0 || reinit_total() != 0) return 0;
+    if (cell_by_id.num() != 0 || mc_records.size() != 0 || releases_waiting() != 0) return 0;
     for (int row = 0; row < NUM_INPUTS; row++) begin
       if (!ingress[row].idle()) return 0;
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
@@ -1131,69 +1140,116 @@ class rdg_ref_model;
   endfunction
 
   // Multicast releases
-  // A departure's release record goes on the exchange in the slot after
-  // the departure and lands there.
   function int mc_release_land(int core_slot);
-    return core_slot + 1;
+    return mc_same_slot ? core_slot : core_slot + 1;
   endfunction
 
   function void reset_releases();
+    deferred_count = 0;
     for (int group = 0; group < NUM_GROUPS; group++) begin
-      reinit_next_row[group] = 0;
       mc_lanes_taken[group] = '0;
+      mc_lanes_before[group] = '0;
       for (int row = 0; row < NUM_INPUTS; row++) begin
-        reinit_waiting[group][row] = 0;
-        reinit_first_slot[group][row] = 0;
+        release_from[group][row].delete();
+        release_reinit_slot[group][row] = -1;
+        immediate_used[group][row] = 0;
+        for (int addr = 0; addr < XP_DEPTH; addr++) reinit_cleared[group][row][addr] = -1;
       end
     end
     for (int xp = 0; xp < NUM_XP; xp++) fence_risk[xp] = 0;
   endfunction
 
+  // The last copy of an address departs (or is discarded) in slot u. Its
+  // record is deferred when the grant walker looks up the row in slot u,
+  // or when a reinit at the end of u - 1 cleared some of its bits.
+  function void mc_release(int group, int row, int addr, int core_slot);
+    int lookup = mc_same_slot ? drains[group].looks_up(row, core_slot) : 0;
+    bit after_reinit = mc_same_slot && reinit_cleared[group][row][addr] == core_slot - 1;
+    reinit_cleared[group][row][addr] = -1;
+    if (lookup < 0) begin
+      // a grant of an unknown row of the set: the total follows what is seen
+      loose_until[row][MC_DOMAIN_BASE + group] = drains[group].done_slot + 2 * NUM_DOMAINS;
+    end else if (lookup > 0 || after_reinit) begin
+      release_from[group][row].push_back(core_slot + 1);
+      deferred_count++;
+      return;
+    end
+    mc_records.push_back('{mc_release_land(core_slot), row, MC_DOMAIN_BASE + group, 0});
+  endfunction
+
   // An address that a reinit at phase 7 of slot A leaves with no bit is
-  // free from A + 1, and its record waits for a lane from slot A + 2
+  // free from A + 1, and its record may go on the exchange from slot A + 2
   function void reinit_release(int group, int row, int apply_slot);
-    reinit_waiting[group][row]++;
-    reinit_first_slot[group][row] = apply_slot + 2;
+    release_from[group][row].push_back(apply_slot + 2);
+    release_reinit_slot[group][row] = apply_slot;
+  endfunction
+
+  // An address that keeps bits after a reinit cleared others
+  function void reinit_touch(int group, int row, int addr, int apply_slot);
+    reinit_cleared[group][row][addr] = apply_slot;
   endfunction
 
   function int reinit_records_pending(int group, int row);
-    return reinit_waiting[group][row];
+    return release_from[group][row].size();
   endfunction
 
-  function int reinit_total();
+  function int releases_waiting();
     int count = 0;
     for (int group = 0; group < NUM_GROUPS; group++)
-      for (int row = 0; row < NUM_INPUTS; row++) count += reinit_waiting[group][row];
+      for (int row = 0; row < NUM_INPUTS; row++) count += release_from[group][row].size();
     return count;
   endfunction
 
-  // Lanes of outputs that departed a multicast cell in the slot before are
-  // taken; each free lane carries one waiting record, rows in turn
-  function void reinit_records_out(int core_slot);
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      int lanes = NUM_OUTPUTS - popcount16(16'(mc_lanes_taken[group]));
-      for (int step_index = 0; step_index < NUM_INPUTS && lanes > 0; step_index++) begin
-        int row = (reinit_next_row[group] + step_index) % NUM_INPUTS;
-        while (lanes > 0 && reinit_waiting[group][row] > 0 && reinit_first_slot[group][row] <= core_slot) begin
-          reinit_waiting[group][row]--;
-          lanes--;
-          mc_records.push_back('{core_slot, row, MC_DOMAIN_BASE + group});
-          reinit_records_sent++;
-          reinit_record_last_slot = core_slot;
-          if (reinit_waiting[group][row] == 0) begin
-            reinit_next_row[group] = (row + 1) % NUM_INPUTS;
-            tb_info($sformatf("instance %0d row %0d: the last release record of the reinit goes out in slot %0d, %0d slots after its reinit",
-                              group, row, core_slot, core_slot - reinit_first_slot[group][row] + 2));
-          end
-        end
-      end
-    end
+  // Records of the row pending at the end of the slot: waiting, or picked
+  // for the immediate record of the next slot
+  function int row_records_pending(int group, int row, int core_slot);
+    int count = release_from[group][row].size();
+    foreach (mc_records[position])
+      if (mc_records[position].row == row && mc_records[position].domain == MC_DOMAIN_BASE + group &&
+          mc_records[position].land_slot > core_slot && mc_records[position].reinit) count++;
+    return count;
   endfunction
 
-  function void note_mc_lanes(rdg_cell departing[NUM_PORTS]);
+  function int take_release(int group, int row, int exchange_slot);
+    for (int position = 0; position < release_from[group][row].size(); position++)
+      if (release_from[group][row][position] <= exchange_slot) begin
+        release_from[group][row].delete(position);
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  // Slot u: the free lanes carry waiting records, lowest row first; then at
+  // phase 7 every row whose immediate record is free picks one for slot u + 1
+  function void releases_out(int core_slot, rdg_cell departing[NUM_PORTS]);
     for (int port = 0; port < NUM_PORTS; port++) begin
       rdg_cell item = departing[port] != null ? departing[port] : flush_pick[port];
       mc_lanes_taken[port / NUM_OUTPUTS][port % NUM_OUTPUTS] = item != null && item.multicast;
+    end
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      bit [NUM_OUTPUTS-1:0] taken = mc_same_slot ? mc_lanes_taken[group] : mc_lanes_before[group];
+      int lanes = NUM_OUTPUTS - popcount16(16'(taken));
+      for (int row = 0; row < NUM_INPUTS && lanes > 0; row++)
+        while (lanes > 0 && take_release(group, row, core_slot)) begin
+          lanes--;
+          push_release(group, row, core_slot, core_slot);
+        end
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        if (!immediate_used[group][row] && take_release(group, row, core_slot + 1))
+          push_release(group, row, core_slot + 1, core_slot);
+        immediate_used[group][row] = 0;
+      end
+      mc_lanes_before[group] = mc_lanes_taken[group];
+    end
+  endfunction
+
+  function void push_release(int group, int row, int exchange_slot, int core_slot);
+    record_t entry = '{exchange_slot, row, MC_DOMAIN_BASE + group, 1};
+    mc_records.push_back(entry);
+    if (release_from[group][row].size() == 0 && release_reinit_slot[group][row] >= 0) begin
+      tb_info($sformatf("instance %0d row %0d: the last release record of the reinit in slot %0d goes out in slot %0d",
+                        group, row, release_reinit_slot[group][row], exchange_slot));
+      release_reinit_slot[group][row] = -1;
     end
   endfunction
 
@@ -1204,7 +1260,6 @@ class rdg_ref_model;
       fanout[output_index] = 1'b0;
       counter[group][CNT_FENCE_DROP]++;
     end
-    if (fanout == '0) tb_error($sformatf("instance %0d row %0d: every crosspoint of a multicast fan-out is fenced", group, row));
   endfunction
 
   // A store command that leaves out a crosspoint at risk of a fence, or is

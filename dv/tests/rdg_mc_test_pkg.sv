@@ -257,10 +257,12 @@ package rdg_mc_test_pkg;
 
       lost_before = env.model.counter[group][CNT_CELLS_LOST];
       env.drain_request(group, DRAIN_RESIZE, row, new_area);
-      while (!env.model.drains[group].idle() && env.model.drains[group].step != STEP_GRANT) env.wait_slots(1);
+      while (!env.model.drains[group].idle() && env.model.drains[group].step != STEP_GRANT &&
+             env.model.drains[group].step != STEP_HOLD) env.wait_slots(1);
+      env.wait_slots(1);
       lost_range(group, lost_before);
       tb_info($sformatf("resize applied in slot %0d with %0d release records of the reinit still to go",
-                        env.model.drains[group].apply_slot, env.model.reinit_records_pending(group, row)));
+                        env.model.drains[group].hold_base, env.model.reinit_records_pending(group, row)));
       env.wait_slots(200);
       if (env.model.reinit_records_pending(group, row) == 0)
         tb_info("every release record of the reinit went out under full multicast load");
@@ -355,10 +357,25 @@ package rdg_mc_test_pkg;
       env.drain_request(group, DRAIN_RESYNC, port, 0);
       env.wait_drains_idle(drain_wait);
       lost_range(group, lost_before);
-      env.model.sched_loose[port] = 0;
+      // A decision whose dequeue is refused has used an egress credit for a
+      // cell that never reaches the egress, so the area keeps one credit
+      // less, and the output is followed loosely to the end.
+      if (!pointer_memory) env.model.sched_loose[port] = 0;
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[row][port * NUM_SUBPORTS + subport] = -1;
       env.ingress[row].enqueue_unicast(port, 0, 2, 2 * XP_DEPTH);
       env.wait_slots(2 * XP_DEPTH + 100);
+
+      // With the egress stopped the output sends its area's credit
+      env.cfg.drain_ppm[port][0] = 0;
+      env.ingress[row].enqueue_unicast(port, 0, 2, env.cfg.eg_limit[port][0] + 4);
+      env.wait_slots(60);
+      tb_info($sformatf("port %0d sends %0d cells into its stopped egress area of limit %0d after the recovery", port,
+                        env.egress[port].buffer[0].size(), env.cfg.eg_limit[port][0]));
+      if (!pointer_memory && env.egress[port].buffer[0].size() != env.cfg.eg_limit[port][0])
+        tb_error($sformatf("port %0d sent %0d cells into a stopped egress area of limit %0d", port,
+                           env.egress[port].buffer[0].size(), env.cfg.eg_limit[port][0]));
+      env.cfg.drain_ppm[port][0] = 1000000;
+      env.wait_slots(60);
     endtask
   endclass
 endpackage
