@@ -277,7 +277,12 @@ package rdg_mc_test_pkg;
         tb_error($sformatf("input %0d holds %0d multicast credits of instance %0d after the resize to %0d", row,
                            env.ingress[row].credit[domain], group, new_area));
       expect_no_violation();
-      env.model.sched_loose[group * NUM_OUTPUTS + output_number] = 0;
+      begin
+        logic [31:0] data;
+        env.apb.read(group, REG_COUNTERS + 4 * CNT_CELLS_LOST, data);
+        tb_info($sformatf("instance %0d CNT_CELLS_LOST reads %0d, the model %0d to %0d", group, data,
+                          env.model.counter_min[group][CNT_CELLS_LOST], env.model.counter_max[group][CNT_CELLS_LOST]));
+      end
     endtask
 
     // A multicast crosspoint fenced by a link double error and recovered by
