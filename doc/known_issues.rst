@@ -98,15 +98,23 @@ Design limits found
        a credit can wait up to about ten slots in the coalescer under load
        (seen in ``chip_uc_bursty`` and ``make perf``). The two-slot share
        holds for a single changed domain, as the specification states.
+   * - Egress credit of a refused dequeue
+     - A decision whose dequeue meets a double error in the pointer memory
+       gives no retrieve command, but it has used an egress credit, and no
+       report returns it. In ``mc_err_pointer`` the area of limit 4 takes 3
+       cells after the fence and the resync of its output. The specification
+       does not say whether such a decision uses its credit. The area stays
+       one short until the output is disabled and enabled again.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
        are tested in the exchange's own testbench. A strict multicast flood
-       against a unicast class's minimum is not tested at chip level. Double
-       errors in the pointer memory reach the chip's pins only through the
-       scrubber's rows in ``chip_err_ram_single`` (single errors). The
+       against a unicast class's minimum is not tested at chip level. The
        chip-level model learns the slot of a fence from the store commands
        or from ``FENCE``, so the scheduling of a fenced crosspoint's output
-       is not checked from the injection to the end of the test.
+       is not checked from the injection to the end of the test. A
+       multicast release deferred by a grant of an output's set or of an
+       enable is followed loosely, because those grants go out in a free
+       order.
 
 Tests that fail
 ---------------

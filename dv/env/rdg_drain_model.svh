@@ -294,11 +294,6 @@ class rdg_drain_model;
     for (int row = 0; row < NUM_INPUTS; row++)
       for (int domain = 0; domain < NUM_DOMAINS; domain++)
         if (domain_of_port(row, domain, port)) model.grant_earliest[row][domain] = -1;
-    // the enable grants look up rows in an order not seen here, and a
-    // multicast release of a looked-up row is deferred
-    if (model.mc_same_slot)
-      for (int row = 0; row < NUM_INPUTS; row++)
-        model.loose_until[row][MC_DOMAIN_BASE + group] = now + cfg.drain_time[group] + 4 * NUM_DOMAINS;
   endfunction
 
   // Domains of this instance that a change of port touches

@@ -1166,15 +1166,27 @@ class rdg_ref_model;
     int lookup = mc_same_slot ? drains[group].looks_up(row, core_slot) : 0;
     bit after_reinit = mc_same_slot && reinit_cleared[group][row][addr] == core_slot - 1;
     reinit_cleared[group][row][addr] = -1;
+    if (mc_same_slot && lookup == 0 && enable_grant_waits(group, row)) lookup = -1;
     if (lookup < 0) begin
-      // a grant of an unknown row of the set: the total follows what is seen
-      loose_until[row][MC_DOMAIN_BASE + group] = drains[group].done_slot + 2 * NUM_DOMAINS;
+      // a grant whose row is not known here: the total follows what is seen
+      loose_until[row][MC_DOMAIN_BASE + group] = core_slot + 2 * NUM_DOMAINS + 64;
     end else if (lookup > 0 || after_reinit) begin
       release_from[group][row].push_back(core_slot + 1);
       deferred_count++;
       return;
     end
     mc_records.push_back('{mc_release_land(core_slot), row, MC_DOMAIN_BASE + group, 0});
+  endfunction
+
+  // The grants after an enable go out in a free order
+  function bit enable_grant_waits(int group, int row);
+    for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++)
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
+        int domain = (group * NUM_OUTPUTS + output_index) * NUM_SUBPORTS + subport;
+        if (cfg.domain_live(row, domain) && !granted[row][domain] && grant_earliest[row][domain] == -1) return 1;
+      end
+    return cfg.domain_live(row, MC_DOMAIN_BASE + group) && !granted[row][MC_DOMAIN_BASE + group] &&
+           grant_earliest[row][MC_DOMAIN_BASE + group] == -1;
   endfunction
 
   // An address that a reinit at phase 7 of slot A leaves with no bit is
