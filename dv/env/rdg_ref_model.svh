@@ -51,6 +51,7 @@ typedef struct {
   int row;
   int domain;
   bit reinit;
+  int header_slot;
 } record_t;
 
 typedef struct {
@@ -184,6 +185,9 @@ class rdg_ref_model;
   int share_count;
   int share_min = 1 << 30;
   int share_max;
+  int mc_share_count;
+  int mc_share_min = 1 << 30;
+  int mc_share_max;
   int delivered;
   int delivered_port[NUM_PORTS];
   int accepted;
@@ -800,7 +804,7 @@ class rdg_ref_model;
         mc_fanout[group][item.input_port][item.addr][port % NUM_OUTPUTS] = 1'b0;
         if (mc_fanout[group][item.input_port][item.addr] == '0) begin
           mc_live[group][item.input_port]--;
-          mc_release(group, item.input_port, item.addr, core_slot);
+          mc_release(group, item.input_port, item.addr, core_slot, core_slot == item.core_slot + 1 ? item.core_slot : -1);
         end
       end else begin
         int xp = xp_index(port, item.input_port);
@@ -831,7 +835,7 @@ class rdg_ref_model;
           any_accept = 1;
         end
         if (fates[group][row] == FATE_MC_EMPTY) begin
-          mc_records.push_back('{core_slot + 1, row, MC_DOMAIN_BASE + group, 0});
+          mc_records.push_back('{core_slot + 1, row, MC_DOMAIN_BASE + group, 0, -1});
           any_accept = 1;
         end
         if (fates[group][row] == FATE_UNKNOWN) any_unknown = 1;
@@ -847,7 +851,12 @@ class rdg_ref_model;
     // Multicast releases that land in this slot
     for (int position = mc_records.size() - 1; position >= 0; position--) begin
       if (mc_records[position].land_slot <= core_slot) begin
-        credit_record(mc_records[position].row, mc_records[position].domain, 1);
+        int row = mc_records[position].row;
+        int domain = mc_records[position].domain;
+        credit_record(row, domain, 1);
+        // the credit of a cell that departed at once, for the core share
+        if (mc_records[position].header_slot >= 0 && !frozen[row][domain])
+          share_wait[row][domain].push_back('{total[row][domain], mc_records[position].header_slot});
         mc_records.delete(position);
       end
     end
@@ -1037,9 +1046,15 @@ class rdg_ref_model;
     while (share_wait[row][domain].size() > 0 &&
            mod256(value - share_wait[row][domain][0].total) < 128) begin
       int share = slot - share_wait[row][domain][0].core_slot;
-      share_count++;
-      if (share < share_min) share_min = share;
-      if (share > share_max) share_max = share;
+      if (domain >= MC_DOMAIN_BASE) begin
+        mc_share_count++;
+        if (share < mc_share_min) mc_share_min = share;
+        if (share > mc_share_max) mc_share_max = share;
+      end else begin
+        share_count++;
+        if (share < share_min) share_min = share;
+        if (share > share_max) share_max = share;
+      end
       void'(share_wait[row][domain].pop_front());
     end
   endfunction
@@ -1162,7 +1177,7 @@ class rdg_ref_model;
   // The last copy of an address departs (or is discarded) in slot u. Its
   // record is deferred when the grant walker looks up the row in slot u,
   // or when a reinit at the end of u - 1 cleared some of its bits.
-  function void mc_release(int group, int row, int addr, int core_slot);
+  function void mc_release(int group, int row, int addr, int core_slot, int header_slot = -1);
     int lookup = mc_same_slot ? drains[group].looks_up(row, core_slot) : 0;
     bit after_reinit = mc_same_slot && reinit_cleared[group][row][addr] == core_slot - 1;
     reinit_cleared[group][row][addr] = -1;
@@ -1175,7 +1190,7 @@ class rdg_ref_model;
       deferred_count++;
       return;
     end
-    mc_records.push_back('{mc_release_land(core_slot), row, MC_DOMAIN_BASE + group, 0});
+    mc_records.push_back('{mc_release_land(core_slot), row, MC_DOMAIN_BASE + group, 0, header_slot});
   endfunction
 
   // The grants after an enable go out in a free order
@@ -1256,7 +1271,7 @@ class rdg_ref_model;
   endfunction
 
   function void push_release(int group, int row, int exchange_slot, int core_slot);
-    record_t entry = '{exchange_slot, row, MC_DOMAIN_BASE + group, 1};
+    record_t entry = '{exchange_slot, row, MC_DOMAIN_BASE + group, 1, -1};
     mc_records.push_back(entry);
     if (release_from[group][row].size() == 0 && release_reinit_slot[group][row] >= 0) begin
       tb_info($sformatf("instance %0d row %0d: the last release record of the reinit in slot %0d goes out in slot %0d",

@@ -78,7 +78,27 @@ package rdg_mc_test_pkg;
       env.model.busy_end = env.slot + traffic_slots;
       env.wait_slots(traffic_slots + 2);
       stop_feeding();
+      mc_share_target = 2;
     endtask
+
+    // Core share of the multicast credit loop: two slots, or three when a
+    // refresh turn holds the credit back
+    int mc_share_target;
+
+    function void measure();
+      rdg_ref_model model = env.model;
+      super.measure();
+      if (mc_share_target == 0) return;
+      if (model.mc_share_count == 0) begin
+        tb_error("core share of the multicast credit loop not measured");
+        return;
+      end
+      tb_info($sformatf("core share of the multicast credit loop: min %0d, max %0d slots over %0d credits (specified %0d)",
+                        model.mc_share_min, model.mc_share_max, model.mc_share_count, mc_share_target));
+      if (model.mc_share_min != mc_share_target || model.mc_share_max > mc_share_target + 1)
+        tb_error($sformatf("core share of the multicast credit loop %0d to %0d slots, specified %0d", model.mc_share_min,
+                           model.mc_share_max, mc_share_target));
+    endfunction
 
     // Egress reports beyond the limit on an idle unicast area and an idle
     // multicast area, in two instances; the interrupt reaches irq_o and the
