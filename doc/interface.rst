@@ -584,7 +584,10 @@ can keep falling on the same phase of it and pass one row over for as long
 as the pattern lasts.
 
 Each decision sends one cell to the egress area of its destination and so
-uses one egress credit. An area has credit while the cells sent minus the
+uses one egress credit. A decision whose dequeue is refused, because the
+pointer memory word of its queue has a double error, sends no cell, and the
+tracker takes its count back at the end of phase 7 of the slot, ahead of
+that clock's egress report. An area has credit while the cells sent minus the
 freed total last reported stays below its limit. When an output becomes
 enabled, or after reset, its areas have no credit until the egress interface
 has reported every area of that output empty; the totals of those reports
@@ -810,7 +813,8 @@ memory double-bit error            capture bank and word in ``RAM_ERROR_CAPTURE`
                                    RAM_DOUBLE (fatal); fence the crosspoint from arbitration
                                    and allocation, arrivals to it dropped and counted in
                                    ``CNT_FENCE_DROP``; a dequeue that reads a double error
-                                   gives no retrieve command; a drain covering the
+                                   gives no retrieve command and uses no egress credit; a
+                                   drain covering the
                                    crosspoint reinitializes it and counts its lost
                                    cells in ``CNT_CELLS_LOST``
 exchange single-bit error          correct; ``CNT_XCH_SINGLE``
@@ -1053,7 +1057,7 @@ rdg_csr             rdg_oarb             inject_t                every clock   `
 rdg_drain           rdg_oarb             clear [NUM_OUTPUTS]     0 (slot A)    contexts of the output
                                                                                become not valid
 rdg_qm              rdg_dsc, rdg_ehb,    dequeue_t               7             the departing cell and its
-                    rdg_mcam             [NUM_OUTPUTS]                         address
+                    rdg_mcam, rdg_ecrd   [NUM_OUTPUTS]                         address
 rdg_icrd            rdg_fcx              xch_records_t           4             this slot's own records
 rdg_fcx             rdg_icrd             xch_records_t [4]       7             own (index 0) and peers'
                                                                                records, decoded

@@ -5,7 +5,8 @@
 // difference is below its limit. After reset, and while an output is disabled, its areas have no
 // credit; once enabled it waits until every area has reported empty and takes the reported
 // totals as its base. A reload from the drain makes only the unicast areas wait again, and
-// the multicast area keeps running.
+// the multicast area keeps running. A counted cell whose dequeue is refused (a double error
+// in the pointer memory) never reaches the egress buffer, so its count is taken back at phase 7.
 
 `include "rdg_assert.svh"
 
@@ -21,6 +22,7 @@ module rdg_ecrd
     input  logic           [NUM_OUTPUTS-1:0][NUM_AREAS-1:0][LIMIT_W-1:0] limit_i,
     input  egress_report_t [NUM_OUTPUTS-1:0]                             report_i,
     input  decision_t      [NUM_OUTPUTS-1:0]                             decision_i,
+    input  dequeue_t       [NUM_OUTPUTS-1:0]                             dequeue_i,
     input  logic           [NUM_OUTPUTS-1:0]                             reload_i,
     output logic           [NUM_OUTPUTS-1:0][NUM_AREAS-1:0]              area_credit_o,
     output logic           [NUM_OUTPUTS-1:0]                             uc_idle_o,
@@ -32,6 +34,9 @@ module rdg_ecrd
   for (genvar out = 0; out < NUM_OUTPUTS; out++) begin : g_output
     logic                                        count_valid;
     logic           [   AREA_W-1:0]              count_area;
+    logic                                        counted_q;
+    logic           [   AREA_W-1:0]              counted_area_q;
+    logic                                        refund;
     logic                                        report_valid;
     egress_report_t                              report;
     logic                                        reload;
@@ -60,6 +65,8 @@ module rdg_ecrd
         ~decision_i[out].discard;
     assign count_area = (decision_i[out].cell_type == CELL_MULTICAST) ? AREA_W'(MC_AREA_INDEX) :
         (subport_mode_i[out] == MODE_SUBPORT) ? AREA_W'(decision_i[out].subport) : '0;
+    assign refund = aligned_i & phase_i[PH_DEQUEUE] & counted_q & ~dequeue_i[out].valid &
+        area_active[counted_area_q];
     assign report = report_i[out];
     assign report_valid = aligned_i & phase_i[PH_ARRIVAL] & report.valid & output_enable_i[out];
     assign reload = aligned_i & phase_i[0] & reload_i[out];
@@ -87,9 +94,12 @@ module rdg_ecrd
       for (int unsigned area = 0; area < NUM_AREAS; area++) begin
         moved = report.total - reported_q[area];
 
-        // Cell sent
+        // Cell sent, or taken back
         if (count_valid && count_area == AREA_W'(area)) begin
           sent_d[area] = sent_q[area] + TOTAL_W'(1);
+        end
+        if (refund && counted_area_q == AREA_W'(area)) begin
+          sent_d[area] = sent_q[area] - TOTAL_W'(1);
         end
 
         // Report
@@ -101,7 +111,7 @@ module rdg_ecrd
           if (!area_active[area]) begin
             based_d[area] = report.empty;
             sent_d[area]  = report.total;
-          end else if (moved > outstanding_q[area]) begin
+          end else if (moved > TOTAL_W'(sent_d[area] - reported_q[area])) begin
             overflow_d   = 1'b1;
             sent_d[area] = report.total;
           end
@@ -138,6 +148,19 @@ module rdg_ecrd
       end
     end
 
+    // Cell counted in this slot, until its dequeue result at phase 7
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        counted_q      <= 1'b0;
+        counted_area_q <= '0;
+      end else if (count_valid) begin
+        counted_q      <= 1'b1;
+        counted_area_q <= count_area;
+      end else if (!aligned_i || phase_i[PH_DEQUEUE]) begin
+        counted_q <= 1'b0;
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         based_q     <= '0;
@@ -168,6 +191,7 @@ module rdg_ecrd
                 rst_ni)
     `RDG_ASSERT(a_reload_in_phase, reload_i[out] |-> phase_i[0] || !aligned_i, clk_i, rst_ni)
     `RDG_ASSERT(a_count_apart, !(count_valid && report_valid), clk_i, rst_ni)
+    `RDG_ASSERT(a_refund_counted, refund |-> outstanding_q[counted_area_q] != '0, clk_i, rst_ni)
     `RDG_ASSERT_KNOWN(a_credit_known, credit_q, clk_i, rst_ni)
   end
 

@@ -314,6 +314,7 @@ module rdg_cicq
     .limit_i        (eg_limit),
     .report_i       (egress_report),
     .decision_i     (decision),
+    .dequeue_i      (dequeue),
     .reload_i       (ecrd_reload),
     .area_credit_o  (area_credit),
     .uc_idle_o      (uc_idle),

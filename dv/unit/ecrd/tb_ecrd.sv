@@ -20,6 +20,7 @@ module tb_ecrd;
   logic           [NUM_OUTPUTS-1:0][NUM_AREAS-1:0][LIMIT_W-1:0] limit;
   egress_report_t [NUM_OUTPUTS-1:0]                             report;
   decision_t      [NUM_OUTPUTS-1:0]                             decision;
+  dequeue_t       [NUM_OUTPUTS-1:0]                             dequeue;
   logic           [NUM_OUTPUTS-1:0]                             reload;
   logic           [NUM_OUTPUTS-1:0][NUM_AREAS-1:0]              area_credit;
   logic           [NUM_OUTPUTS-1:0]                             uc_idle;
@@ -35,6 +36,7 @@ module tb_ecrd;
       .limit_i        (limit),
       .report_i       (report),
       .decision_i     (decision),
+      .dequeue_i      (dequeue),
       .reload_i       (reload),
       .area_credit_o  (area_credit),
       .uc_idle_o      (uc_idle),
@@ -64,6 +66,11 @@ module tb_ecrd;
   bit          model_mc_active [NUM_OUTPUTS];
   bit          model_uc_idle   [NUM_OUTPUTS];
   int unsigned discard_percent;
+  int unsigned refuse_percent;
+  int unsigned cells_refused;
+  bit          counted         [NUM_OUTPUTS];
+  bit          refused         [NUM_OUTPUTS];
+  int unsigned counted_area    [NUM_OUTPUTS];
   int unsigned cells_discarded;
   int unsigned reloads_done;
   int unsigned idle_seen;
@@ -206,10 +213,13 @@ module tb_ecrd;
     end
   endfunction
 
-  // Departures counted at the end of phase 4
+  // Departures counted at the end of phase 4. A refused dequeue (a double error in the pointer
+  // memory) sends no cell to the egress interface.
   function automatic void count_decisions();
     for (int out = 0; out < NUM_OUTPUTS; out++) begin
       int unsigned area;
+      counted[out] = 1'b0;
+      refused[out] = 1'b0;
       if (!decision[out].valid) continue;
       if (decision[out].discard) begin
         cells_discarded++;
@@ -217,8 +227,40 @@ module tb_ecrd;
       end
       area = decision_area(out);
       model_sent[out][area] = (model_sent[out][area] + 1) % 256;
-      in_flight[out][area][delay]++;
-      cells_sent[out][area]++;
+      counted[out] = 1'b1;
+      counted_area[out] = area;
+      if ($urandom_range(99) < refuse_percent) begin
+        refused[out] = 1'b1;
+        cells_refused++;
+      end else begin
+        in_flight[out][area][delay]++;
+        cells_sent[out][area]++;
+      end
+    end
+  endfunction
+
+  // Dequeue results of the slot, driven for phase 7
+  function automatic void drive_dequeues();
+    for (int out = 0; out < NUM_OUTPUTS; out++) begin
+      dequeue_t next;
+      next = '0;
+      next.valid = counted[out] && !refused[out];
+      next.cell_type = (counted_area[out] == McArea) ? CELL_MULTICAST : CELL_UNICAST;
+      dequeue[out] <= next;
+    end
+  endfunction
+
+  // The count of a refused dequeue is taken back at the end of phase 7, ahead of the report
+  function automatic void take_refusals();
+    for (int out = 0; out < NUM_OUTPUTS; out++) begin
+      int unsigned area;
+      bit active;
+      if (!refused[out]) continue;
+      area = counted_area[out];
+      active = (area == McArea) ? model_mc_active[out] : all_based(out);
+      if (active) model_sent[out][area] = (model_sent[out][area] + 255) % 256;
+      refused[out] = 1'b0;
+      counted[out] = 1'b0;
     end
   endfunction
 
@@ -323,11 +365,17 @@ module tb_ecrd;
             count_decisions();
             for (int out = 0; out < NUM_OUTPUTS; out++) decision[out] <= '0;
           end
-          6: egress_slot();
+          6: begin
+            egress_slot();
+            drive_dequeues();
+          end
           7: begin
+            take_refusals();
             take_reports();
             for (int out = 0; out < NUM_OUTPUTS; out++) begin
               report[out].valid <= 1'b0;
+              dequeue[out] <= '0;
+              counted[out] = 1'b0;
               reload[out] <= reload_next[out];
               reload_next[out] = 1'b0;
             end
@@ -549,6 +597,28 @@ module tb_ecrd;
     if (cells_discarded == 0) fail("no discarded cell");
   endtask
 
+  // Refused dequeues at limit 1 and higher: an area that lost its count to a refused dequeue
+  // would stop at limit 1, so every area must keep sending.
+  task automatic run_refused();
+    enable_all();
+    set_limits(1, 4);
+    for (int area = 0; area < NUM_AREAS; area++) limit[0][area] <= LIMIT_W'(1);
+    set_drain(30, 90);
+    send_percent = 90;
+    refuse_percent = 15;
+    wait_slots(4000);
+    for (int out = 0; out < NUM_OUTPUTS; out++) begin
+      for (int area = 0; area < NUM_AREAS; area++) begin
+        if (cells_sent[out][area] < 100) begin
+          fail($sformatf("output %0d area %0d stalled after refused dequeues", out, area));
+        end
+      end
+    end
+    $display("refused dequeues: %0d refused, output 0 area 0 sent %0d cells at limit %0d",
+             cells_refused, cells_sent[0][0], limit[0][0]);
+    if (cells_refused == 0) fail("no refused dequeue");
+  endtask
+
   task automatic run_random();
     set_limits(1, 255);
     set_drain(10, 100);
@@ -596,12 +666,18 @@ module tb_ecrd;
     reports_lost = 0;
     reload = '0;
     discard_percent = 0;
+    refuse_percent = 0;
+    cells_refused = 0;
+    dequeue = '0;
     cells_discarded = 0;
     reloads_done = 0;
     idle_seen = 0;
     for (int out = 0; out < NUM_OUTPUTS; out++) begin
       hold_unicast[out] = 1'b0;
       reload_next[out] = 1'b0;
+      counted[out] = 1'b0;
+      refused[out] = 1'b0;
+      counted_area[out] = 0;
       report_pointer[out] = 0;
       for (int area = 0; area < NUM_AREAS; area++) begin
         buffered[out][area] = 0;
@@ -622,6 +698,7 @@ module tb_ecrd;
       "lost": run_lost();
       "overflow": run_overflow();
       "random": run_random();
+      "refused": run_refused();
       "reload": run_reload();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
