@@ -22,6 +22,7 @@ module rdg_qm
     input  port_mode_e [ NUM_OUTPUTS-1:0]                                subport_mode_i,
     input  logic       [  NUM_INPUTS-1:0][   COUNT_W-1:0]                mc_area_i,
     input  decision_t  [ NUM_OUTPUTS-1:0]                                decision_i,
+    input  pick_t      [ NUM_OUTPUTS-1:0]                                pick_i,
     input  logic       [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                reinit_i,
     input  logic                                                         scrub_enable_i,
     input  occ_query_t                                                   occ_query_i,
@@ -32,6 +33,7 @@ module rdg_qm
     output logic       [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                fence_o,
     output store_cmd_t [  NUM_INPUTS-1:0]                                store_o,
     output dequeue_t   [ NUM_OUTPUTS-1:0]                                dequeue_o,
+    output mc_head_t   [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                mc_head_o,
     output logic       [  NUM_INPUTS-1:0]                                accepted_o,
     output violation_t [  NUM_INPUTS-1:0]                                violation_o,
     output logic       [  NUM_INPUTS-1:0]                                fence_drop_o,
@@ -67,6 +69,7 @@ module rdg_qm
       logic [BANK_ROWS-1:0][   XP_QUEUES-1:0]              bank_nonempty;
       logic [BANK_ROWS-1:0]                                bank_fence;
       logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] bank_area_count;
+      mc_head_t [BANK_ROWS-1:0]                            bank_mc_head;
 
       rdg_qm_bank #(
           .BANK_GROUP  (group),
@@ -81,6 +84,7 @@ module rdg_qm
           .subport_mode_i  (subport_mode_i[column]),
           .mc_area_i       (mc_area_i[Base+:BANK_ROWS]),
           .decision_i      (decision_i[column]),
+          .pick_i          (pick_i[column]),
           .reinit_i        (reinit_i[column][Base+:BANK_ROWS]),
           .scrub_enable_i  (scrub_enable_i),
           .inject_i        (inject_i),
@@ -94,6 +98,7 @@ module rdg_qm
           .violation_area_o(bank_violation_area),
           .fence_drop_o    (bank_fence_drop),
           .dequeue_o       (bank_dequeue[column][group]),
+          .mc_head_o       (bank_mc_head),
           .area_count_o    (bank_area_count),
           .ram_single_o    (ram_single_o[Bank]),
           .ram_double_o    (ram_double_o[Bank]),
@@ -109,6 +114,7 @@ module rdg_qm
         assign violation_area[Base+row][column] = bank_violation_area[row];
         assign fence_drop[Base+row][column] = bank_fence_drop[row];
         assign area_count[column][Base+row] = bank_area_count[row];
+        assign mc_head_o[column][Base+row] = bank_mc_head[row];
       end
     end
   end

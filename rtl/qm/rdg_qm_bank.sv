@@ -6,7 +6,8 @@
 // error injector). Every slot runs one eight-phase schedule: the enqueues of the previous
 // slot's arrivals at phases 0 to 5, the dequeue of this slot's decision at 4 to 7, and the
 // allocations and free-list push at 7. Non-empty and last-cell flags live in flops, so the
-// arbiter never waits on a memory.
+// arbiter never waits on a memory, and so do copies of the multicast heads, which the
+// multicast address manager reads for the picked class at phase 1.
 
 `include "rdg_assert.svh"
 
@@ -26,6 +27,10 @@ module rdg_qm_bank
     input  port_mode_e                                                  subport_mode_i,
     input  logic       [  BANK_ROWS-1:0][     COUNT_W-1:0]              mc_area_i,
     input  decision_t                                                   decision_i,
+    // The bank reads only the destination and class of the pick
+    // verilator lint_off UNUSEDSIGNAL
+    input  pick_t                                                       pick_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic       [  BANK_ROWS-1:0]                                reinit_i,
     input  logic                                                        scrub_enable_i,
     input  inject_t                                                     inject_i,
@@ -39,6 +44,7 @@ module rdg_qm_bank
     output logic       [  BANK_ROWS-1:0][      AREA_W-1:0]              violation_area_o,
     output logic       [  BANK_ROWS-1:0]                                fence_drop_o,
     output dequeue_t                                                    dequeue_o,
+    output mc_head_t   [  BANK_ROWS-1:0]                                mc_head_o,
     output logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] area_count_o,
     output logic                                                        ram_single_o,
     output ram_error_t                                                  ram_double_o,
@@ -498,6 +504,46 @@ module rdg_qm_bank
 
   assign dequeue_o = dequeue_q;
 
+  // Multicast heads
+  // The pointer memory is read for the decided queue only at phase 4, too late for the
+  // multicast release, so the heads of the multicast queues are kept here as well. They
+  // change at phase 7, with the new head of a departure or the address of an arrival to an
+  // empty queue, and at phase 1 the picked class of each row goes out, registered.
+  logic [BANK_ROWS-1:0][MC_QUEUES-1:0][ADDR_W-1:0] mc_head_q;
+  mc_head_t [BANK_ROWS-1:0]                         mc_head_out_q;
+  logic                                             head_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mc_head_q <= '0;
+    end else begin
+      if (deq_rewrite && dec_type_q == CELL_MULTICAST) begin
+        mc_head_q[dec_row_q][dec_cls_q] <= deq_next;
+      end
+      for (int row = 0; row < BANK_ROWS; row++) begin
+        if (mc_grant[row] && !flag_of(nonempty_q[row], arrival_mc_queue[row])) begin
+          mc_head_q[row][arrival_i[row].cls] <= mc_alloc_i[row].addr;
+        end
+      end
+    end
+  end
+
+  assign head_pick = phase_i[1] && active && pick_i.valid && pick_i.cell_type == CELL_MULTICAST;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mc_head_out_q <= '0;
+    end else if (phase_i[1]) begin
+      for (int row = 0; row < BANK_ROWS; row++) begin
+        mc_head_out_q[row].valid <= head_pick && !fence_q[row]
+            && flag_of(nonempty_q[row], mc_queue(pick_i.cls));
+        mc_head_out_q[row].addr <= mc_head_q[row][pick_i.cls];
+      end
+    end
+  end
+
+  assign mc_head_o = mc_head_out_q;
+
   // Flags
   always_comb begin
     nonempty_d = nonempty_q;
@@ -656,6 +702,11 @@ module rdg_qm_bank
   `RDG_ASSERT(a_last_means_head_is_tail,
               last_cell_read |-> ptr_head[dec_row_q] == ptr_tail[dec_row_q], clk_i, rst_ni)
   `RDG_ASSERT(a_enqueue_read_back, enq_write && !enq_was_empty_q[enq_row] |-> enq_data[enq_row],
+              clk_i, rst_ni)
+  // The copy of a multicast head matches the pointer memory wherever both are good
+  `RDG_ASSERT(a_mc_head_copy,
+              deq_ptr_data && dec_valid_q && dec_type_q == CELL_MULTICAST && !ptr_double[dec_row_q]
+              && !fence_q[dec_row_q] |-> ptr_head[dec_row_q] == mc_head_q[dec_row_q][dec_cls_q],
               clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_dequeue_known, dequeue_q, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_flags_known, {nonempty_q, last_q, fence_q}, clk_i, rst_ni)

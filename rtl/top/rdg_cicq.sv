@@ -94,9 +94,10 @@ module rdg_cicq
   logic [NUM_SUBPORTS-1:0][COUNT_W-1:0] uc_occupancy;
 
   // Departure path and credits
-  // No unit reads the pick yet
-  // verilator lint_off UNUSEDSIGNAL
   pick_t [NUM_OUTPUTS-1:0] pick;
+  // No unit reads the multicast heads yet
+  // verilator lint_off UNUSEDSIGNAL
+  mc_head_t [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] mc_head;
   // verilator lint_on UNUSEDSIGNAL
   decision_t [NUM_OUTPUTS-1:0] decision;
   logic [NUM_OUTPUTS-1:0][NUM_AREAS-1:0] area_credit;
@@ -265,6 +266,7 @@ module rdg_cicq
     .subport_mode_i(port_mode),
     .mc_area_i     (mc_area),
     .decision_i    (decision),
+    .pick_i        (pick),
     .reinit_i      (reinit),
     .scrub_enable_i(scrub_enable),
     .occ_query_i   (occ_query),
@@ -275,6 +277,7 @@ module rdg_cicq
     .fence_o       (fence),
     .store_o       (store),
     .dequeue_o     (dequeue),
+    .mc_head_o     (mc_head),
     .accepted_o    (accepted),
     .violation_o   (uc_violation),
     .fence_drop_o  (uc_fence_drop),

@@ -34,6 +34,8 @@ module tb_qm_bank;
   port_mode_e                                                  mode;
   logic       [  BANK_ROWS-1:0][     COUNT_W-1:0]              mc_area;
   decision_t                                                   decision;
+  pick_t                                                       pick;
+  mc_head_t   [  BANK_ROWS-1:0]                                mc_head;
   logic       [  BANK_ROWS-1:0]                                reinit;
   logic       [    COUNT_W+1:0]                                cells_lost;
   logic                                                        scrub_enable;
@@ -65,6 +67,7 @@ module tb_qm_bank;
       .subport_mode_i  (mode),
       .mc_area_i       (mc_area),
       .decision_i      (decision),
+      .pick_i          (pick),
       .reinit_i        (reinit),
       .scrub_enable_i  (scrub_enable),
       .inject_i        (inject),
@@ -78,6 +81,7 @@ module tb_qm_bank;
       .violation_area_o(violation_area),
       .fence_drop_o    (fence_drop),
       .dequeue_o       (dequeue),
+      .mc_head_o       (mc_head),
       .area_count_o    (area_count),
       .ram_single_o    (ram_single),
       .ram_double_o    (ram_double),
@@ -105,6 +109,8 @@ module tb_qm_bank;
   int                        dec_queue;
   int                        dec_addr;
   decision_t                 dec_record;
+  pick_t                     slot_pick;
+  int                        head_checks;
 
   // Measured
   int                        enqueues;
@@ -356,6 +362,40 @@ module tb_qm_bank;
       else
         fail($sformatf(
              "slot %0d: %0d enqueues and %0d dequeues", slot_count, slot_enqueues, dequeue.valid));
+    end
+  endtask
+
+  // Multicast heads of the picked class at the end of phase 2, from the reference queues.
+  // Fenced crosspoints read as not valid, and the reference does not follow them.
+  task automatic check_heads();
+    if (!init_done || !aligned) return;
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      int  queue;
+      bit  expected;
+      bit  decided;
+      queue = UC_QUEUES + int'(slot_pick.cls);
+      if (model.fenced[model.xp(row, 0)] || fence[row]) begin
+        if (mc_head[row].valid !== 1'b0) begin
+          fail($sformatf("slot %0d row %0d: head of a fenced crosspoint valid", slot_count, row));
+        end
+        continue;
+      end
+      // The reference has already taken this slot's decision off its queue
+      decided = dec_pending && dec_row == row && dec_queue == queue;
+      expected = slot_pick.valid && slot_pick.cell_type == CELL_MULTICAST
+              && (decided || model.length(row, 0, queue) > 0);
+      if (mc_head[row].valid !== expected) begin
+        fail($sformatf("slot %0d row %0d: multicast head valid %b, expected %b", slot_count, row,
+                       mc_head[row].valid, expected));
+      end else if (expected) begin
+        int unsigned head;
+        head = decided ? dec_addr : model.cells[model.xp(row, 0)*XP_QUEUES+queue][0];
+        if (int'(mc_head[row].addr) != int'(head)) begin
+          fail($sformatf("slot %0d row %0d class %0d: multicast head %0d, expected %0d", slot_count,
+                         row, slot_pick.cls, mc_head[row].addr, head));
+        end
+        head_checks++;
+      end
     end
   endtask
 
@@ -657,6 +697,9 @@ module tb_qm_bank;
     arrival = '0;
     mc_alloc = '0;
     decision = '0;
+    pick = '0;
+    slot_pick = '0;
+    head_checks = 0;
     phase = '0;
     aligned = 1'b0;
     mc_area = '0;
@@ -677,6 +720,7 @@ module tb_qm_bank;
 
       watch_errors();
       if (phase_now == 0) check_phase0();
+      if (phase_now == 2) check_heads();
       if (phase_now == SLOT_CYCLES - 1) begin
         check_phase7();
         slot_count++;
@@ -761,6 +805,27 @@ module tb_qm_bank;
         mc_alloc <= '0;
       end
 
+      // The pick names the decision's destination and class, or a random multicast class
+      if (phase_now == 1) begin
+        slot_pick = '0;
+        if (dec_pending) begin
+          slot_pick.valid = 1'b1;
+          slot_pick.cell_type = dec_record.cell_type;
+          slot_pick.subport = dec_record.subport;
+          slot_pick.cls = dec_record.cls;
+        end else if ($urandom_range(1)) begin
+          slot_pick.valid = 1'b1;
+          slot_pick.cell_type = CELL_MULTICAST;
+          slot_pick.cls = CLASS_W'($urandom_range(NUM_CLASSES - 1));
+        end
+        pick <= slot_pick;
+      end else begin
+        pick_t junk;
+        junk = pick_t'($urandom());
+        junk.valid = 1'b0;
+        pick <= junk;
+      end
+
       if (phase_now == 4 && dec_pending) begin
         decision <= dec_record;
       end else begin
@@ -784,6 +849,7 @@ module tb_qm_bank;
     $display("area moves %0d, unicast allocations after a move %0d, area count checks %0d",
              area_moves, moved_allocations, count_checks);
     $display("slots with an enqueue and a dequeue of one queue %0d", same_queue_slots);
+    $display("multicast heads checked %0d", head_checks);
     if (test_name == "throughput") begin
       $display(
           "throughput: %0d of %0d slots with %0d enqueues and 1 dequeue (%0.2f enqueues, %0.2f dequeues per slot)",
@@ -795,6 +861,7 @@ module tb_qm_bank;
     if (test_name == "random" && (violations == 0 || dequeues < slot_count / 2)) begin
       fail("random test saw no violation or too few dequeues");
     end
+    if (test_name == "random" && head_checks == 0) fail("no multicast head was checked");
     if ((test_name == "errors" || test_name == "scrub" || test_name == "qm_1") && singles == 0) begin
       fail("no single error was reported");
     end
