@@ -319,12 +319,14 @@ multicast header whose filtered fan-out is empty frees nothing, but it
 counts as one immediate release of its row, because the interface spent a
 credit on it.
 
-Two cases defer a multicast release to a later slot:
+Three cases defer a multicast release to a later slot:
 
 * the grant walker looks up the row's occupancy in the slot of the
   departure, which it does for a grant of any domain of the row;
 * some of the address's fan-out bits at the start of the slot belonged to
-  crosspoints reinitialized at phase 7 of the slot before.
+  crosspoints reinitialized at phase 7 of the slot before;
+* the departing crosspoint was fenced at phase 1, after the arbiter's sample
+  at phase 0 had found it eligible.
 
 A deferred release goes out like the release records of a reinit (Drain and
 resync, Steps): on the lane of an output that decides no multicast cell in
