@@ -49,12 +49,21 @@ module rdg_fcx
       .code_o(encoded.uc[o])
     );
 
+    // A multicast record's valid bit is found late in the clock, so the record is coded
+    // as valid ahead and the bit selects it or the idle code of zeros at the end.
+    mc_record_t                       mc_valid_record;
+    logic [$bits(encoded.mc[o])-1:0] mc_code;
+
+    assign mc_valid_record = '{valid: 1'b1, row: records_i.mc[o].row};
+
     rdg_secded_enc #(
       .DATA_WIDTH(MC_RECORD_W)
     ) u_mc_enc (
-      .data_i(records_i.mc[o]),
-      .code_o(encoded.mc[o])
+      .data_i(mc_valid_record),
+      .code_o(mc_code)
     );
+
+    assign encoded.mc[o] = records_i.mc[o].valid ? mc_code : '0;
   end
 
   for (genvar c = 0; c < IMM_CHUNKS; c++) begin : g_encode_immediate

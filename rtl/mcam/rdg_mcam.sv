@@ -3,15 +3,15 @@
 // Row i owns the addresses [0, M_i) of each of its crosspoints, and a multicast cell takes
 // the same address in every crosspoint of its fan-out. We keep one bit per row, address
 // and output in flops. In phase 7 each row's arrival takes the lowest free address found
-// in phases 5 and 6. The departures of the slot are registered and clear their bits one
-// clock later, at the end of phase 0 of the next slot. An address whose last bit cleared
-// is released through the lane of its lowest departing output in phase 4 of that slot, and
-// it can be allocated again from that slot on. A reinit of crosspoint (i, o) at phase 7
-// refuses that phase's copy to it, as a fence does, and clears bit o of every address of
-// row i at the end of phase 3 of the next slot, after the departures' release lookups, so
-// an address is released either by a departure or by the reinit, never by both. The
-// reinit's records leave on free lanes and on the row's free immediate bit, and
-// records_pending_o tells the drain sequencer which rows still have some to send.
+// in phases 5 and 6. The slot's departures are known from the decisions at phase 4 and
+// the heads that the queue banks gave for the picked classes, so their releases go on the
+// exchange lanes in the same phase (rdg_mcam_last), and their bits clear at the end of
+// phase 5. A reinit of crosspoint (i, o) at phase 7 refuses that phase's copy to it, as a
+// fence does, and clears bit o of every address of row i at the end of phase 3 of the next
+// slot. Addresses that a reinit empties, and those that the departures empty without a
+// release in phase 4, are counted per row and sent later on free lanes and on the row's
+// free immediate bit, and records_pending_o tells the drain sequencer which rows still
+// have some to send.
 
 `include "rdg_assert.svh"
 
@@ -26,6 +26,9 @@ module rdg_mcam
     input  arrival_t   [ NUM_INPUTS-1:0]                 arrival_i,
     input  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] fence_i,
     input  logic       [ NUM_INPUTS-1:0][   COUNT_W-1:0] mc_area_i,
+    input  pick_t      [NUM_OUTPUTS-1:0]                 pick_i,
+    input  mc_head_t   [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] mc_head_i,
+    input  decision_t  [NUM_OUTPUTS-1:0]                 decision_i,
     input  dequeue_t   [NUM_OUTPUTS-1:0]                 dequeue_i,
     input  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_i,
     input  occ_query_t                                   occ_query_i,
@@ -41,10 +44,8 @@ module rdg_mcam
 );
 
   logic arrival_phase;
-  logic departure_phase;
 
-  assign arrival_phase   = aligned_i && phase_i[PH_ARRIVAL];
-  assign departure_phase = aligned_i && phase_i[PH_DEQUEUE];
+  assign arrival_phase = aligned_i && phase_i[PH_ARRIVAL];
 
   // Arrivals
   logic [NUM_INPUTS-1:0]                  multicast;
@@ -105,44 +106,32 @@ module rdg_mcam
   assign violation_o  = violation_q;
   assign fence_drop_o = fence_drop_q;
 
-  // Departures
-  // We register the departures before they clear their bits, because the decode spreads
-  // over every row and address and would otherwise follow the input delay of dequeue_i.
-  mc_departure_t [NUM_OUTPUTS-1:0]                  departure;
+  // Departures of the slot and their releases
   mc_departure_t [NUM_OUTPUTS-1:0]                  departure_q;
-  logic          [NUM_OUTPUTS-1:0]                  clearing_q;
+  logic          [NUM_OUTPUTS-1:0]                  released_q;
+  logic                                             departure_clear;
+  logic          [NUM_OUTPUTS-1:0]                  last_release;
   logic          [NUM_OUTPUTS-1:0][ NUM_INPUTS-1:0] clear_row;
   logic          [NUM_OUTPUTS-1:0][MC_AREA_MAX-1:0] clear_addr;
+  logic                                             lookup_valid;
+  logic          [    INPUT_W-1:0]                  lookup_row;
+  logic          [ NUM_INPUTS-1:0][MC_AREA_MAX-1:0][NUM_OUTPUTS-1:0] fanout;
 
-  always_comb begin
-    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
-      departure[o].valid = departure_phase && dequeue_i[o].valid
-                        && dequeue_i[o].cell_type == CELL_MULTICAST;
-      departure[o].row = dequeue_i[o].row;
-      departure[o].addr = MC_ADDR_W'(dequeue_i[o].addr);
-    end
-  end
-
-  // A departure is dropped at the end of phase 3, so a slot strobe out of phase that
-  // repeats phases 1 to 3 cannot send its release twice.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      departure_q <= '0;
-      clearing_q  <= '0;
-    end else if (phase_i[PH_DEQUEUE]) begin
-      departure_q <= departure;
-      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
-        clearing_q[o] <= departure[o].valid;
-      end
-    end else begin
-      clearing_q <= '0;
-      if (phase_i[PH_RELEASE-1]) begin
-        for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
-          departure_q[o].valid <= 1'b0;
-        end
-      end
-    end
-  end
+  rdg_mcam_last u_last (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .aligned_i     (aligned_i),
+      .head_i        (mc_head_i),
+      .fanout_i      (fanout),
+      .decision_i    (decision_i),
+      .lookup_valid_i(lookup_valid),
+      .lookup_row_i  (lookup_row),
+      .release_o     (last_release),
+      .departure_o   (departure_q),
+      .clear_o       (departure_clear),
+      .released_o    (released_q)
+  );
 
   // Reinits, held from phase 7 to the end of phase 3 of the next slot
   logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_q;
@@ -157,12 +146,13 @@ module rdg_mcam
     end
   end
 
-  // The clears of the previous slot's departures at phase 0, and at phase 3 those of the
-  // reinits, which clear every address of their rows
+  // The clears of the slot's departures in the clock after phase 4, and at phase 3 those of
+  // the reinits,
+  // which clear every address of their rows
   always_comb begin
     for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
       for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-        clear_row[o][row] = (clearing_q[o] && departure_q[o].row == INPUT_W'(row))
+        clear_row[o][row] = (departure_q[o].valid && departure_q[o].row == INPUT_W'(row))
                          || (phase_i[PH_REINIT] && reinit_q[o][row]);
       end
       for (int unsigned addr = 0; addr < MC_AREA_MAX; addr++) begin
@@ -173,7 +163,6 @@ module rdg_mcam
 
   // Rows
   logic [NUM_INPUTS-1:0][MC_AREA_MAX-1:0]                  live;
-  logic [NUM_INPUTS-1:0][MC_AREA_MAX-1:0][NUM_OUTPUTS-1:0] fanout;
   logic [NUM_INPUTS-1:0][ MC_COUNT_W-1:0]                  live_count;
   logic [NUM_INPUTS-1:0][ MC_COUNT_W-1:0]                  live_count_q;
   logic [NUM_INPUTS-1:0][ MC_COUNT_W-1:0]                  released;
@@ -205,24 +194,69 @@ module rdg_mcam
     );
   end
 
-  // Addresses emptied by the reinit clears, found in the clock after them. Nothing else
-  // changes a bit across that edge, so the drop of a row's live count is its releases.
+  // Addresses emptied by the reinit clears, found in the clock after them, and those that
+  // the departures emptied with no release at phase 4, found after their clears. Nothing
+  // else changes a bit across those edges, so the drop of a row's live count is what they
+  // emptied. The departures' count goes in at phase 7 to keep the popcount and the
+  // subtraction of the records apart.
+  logic [NUM_INPUTS-1:0][MC_COUNT_W-1:0] departure_count_q;
+  logic [NUM_INPUTS-1:0][MC_COUNT_W-1:0] emptied_q;
+  logic [NUM_INPUTS-1:0][MC_COUNT_W-1:0] sent_early;
+  logic                                  emptied_valid_q;
+  logic                                  clear_done_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_count_q  <= '0;
-      reinit_done_q <= 1'b0;
+      live_count_q      <= '0;
+      reinit_done_q     <= 1'b0;
+      departure_count_q <= '0;
+      clear_done_q      <= 1'b0;
+      emptied_q         <= '0;
+      emptied_valid_q   <= 1'b0;
     end else begin
-      reinit_done_q <= phase_i[PH_REINIT];
+      reinit_done_q   <= phase_i[PH_REINIT];
+      clear_done_q    <= departure_clear;
+      emptied_valid_q <= clear_done_q;
       if (phase_i[PH_REINIT]) begin
         live_count_q <= live_count;
+      end
+      if (departure_clear) begin
+        departure_count_q <= live_count;
+      end
+      if (clear_done_q) begin
+        for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+          emptied_q[row] <= departure_count_q[row] - live_count[row];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+      sent_early[row] = '0;
+      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+        if (released_q[o] && departure_q[o].row == INPUT_W'(row)) begin
+          sent_early[row] = sent_early[row] + 1'b1;
+        end
       end
     end
   end
 
   for (genvar row = 0; row < NUM_INPUTS; row++) begin : g_released
-    assign released[row] = reinit_done_q ? live_count_q[row] - live_count[row] : '0;
+    always_comb begin
+      released[row] = '0;
+      if (reinit_done_q) begin
+        released[row] = live_count_q[row] - live_count[row];
+      end else if (emptied_valid_q) begin
+        released[row] = emptied_q[row] - sent_early[row];
+      end
+    end
     `RDG_ASSERT(a_reinit_only_clears, reinit_done_q |-> live_count[row] <= live_count_q[row], clk_i,
                 rst_ni)
+    `RDG_ASSERT(a_departures_only_clear,
+                clear_done_q |-> live_count[row] <= departure_count_q[row], clk_i, rst_ni)
+    `RDG_ASSERT(a_early_within_emptied, emptied_valid_q |-> sent_early[row] <= emptied_q[row],
+                clk_i, rst_ni)
   end
 
   // Releases of reinits, on the lanes of outputs that did not depart a multicast
@@ -236,8 +270,19 @@ module rdg_mcam
   logic       [ NUM_INPUTS-1:0]              immediate_busy;
   logic       [ NUM_INPUTS-1:0]              reinit_immediate;
 
+  // A lane whose output is picked for multicast may carry that departure's release
+  logic [NUM_OUTPUTS-1:0] lane_busy_q;
+
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_lane
-    assign lane_busy[o] = departure_q[o].valid;
+    assign lane_busy[o] = pick_i[o].valid && pick_i[o].cell_type == CELL_MULTICAST;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_busy_q <= '0;
+    end else if (phase_i[1]) begin
+      lane_busy_q <= lane_busy;
+    end
   end
 
   assign immediate_busy = immediate_i | all_fenced | ~{NUM_INPUTS{arrival_phase}};
@@ -272,16 +317,15 @@ module rdg_mcam
     end
   end
 
-  // Releases
-  rdg_mcam_release u_release (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .phase_i        (phase_i),
-      .departure_i    (departure_q),
-      .live_i         (live),
-      .reinit_record_i(reinit_record),
-      .release_o      (mc_release_o)
-  );
+  // Lanes during phase 4
+  // The row is taken early, so the exchange encoder can code it ahead of the valid bit.
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      mc_release_o[o].valid = last_release[o]
+                           || (phase_i[PH_RELEASE] && reinit_record[o].valid);
+      mc_release_o[o].row = lane_busy_q[o] ? decision_i[o].row : reinit_record[o].row;
+    end
+  end
 
   // Occupancy lookup
   rdg_mcam_occupancy u_occupancy (
@@ -295,57 +339,37 @@ module rdg_mcam
       .sent_valid_i(sent_valid),
       .sent_row_i  (sent_row),
       .sent_count_i(sent_count),
+      .lookup_valid_o(lookup_valid),
+      .lookup_row_o(lookup_row),
       .occupancy_o (mc_occupancy_o)
   );
 
   // Assertions
 `ifndef SYNTHESIS
-  // A release must name an address whose bits before the slot's clears were exactly the
-  // outputs that departed from it, so we keep those bits for the check in phase 4.
-  logic [NUM_OUTPUTS-1:0][NUM_OUTPUTS-1:0] bits_before_q;
-  logic [NUM_OUTPUTS-1:0][NUM_OUTPUTS-1:0] hits_q;
-  logic [NUM_OUTPUTS-1:0]                  departed_q;
-  logic [NUM_OUTPUTS-1:0][    INPUT_W-1:0] departed_row_q;
+  // A release at phase 4 names an address that its slot's clears empty, and the head that
+  // the departure took is the address that the queue bank dequeues.
+  mc_departure_t [NUM_OUTPUTS-1:0] departed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bits_before_q  <= '0;
-      hits_q         <= '0;
-      departed_q     <= '0;
-      departed_row_q <= '0;
-    end else if (phase_i[PH_DEQUEUE]) begin
-      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
-        bits_before_q[o] <= fanout[departure[o].row][departure[o].addr];
-        departed_q[o] <= departure[o].valid;
-        departed_row_q[o] <= departure[o].row;
-        for (int unsigned other = 0; other < NUM_OUTPUTS; other++) begin
-          hits_q[o][other] <= departure[other].valid && departure[other].row == departure[o].row
-                           && departure[other].addr == departure[o].addr;
-        end
-      end
+      departed_q <= '0;
+    end else if (departure_clear) begin
+      departed_q <= departure_q;
     end
   end
 
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_check
-    logic lowest_departure;
-    logic emptied;
-
-    assign lowest_departure = departed_q[o] && (hits_q[o] & ((NUM_OUTPUTS'(1) << o) - 1)) == '0;
-    assign emptied = bits_before_q[o] == hits_q[o];
-
-    // A lane whose output departed a multicast carries only that departure's record
-    `RDG_ASSERT(a_release_had_exact_bits,
-                mc_release_o[o].valid && departed_q[o] |-> lowest_departure && emptied
-                && mc_release_o[o].row == departed_row_q[o],
+    `RDG_ASSERT(a_release_emptied,
+                clear_done_q && released_q[o] |-> !live[departure_q[o].row][departure_q[o].addr],
                 clk_i, rst_ni)
-    // Checked only when phases 7 to 4 ran in order, since a realigned slot may lose records
-    `RDG_ASSERT(a_emptied_is_released,
-                phase_i[PH_DEQUEUE] ##1 phase_i[0] ##1 phase_i[1] ##1 phase_i[2] ##1 phase_i[3]
-                ##1 (phase_i[PH_RELEASE] && lowest_departure && emptied)
-                |-> mc_release_o[o].valid,
+    `RDG_ASSERT(a_release_on_departure, mc_release_o[o].valid && lane_busy_q[o] |-> last_release[o],
                 clk_i, rst_ni)
-    `RDG_ASSERT(a_departure_in_multicast_range,
-                departure[o].valid |-> dequeue_i[o].addr < ADDR_W'(MC_AREA_MAX), clk_i, rst_ni)
+    `RDG_ASSERT(a_head_dequeued,
+                aligned_i && phase_i[PH_DEQUEUE] && dequeue_i[o].valid
+                && dequeue_i[o].cell_type == CELL_MULTICAST && departed_q[o].valid
+                |-> dequeue_i[o].row == departed_q[o].row
+                && dequeue_i[o].addr == ADDR_W'(departed_q[o].addr),
+                clk_i, rst_ni)
   end
 `endif
 

@@ -1,9 +1,10 @@
 // Occupancy lookup of one row's multicast pool
 //
 // The query comes at phase 0 and the answer leaves during phase 3. At phase 1 we take the
-// row's count of live addresses, after the clears of the previous slot's departures, whose
-// records go out in this slot, and its count of reinit records still to send. At phase 2
-// we add them and take off the reinit records that go out in this slot.
+// row's count of live addresses, before the clears of this slot's departures, and its
+// count of reinit and deferred records still to send. At phase 2 we add them and take off
+// the records that go out in this slot. A release of this slot's departures from the row
+// is deferred, so it counts as live here and goes out after the grant.
 
 `include "rdg_assert.svh"
 
@@ -21,6 +22,8 @@ module rdg_mcam_occupancy
     input  logic                                        sent_valid_i,
     input  logic       [   INPUT_W-1:0]                 sent_row_i,
     input  logic       [    OUTPUT_W:0]                 sent_count_i,
+    output logic                                        lookup_valid_o,
+    output logic       [   INPUT_W-1:0]                 lookup_row_o,
     output logic       [   COUNT_W-1:0]                 occupancy_o
 );
 
@@ -61,6 +64,10 @@ module rdg_mcam_occupancy
       end
     end
   end
+
+  // The looked-up row, from phase 2 to the next phase 1, holds back its releases
+  assign lookup_valid_o = row_valid_q;
+  assign lookup_row_o   = row_q;
 
   // A slot strobe out of phase can follow phase 2 with phase 1, so the answer is gated
   assign occupancy_o = phase_i[3] ? occupancy_q : '0;

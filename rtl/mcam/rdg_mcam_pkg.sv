@@ -7,10 +7,9 @@ package rdg_mcam_pkg;
   localparam int unsigned MC_COUNT_W = $clog2(MC_AREA_MAX + 1);
 
   // Phases of the pool
-  localparam int unsigned PH_CLEAR = 0;
+  localparam int unsigned PH_RELEASE = 4;
   localparam int unsigned PH_FREE_GROUPS = 5;
   localparam int unsigned PH_FREE_SCAN = 6;
-  localparam int unsigned PH_RELEASE = 4;
   localparam int unsigned PH_REINIT = 3;
 
   // The free-address search looks at groups of 16 addresses first
@@ -18,11 +17,6 @@ package rdg_mcam_pkg;
   localparam int unsigned FREE_GROUPS = MC_AREA_MAX / FREE_GROUP_W;
   localparam int unsigned FREE_GROUP_ADDR_W = (FREE_GROUP_W > 1) ? $clog2(FREE_GROUP_W) : 1;
   localparam int unsigned FREE_GROUP_SEL_W = (FREE_GROUPS > 1) ? $clog2(FREE_GROUPS) : 1;
-
-  // Release detection shares its address muxes over phases 1 to 3
-  localparam int unsigned RELEASE_FIRST = PH_CLEAR + 1;
-  localparam int unsigned RELEASE_STEPS = PH_RELEASE - RELEASE_FIRST;
-  localparam int unsigned RELEASE_MUXES = (NUM_OUTPUTS + RELEASE_STEPS - 1) / RELEASE_STEPS;
 
   // Multicast departure of one output, as the pool sees it
   typedef struct packed {

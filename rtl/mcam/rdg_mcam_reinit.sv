@@ -2,9 +2,10 @@
 //
 // A reinit may empty many addresses of a row at once, so we keep per row the count of
 // records still to send. Each slot we pick the lowest row with a count at phase 0 and give
-// it, at phase 1, every lane whose output had no multicast departure in the previous slot
-// (such a lane cannot carry a departure's record), up to its count. The records join the
-// departure records at phase 3 and are valid during phase 4, and the count drops then. A
+// it, at phase 1, every lane whose output is not picked for a multicast decision in this
+// slot (such a lane cannot carry a departure's record), up to its count. The records are
+// held to phase 4, when they go out beside the departures' releases, and the count drops
+// at the end of phase 3. A
 // lane's rank counts only the free lanes below it, not the records taken, so no lane waits
 // on another lane's choice. Lanes can stay busy for as long as every output departs
 // multicast, so at phase 7 every row with a count also sends one record on its own
@@ -129,7 +130,8 @@ module rdg_mcam_reinit
         // A strobe out of phase may restart the slot at phase 1, so a pick is used once
         select_valid_q <= 1'b0;
         sent_valid_q   <= 1'b0;
-        record_q       <= '0;
+      end else if (phase_i[PH_RELEASE]) begin
+        record_q <= '0;
       end
     end
   end

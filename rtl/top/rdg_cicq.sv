@@ -95,10 +95,7 @@ module rdg_cicq
 
   // Departure path and credits
   pick_t [NUM_OUTPUTS-1:0] pick;
-  // No unit reads the multicast heads yet
-  // verilator lint_off UNUSEDSIGNAL
   mc_head_t [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] mc_head;
-  // verilator lint_on UNUSEDSIGNAL
   decision_t [NUM_OUTPUTS-1:0] decision;
   logic [NUM_OUTPUTS-1:0][NUM_AREAS-1:0] area_credit;
   logic [NUM_OUTPUTS-1:0] egress_overflow;
@@ -242,6 +239,9 @@ module rdg_cicq
     .arrival_i       (arrival),
     .fence_i         (fence),
     .mc_area_i       (mc_area),
+    .pick_i          (pick),
+    .mc_head_i       (mc_head),
+    .decision_i      (decision),
     .dequeue_i       (dequeue),
     .reinit_i        (reinit),
     .occ_query_i     (occ_query),

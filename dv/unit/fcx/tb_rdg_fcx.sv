@@ -98,13 +98,22 @@ module tb_rdg_fcx;
     return word;
   endfunction
 
+  // What a receiver decodes from a bus: multicast records that are not valid are idle
+  function automatic xch_records_t as_sent(xch_records_t records);
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      if (!records.mc[o].valid) records.mc[o] = '0;
+    end
+    return records;
+  endfunction
+
   function automatic xch_bus_t encode_bus(xch_records_t records);
     xch_bus_t bus;
     logic [ImmPadW-1:0] immediate;
     immediate = ImmPadW'(records.immediate);
     for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
       bus.uc[o] = UC_CODE_W'(encode(128'(records.uc[o]), UC_RECORD_W));
-      bus.mc[o] = MC_CODE_W'(encode(128'(records.mc[o]), MC_RECORD_W));
+      // A multicast record that is not valid goes out as the idle code, whatever its row
+      bus.mc[o] = records.mc[o].valid ? MC_CODE_W'(encode(128'(records.mc[o]), MC_RECORD_W)) : '0;
     end
     for (int unsigned c = 0; c < IMM_CHUNKS; c++) begin
       bus.immediate[c] = IMM_CODE_W'(encode(128'(immediate[c*IMM_CHUNK_W+:IMM_CHUNK_W]),
@@ -191,7 +200,7 @@ module tb_rdg_fcx;
     records_in = own_sent;
     for (int unsigned p = 0; p < XCH_PEERS; p++) begin
       peer_sent[p] = random_records();
-      peer_expect[p] = peer_sent[p];
+      peer_expect[p] = as_sent(peer_sent[p]);
       bus[p] = encode_bus(peer_sent[p]);
       for (int unsigned r = 0; r < XCH_RECORDS; r++) flip_count[p][r] = 0;
     end

@@ -47,6 +47,9 @@ module tb_mcam;
   occ_query_t                                occ_query;
   logic       [    COUNT_W-1:0]              mc_occupancy;
   logic       [         NI-1:0]              immediate;
+  pick_t      [         NO-1:0]              pick;
+  mc_head_t   [         NO-1:0][     NI-1:0] mc_head;
+  decision_t  [         NO-1:0]              decision;
   logic       [         NI-1:0]              reinit_release;
   logic       [         NI-1:0]              records_pending;
 
@@ -60,6 +63,9 @@ module tb_mcam;
       .arrival_i      (arrival),
       .fence_i        (fence),
       .mc_area_i      (mc_area),
+      .pick_i         (pick),
+      .mc_head_i      (mc_head),
+      .decision_i     (decision),
       .dequeue_i      (dequeue),
       .reinit_i       (reinit),
       .occ_query_i    (occ_query),
@@ -89,22 +95,40 @@ module tb_mcam;
   int unsigned                  copies                  [NO] [     NI] [NUM_CLASSES][$];
   int unsigned                  area                    [NI];
 
-  // Reinit records still to come, per row
+  // Reinit and deferred records still to come, per row, the deferred ones of this slot,
+  // the reinit clears due at phase 3 and the bits before them
   int unsigned                  reinit_pending          [NI];
+  int unsigned                  deferred                [NI];
+  logic        [NO-1:0]         reinit_cleared          [NI];
+  logic        [NO-1:0]         bits_before             [NI] [AreaMax];
+
+  // Departures: planned at phase 1, decided at phase 4, their bits cleared after phase 7
+  bit                           plan_valid              [NO];
+  int unsigned                  plan_row                [NO];
+  int unsigned                  plan_cls                [NO];
+  pick_t                        picked                  [NO];
+  logic        [NI-1:0]         fence_at_pick           [NO];
+  bit                           dep_valid               [NO];
+  int unsigned                  dep_row                 [NO];
+  int unsigned                  dep_addr                [NO];
+  bit                           dep_slot_open;
+  bit                           expected_lane           [NO];
+  int unsigned                  expected_lane_row       [NO];
+  int                           directed_depart         [NO];
 
   // Occupancy lookup of this slot
   bit                           lookup_valid;
   int unsigned                  lookup_row;
   int unsigned                  lookup_answer;
+  int unsigned                  lookup_expect;
 
   // Expectations
   bit                           expect_violation        [NI];
   bit                           expect_fence_drop       [NI];
   bit                           next_violation          [NI];
   bit                           next_fence_drop         [NI];
-  bit                           pending_release         [NO];
-  int unsigned                  pending_release_row     [NO];
   int unsigned                  released_last_slot      [NI] [      $];
+  int unsigned                  released_now            [NI] [      $];
   bit                           step_alloc              [NI];
   int unsigned                  step_addr               [NI];
   logic        [NO-1:0]         step_bits               [NI];
@@ -131,7 +155,6 @@ module tb_mcam;
   bit                           first_slot_check;
   arrival_t                     directed_arrival        [NI];
   logic        [NO-1:0][NI-1:0] directed_reinit;
-  dequeue_t                     directed_dequeue        [NO];
 
   // Counts
   int unsigned                  count_alloc;
@@ -155,11 +178,12 @@ module tb_mcam;
   int unsigned                  count_reinit_multi;
   int unsigned                  count_reinit_spread;
   int unsigned                  count_reinit_departure;
-  int unsigned                  count_reinit_shared;
   int unsigned                  count_reinit_arrival;
   int unsigned                  count_lookup;
   int unsigned                  count_lookup_pending;
   int unsigned                  count_immediate_record;
+  int unsigned                  count_deferred_reinit;
+  int unsigned                  count_deferred_lookup;
   int unsigned                  count_immediate_blocked;
   int unsigned                  immediate_permille;
 
@@ -253,32 +277,46 @@ module tb_mcam;
     return result;
   endfunction
 
-  // Takes the head copy of one queue of output o as this slot's departure
-  function automatic dequeue_t take_copy(input int unsigned o, input int unsigned row,
-                                         input int unsigned cls);
-    dequeue_t result;
-    result.valid = 1'b1;
-    result.cell_type = CELL_MULTICAST;
-    result.row = INPUT_W'(row);
-    result.subport = SUBPORT_W'($urandom());
-    result.cls = CLASS_W'(cls);
-    result.addr = ADDR_W'(copies[o][row][cls].pop_front());
-    return result;
-  endfunction
-
-  // Lowest row and class first in lockstep, so that the copies of a cell leave together
-  function automatic dequeue_t pick_departure(input int unsigned o);
+  // Plans this slot's departure of output o at phase 1: lowest row and class first in
+  // lockstep, so that the copies of a cell leave together, else from a random queue. A
+  // fenced crosspoint is never decided, as the arbiter masks it.
+  function automatic void plan_departure(input int unsigned o);
     int unsigned start;
     int unsigned queues;
+    plan_valid[o] = 1'b0;
     queues = NI * NUM_CLASSES;
     start  = lockstep ? 0 : $urandom_range(queues - 1);
     for (int unsigned step = 0; step < queues; step++) begin
       int unsigned index = (start + step) % queues;
       int unsigned row = index / NUM_CLASSES;
       int unsigned cls = index % NUM_CLASSES;
-      if (copies[o][row][cls].size() > 0) return take_copy(o, row, cls);
+      if (copies[o][row][cls].size() > 0 && !fence[o][row]) begin
+        plan_valid[o] = 1'b1;
+        plan_row[o] = row;
+        plan_cls[o] = cls;
+        return;
+      end
     end
-    return '0;
+  endfunction
+
+  function automatic void plan_directed(input int unsigned o, input int unsigned row);
+    plan_valid[o] = 1'b0;
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (copies[o][row][cls].size() > 0) begin
+        plan_valid[o] = 1'b1;
+        plan_row[o] = row;
+        plan_cls[o] = cls;
+        return;
+      end
+    end
+    fail($sformatf("directed case has no copy for output %0d row %0d", o, row));
+  endfunction
+
+  function automatic int unsigned directed_head(input int unsigned o, input int unsigned row);
+    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (copies[o][row][cls].size() > 0) return copies[o][row][cls][0];
+    end
+    return AreaMax;
   endfunction
 
   task automatic reset_model();
@@ -292,9 +330,17 @@ module tb_mcam;
       next_violation[row] = 1'b0;
       next_fence_drop[row] = 1'b0;
       released_last_slot[row].delete();
+      released_now[row].delete();
       reinit_pending[row] = 0;
+      deferred[row] = 0;
+      reinit_cleared[row] = '0;
     end
-    for (int unsigned o = 0; o < NO; o++) pending_release[o] = 1'b0;
+    for (int unsigned o = 0; o < NO; o++) begin
+      plan_valid[o] = 1'b0;
+      dep_valid[o] = 1'b0;
+      picked[o] = '0;
+    end
+    dep_slot_open = 1'b0;
     lookup_valid = 1'b0;
   endtask
 
@@ -334,20 +380,75 @@ module tb_mcam;
       end
     end
 
+    // Pick at phase 1: the plan of each output, or a pick that is not multicast. No
+    // departure is planned while strobes out of phase may cut the slot.
     for (int unsigned o = 0; o < NO; o++) begin
-      dequeue[o] = junk ? junk_dequeue() : '0;
-      if (arrival_clock) begin
-        dequeue[o] = '0;
+      pick[o] = junk ? pick_t'($urandom()) : '0;
+      pick[o].valid = 1'b0;
+      if (rst_n && slot_aligned && slot_phase == 1) begin
+        plan_valid[o] = 1'b0;
         if (directed) begin
-          dequeue[o] = directed_dequeue[o];
-          directed_dequeue[o] = '0;
-        end else if ($urandom_range(99) < departure_percent) begin
-          dequeue[o] = pick_departure(o);
+          if (directed_depart[o] >= 0) plan_directed(o, directed_depart[o]);
+          directed_depart[o] = -1;
+        end else if (loose_slots == 0 && realign_permille == 0
+                     && $urandom_range(99) < departure_percent) begin
+          plan_departure(o);
         end
-        if (!dequeue[o].valid && junk && $urandom_range(3) == 0) begin
-          dequeue[o] = junk_dequeue();
-          dequeue[o].cell_type = CELL_UNICAST;
+        pick[o] = '0;
+        if (plan_valid[o]) begin
+          pick[o].valid = 1'b1;
+          pick[o].cell_type = CELL_MULTICAST;
+          pick[o].cls = CLASS_W'(plan_cls[o]);
+        end else if ($urandom_range(1)) begin
+          pick[o].valid = 1'b1;
+          pick[o].cell_type = CELL_UNICAST;
+          pick[o].cls = CLASS_W'($urandom());
         end
+        picked[o] = pick[o];
+        for (int unsigned row = 0; row < NI; row++) fence_at_pick[o][row] = fence[o][row];
+      end
+    end
+
+    // Heads of the picked classes from phase 2, as the queue banks register them at the end
+    // of phase 1; a head that is not valid carries any address
+    if (rst_n && slot_aligned && slot_phase == 2) begin
+      for (int unsigned o = 0; o < NO; o++) begin
+        for (int unsigned row = 0; row < NI; row++) begin
+          int unsigned cls = picked[o].cls;
+          mc_head[o][row].valid = picked[o].valid && picked[o].cell_type == CELL_MULTICAST
+                               && copies[o][row][cls].size() > 0 && !fence_at_pick[o][row];
+          mc_head[o][row].addr = mc_head[o][row].valid ? ADDR_W'(copies[o][row][cls][0])
+                                                       : ADDR_W'($urandom());
+        end
+      end
+    end
+
+    // Decisions at phase 4, dequeues of them at phase 7
+    for (int unsigned o = 0; o < NO; o++) begin
+      decision[o] = junk ? decision_t'($urandom()) : '0;
+      decision[o].valid = 1'b0;
+      dequeue[o] = junk ? junk_dequeue() : '0;
+      dequeue[o].valid = 1'b0;
+      if (rst_n && slot_aligned && slot_phase == ReleasePhase) begin
+        decision[o] = '0;
+        if (plan_valid[o]) begin
+          decision[o].valid = 1'b1;
+          decision[o].cell_type = CELL_MULTICAST;
+          decision[o].row = INPUT_W'(plan_row[o]);
+          decision[o].cls = CLASS_W'(plan_cls[o]);
+          decision[o].discard = $urandom_range(7) == 0;
+        end else if (picked[o].valid) begin
+          decision[o].valid = 1'b1;
+          decision[o].cell_type = CELL_UNICAST;
+          decision[o].row = INPUT_W'($urandom_range(NI - 1));
+        end
+      end
+      if (arrival_clock && dep_valid[o] && dep_slot_open) begin
+        dequeue[o] = '0;
+        dequeue[o].valid = 1'b1;
+        dequeue[o].cell_type = CELL_MULTICAST;
+        dequeue[o].row = INPUT_W'(dep_row[o]);
+        dequeue[o].addr = ADDR_W'(dep_addr[o]);
       end
     end
 
@@ -401,6 +502,21 @@ module tb_mcam;
     for (int unsigned row = 0; row < NI; row++) mc_area[row] = COUNT_W'(area[row]);
   endtask
 
+  // Clears the bits of the planned departures once they are decided
+  function automatic void clear_departures();
+    for (int unsigned o = 0; o < NO; o++) begin
+      if (dep_valid[o]) begin
+        if (!pool[dep_row[o]][dep_addr[o]][o]) begin
+          fail($sformatf("testbench departs a copy that is not held: output %0d row %0d addr %0d",
+                         o, dep_row[o], dep_addr[o]));
+        end
+        pool[dep_row[o]][dep_addr[o]][o] = 1'b0;
+      end
+      dep_valid[o] = 1'b0;
+    end
+    dep_slot_open = 1'b0;
+  endfunction
+
   // Checks of one clock and the model's step at the edge that ends it
   task automatic check_and_step();
     bit arrival_clock;
@@ -425,45 +541,114 @@ module tb_mcam;
       if (violation[row].valid === 1'b1) seen_violation[row] = 1'b1;
     end
 
-    // Release records during phase 4
-    // After an out-of-phase strobe a due record may come in another phase or be lost, but it
-    // never comes twice and never without a release.
+    // Occupancy lookup: the row's live addresses and records due as they stand at phase 1
+    if (rst_n && slot_phase == 0) begin
+      lookup_valid = slot_aligned && occ_query.valid;
+      lookup_row   = occ_query.row;
+    end
+    if (rst_n && slot_phase == 1) begin
+      lookup_expect = live_count(lookup_row) + reinit_pending[lookup_row];
+    end
+
+    // Reinit clears at phase 3: an address left with no bit is released by the reinit. The
+    // bits before them still count for this slot's releases at phase 4.
+    if (rst_n && slot_phase == 3) begin
+      for (int unsigned row = 0; row < NI; row++) begin
+        int unsigned released;
+        for (int unsigned addr = 0; addr < AreaMax; addr++) bits_before[row][addr] = pool[row][addr];
+        if (reinit_cleared[row] == '0) continue;
+        released = 0;
+        for (int unsigned addr = 0; addr < AreaMax; addr++) begin
+          if (pool[row][addr] != '0 && (pool[row][addr] & ~reinit_cleared[row]) == '0) begin
+            released++;
+          end
+          pool[row][addr] &= ~reinit_cleared[row];
+        end
+        reinit_pending[row] += released;
+        count_reinit_release += released;
+        if (released >= 2) count_reinit_multi++;
+        reinit_cleared[row] = '0;
+      end
+    end
+
+    // Releases during phase 4. An address that this slot's departures empty is released on
+    // the lane of the lowest of them when all of its bits before the reinit clears leave
+    // now and the grant walker does not look up its row; otherwise it is deferred.
+    for (int unsigned o = 0; o < NO; o++) expected_lane[o] = 1'b0;
+    if (rst_n && slot_aligned && slot_phase == ReleasePhase) begin
+      if (dep_slot_open) clear_departures();
+      for (int unsigned o = 0; o < NO; o++) begin
+        dep_valid[o] = plan_valid[o];
+        if (plan_valid[o]) begin
+          dep_row[o] = plan_row[o];
+          dep_addr[o] = copies[o][plan_row[o]][plan_cls[o]].pop_front();
+        end
+        plan_valid[o] = 1'b0;
+      end
+      dep_slot_open = 1'b1;
+      for (int unsigned o = 0; o < NO; o++) begin
+        logic [NO-1:0] leaving;
+        int unsigned   row;
+        int unsigned   addr;
+        if (!dep_valid[o]) continue;
+        row = dep_row[o];
+        addr = dep_addr[o];
+        leaving = '0;
+        for (int unsigned other = 0; other < NO; other++) begin
+          leaving[other] = dep_valid[other] && dep_row[other] == row && dep_addr[other] == addr;
+        end
+        if ((leaving & ((NO'(1) << o) - 1)) != '0) continue;
+        if ((pool[row][addr] & ~leaving) != '0) continue;
+        released_now[row].push_back(addr);
+        if ((bits_before[row][addr] & ~leaving) != '0) begin
+          deferred[row]++;
+          count_deferred_reinit++;
+        end else if (lookup_valid && lookup_row == row) begin
+          deferred[row]++;
+          count_deferred_lookup++;
+        end else begin
+          expected_lane[o] = 1'b1;
+          expected_lane_row[o] = row;
+          count_release++;
+          if (!$onehot(leaving)) begin
+            count_shared_release++;
+            if (o > 0) count_shared_upper_lane++;
+          end
+        end
+      end
+    end
+
     for (int unsigned o = 0; o < NO; o++) begin
-      bit expected;
-      expected = rst_n && slot_phase == ReleasePhase && pending_release[o];
-      if (mc_release[o].valid === 1'b1 && !(pending_release[o]
-          && mc_release[o].row === INPUT_W'(pending_release_row[o]))) begin
-        // A record that is not the departure's due one releases an address of a reinit
+      bit lane_of_departure;
+      lane_of_departure = picked[o].valid && picked[o].cell_type == CELL_MULTICAST;
+      if (loose_slots == 0 && rst_n && slot_phase == ReleasePhase && lane_of_departure) begin
+        if (mc_release[o].valid !== expected_lane[o]) begin
+          fail($sformatf("lane %0d release %b, expected %b", o, mc_release[o].valid,
+                         expected_lane[o]));
+        end else if (expected_lane[o] && mc_release[o].row !== INPUT_W'(expected_lane_row[o]))
+        begin
+          fail($sformatf("lane %0d release of row %0d, expected row %0d", o, mc_release[o].row,
+                         expected_lane_row[o]));
+        end
+      end else if (mc_release[o].valid === 1'b1) begin
+        // A record on a lane that carries no departure releases an address of a reinit or
+        // a deferred one
+        if (slot_phase != ReleasePhase && loose_slots == 0) begin
+          fail($sformatf("lane %0d record outside phase 4", o));
+        end
         if (mc_release[o].row >= NI || reinit_pending[mc_release[o].row] == 0) begin
           fail($sformatf("lane %0d record of row %0d, no release due", o, mc_release[o].row));
         end else begin
           reinit_pending[mc_release[o].row]--;
           count_reinit_record++;
           if (reinit_pending[mc_release[o].row] > 0) count_reinit_spread++;
+          if (lookup_valid && mc_release[o].row == lookup_row) lookup_expect--;
         end
-        if (pending_release[o] && loose_slots == 0 && slot_phase == ReleasePhase) begin
-          fail($sformatf("lane %0d carries a reinit record where a departure's is due", o));
-        end
-        if (loose_slots == 0 && slot_phase != ReleasePhase) begin
-          fail($sformatf("lane %0d record outside phase 4", o));
-        end
-      end else if (loose_slots > 0) begin
-        if (mc_release[o].valid === 1'b1) pending_release[o] = 1'b0;
-      end else if (mc_release[o].valid !== expected) begin
-        fail($sformatf("lane %0d release %b, expected %b", o, mc_release[o].valid, expected));
-      end else if (expected && mc_release[o].row !== INPUT_W'(pending_release_row[o])) begin
-        fail($sformatf(
-             "lane %0d release of row %0d, expected row %0d",
-             o,
-             mc_release[o].row,
-             pending_release_row[o]
-             ));
       end
       if (mc_release[o].valid === 1'b1) begin
         seen_release[o] = 1'b1;
         seen_release_row[o] = mc_release[o].row;
       end
-      if (rst_n && slot_phase == ReleasePhase && loose_slots == 0) pending_release[o] = 1'b0;
     end
 
     // Occupancy answer of phase 3, checked once this slot's records are in
@@ -472,25 +657,13 @@ module tb_mcam;
     end else if (mc_occupancy !== '0) begin
       fail($sformatf("occupancy %0d outside phase 3", mc_occupancy));
     end
-    if (rst_n && slot_phase == 0) begin
-      lookup_valid = slot_aligned && occ_query.valid;
-      lookup_row   = occ_query.row;
-    end
     if (rst_n && slot_phase == ReleasePhase) begin
-      int unsigned expect_count;
-      expect_count = lookup_valid ? live_count(lookup_row) + reinit_pending[lookup_row] : 0;
-      if (loose_slots == 0 && lookup_answer != expect_count) begin
-        fail($sformatf(
-             "row %0d occupancy %0d, expected %0d (%0d reinit records due)",
-             lookup_row,
-             lookup_answer,
-             expect_count,
-             lookup_valid ? reinit_pending[lookup_row] : 0
-             ));
+      if (loose_slots == 0 && lookup_valid && lookup_answer != lookup_expect) begin
+        fail($sformatf("row %0d occupancy %0d, expected %0d (%0d records due)", lookup_row,
+                       lookup_answer, lookup_expect, reinit_pending[lookup_row]));
       end
       if (lookup_valid) count_lookup++;
       if (lookup_valid && reinit_pending[lookup_row] > 0) count_lookup_pending++;
-      lookup_valid = 1'b0;
     end
 
     // Allocations, violations and fence releases of phase 7
@@ -542,21 +715,22 @@ module tb_mcam;
              "row %0d fence release %b, expected %b", row, fence_release[row], expect_release));
       end
 
-      // Reinit records on the immediate bit, before this clock's reinit counts in
+      // Records due: on the immediate bit at phase 7, the deferred ones of this slot after it
       if (arrival_clock && loose_slots == 0) begin
         bit expect_pending;
         bit expect_record;
-        expect_pending = reinit_pending[row] > 0;
-        expect_record = expect_pending && !immediate[row] && !expect_release;
+        expect_pending = reinit_pending[row] > 0 || deferred[row] > 0;
+        expect_record = reinit_pending[row] > 0 && !immediate[row] && !expect_release;
         if (records_pending[row] !== expect_pending) begin
-          fail($sformatf("row %0d records pending %b, expected %b (%0d due)", row,
-                         records_pending[row], expect_pending, reinit_pending[row]));
+          fail($sformatf("row %0d records pending %b, expected %b (%0d due, %0d deferred)", row,
+                         records_pending[row], expect_pending, reinit_pending[row],
+                         deferred[row]));
         end
         if (reinit_release[row] !== expect_record) begin
           fail($sformatf("row %0d reinit record on the immediate bit %b, expected %b", row,
                          reinit_release[row], expect_record));
         end
-        if (expect_pending && !expect_record) count_immediate_blocked++;
+        if (reinit_pending[row] > 0 && !expect_record) count_immediate_blocked++;
       end else if (reinit_release[row] === 1'b1 && !arrival_clock) begin
         fail($sformatf("row %0d reinit record on the immediate bit outside phase 7", row));
       end
@@ -567,6 +741,10 @@ module tb_mcam;
           reinit_pending[row]--;
           count_immediate_record++;
         end
+      end
+      if (arrival_clock) begin
+        reinit_pending[row] += deferred[row];
+        deferred[row] = 0;
       end
 
       if (arrival_clock) begin
@@ -590,94 +768,34 @@ module tb_mcam;
       end
     end
 
-    // Departures of phase 7 clear their bits, and an emptied address is released
     if (arrival_clock) begin
-      logic [NO-1:0] hits[NO];
-      for (int unsigned o = 0; o < NO; o++) begin
-        if (pending_release[o]) count_realign_lost++;
-        pending_release[o] = 1'b0;
-      end
       if (loose_slots > 0) loose_slots--;
-      for (int unsigned row = 0; row < NI; row++) released_last_slot[row].delete();
-      for (int unsigned o = 0; o < NO; o++) begin
-        hits[o] = '0;
-        if (dequeue[o].valid && dequeue[o].cell_type == CELL_MULTICAST) begin
-          for (int unsigned other = 0; other < NO; other++) begin
-            hits[o][other] = dequeue[other].valid && dequeue[other].cell_type == CELL_MULTICAST
-                          && dequeue[other].row == dequeue[o].row
-                          && dequeue[other].addr == dequeue[o].addr;
-          end
-        end
-      end
-      for (int unsigned o = 0; o < NO; o++) begin
-        if (hits[o] != '0) begin
-          int unsigned row = dequeue[o].row;
-          int unsigned addr = dequeue[o].addr;
-          if (addr >= AreaMax || !pool[row][addr][o]) begin
-            fail($sformatf(
-                 "testbench departs a copy that is not held: output %0d row %0d addr %0d",
-                 o,
-                 row,
-                 addr
-                 ));
-          end else begin
-            pool[row][addr][o] = 1'b0;
-          end
-        end
-      end
-      for (int unsigned o = 0; o < NO; o++) begin
-        if (hits[o] != '0 && (hits[o] & ((NO'(1) << o) - 1)) == '0) begin
-          int unsigned row = dequeue[o].row;
-          int unsigned addr = dequeue[o].addr;
-          if (addr < AreaMax && pool[row][addr] == '0) begin
-            pending_release[o] = 1'b1;
-            pending_release_row[o] = row;
-            released_last_slot[row].push_back(addr);
-            count_release++;
-            if (!$onehot(hits[o])) begin
-              count_shared_release++;
-              if (o > 0) count_shared_upper_lane++;
-            end
-            if (arrival[row].valid && arrival[row].cell_type == CELL_MULTICAST &&
-                arrival[row].fanout != '0) begin
-              count_same_slot++;
-            end
+      for (int unsigned row = 0; row < NI; row++) begin
+        released_last_slot[row] = released_now[row];
+        released_now[row].delete();
+        if (arrival[row].valid && arrival[row].cell_type == CELL_MULTICAST &&
+            arrival[row].fanout != '0) begin
+          for (int unsigned o = 0; o < NO; o++) begin
+            if (dep_valid[o] && dep_row[o] == row) count_same_slot++;
           end
         end
       end
 
-      // Then the reinit: its crosspoints lose their queued copies and their bits, and an
-      // address left with no bit is released by the reinit
+      // The departures' bits clear after the allocations, which did not see them free
+      if (dep_slot_open) clear_departures();
+
+      // The reinit: its crosspoints lose their queued copies now and their bits at phase 3
       for (int unsigned row = 0; row < NI; row++) begin
         logic [NO-1:0] cleared;
-        int unsigned released;
         cleared = reinit_column(row);
         if (cleared == '0) continue;
         count_reinit++;
-        released = 0;
+        reinit_cleared[row] |= cleared;
         for (int unsigned o = 0; o < NO; o++) begin
           if (!cleared[o]) continue;
           for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) copies[o][row][cls].delete();
-          if (dequeue[o].valid && dequeue[o].cell_type == CELL_MULTICAST
-              && dequeue[o].row == row) begin
-            count_reinit_departure++;
-          end
+          if (dep_row[o] == row && dequeue[o].valid) count_reinit_departure++;
         end
-        for (int unsigned addr = 0; addr < AreaMax; addr++) begin
-          if (pool[row][addr] != '0 && (pool[row][addr] & ~cleared) == '0) begin
-            released++;
-            for (int unsigned o = 0; o < NO; o++) begin
-              if (dequeue[o].valid && dequeue[o].cell_type == CELL_MULTICAST
-                  && dequeue[o].row == row && dequeue[o].addr == addr) begin
-                count_reinit_shared++;
-              end
-            end
-          end
-          pool[row][addr] &= ~cleared;
-        end
-        reinit_pending[row] += released;
-        count_reinit_release += released;
-        if (released >= 2) count_reinit_multi++;
       end
 
       // Copies of this slot's cells join their queues after the slot's departures
@@ -753,13 +871,6 @@ module tb_mcam;
   endtask
 
   // Directed cases
-  function automatic dequeue_t directed_copy(input int unsigned o, input int unsigned row);
-    for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
-      if (copies[o][row][cls].size() > 0) return take_copy(o, row, cls);
-    end
-    fail($sformatf("directed case has no copy for output %0d row %0d", o, row));
-    return '0;
-  endfunction
 
   task automatic directed_cases();
     directed = 1'b1;
@@ -776,7 +887,7 @@ module tb_mcam;
     directed_arrival[1] = multicast_arrival(NO'(4'b1110));
     next_slot();
     check("three-way allocation at address 0", seen_alloc[1] && seen_alloc_addr[1] == 0);
-    for (int unsigned o = 1; o <= 3; o++) directed_dequeue[o] = directed_copy(o, 1);
+    for (int unsigned o = 1; o <= 3; o++) directed_depart[o] = 1;
     next_slot();
     next_slot();
     check("shared release on lane 1 only",
@@ -787,7 +898,7 @@ module tb_mcam;
     directed_arrival[0] = multicast_arrival(NO'(1));
     next_slot();
     check("row 0 allocation", seen_alloc[0] && seen_alloc_addr[0] == 0);
-    directed_dequeue[0] = directed_copy(0, 0);
+    directed_depart[0] = 0;
     directed_arrival[0] = multicast_arrival(NO'(4'b0100));
     next_slot();
     check("no reuse in the release slot", !seen_alloc[0]);
@@ -797,7 +908,7 @@ module tb_mcam;
     next_slot();
     check("reuse in the next slot", seen_alloc[0] && seen_alloc_addr[0] == 0);
     check("release of row 0 on lane 0", seen_release[0] && seen_release_row[0] == 0);
-    directed_dequeue[2] = directed_copy(2, 0);
+    directed_depart[2] = 0;
     next_slot();
 
     // Row without a multicast area, then fully fenced
@@ -822,8 +933,8 @@ module tb_mcam;
     next_slot();
     check("next address", seen_alloc[3] && seen_alloc_addr[3] == 1);
     seen_release = '{default: 1'b0};
-    directed_dequeue[1] = directed_copy(1, 3);
-    directed_dequeue[3] = directed_copy(3, 3);
+    directed_depart[1] = 3;
+    directed_depart[3] = 3;
     next_slot();
     next_slot();
     check("two releases of row 3", seen_release[1] && seen_release[3]);
@@ -837,8 +948,8 @@ module tb_mcam;
     next_slot();
     tick();
     check("violation of a full pool", seen_violation[1]);
-    directed_dequeue[0] = directed_copy(0, 1);
-    directed_dequeue[1] = directed_copy(1, 1);
+    directed_depart[0] = 1;
+    directed_depart[1] = 1;
     next_slot();
     fence = '0;
     slots(2);
@@ -851,22 +962,23 @@ module tb_mcam;
       next_slot();
       check("row 3 allocation before the reinit", seen_alloc[3] && seen_alloc_addr[3] == count);
     end
-    directed_dequeue[1] = directed_copy(1, 3);
-    check("departure of address 1", directed_dequeue[1].addr == 1);
+    directed_depart[1] = 3;
+    check("departure of address 1", directed_head(1, 3) == 1);
     directed_arrival[3] = multicast_arrival(NO'(3));
     directed_arrival[3].cls = '0;
     directed_reinit[0][3] = 1'b1;
     seen_release = '{default: 1'b0};
     next_slot();
     check("arrival beside the reinit takes address 4", seen_alloc[3] && seen_alloc_addr[3] == 4);
+    ticks(4);
     check("addresses 0 and 1 wait for reinit records", reinit_pending[3] == 2);
     check("the new copy skips the reinitialized output", pool[3][4] == NO'(2));
     slots(4);
     check("reinit records of row 3 sent", reinit_pending[3] == 0);
-    directed_dequeue[1] = directed_copy(1, 3);
-    directed_dequeue[2] = directed_copy(2, 3);
+    directed_depart[1] = 3;
+    directed_depart[2] = 3;
     next_slot();
-    directed_dequeue[1] = directed_copy(1, 3);
+    directed_depart[1] = 3;
     slots(3);
     check("directed cases leave no copies", queued_total() == 0);
     directed = 1'b0;
@@ -910,6 +1022,10 @@ module tb_mcam;
     arrival_permille = 0;
     departure_percent = 100;
     lockstep = 1'b0;
+    fence_permille = 0;
+    // The fences drop between slots without arrivals, since the model reads them at phase 7
+    next_slot();
+    fence = '0;
     guard = 0;
     while (queued_total() > 0 && guard < 4 * NI * AreaMax) begin
       next_slot();
@@ -1019,7 +1135,10 @@ module tb_mcam;
     arrival = '0;
     dequeue = '0;
     foreach (directed_arrival[row]) directed_arrival[row] = '0;
-    foreach (directed_dequeue[o]) directed_dequeue[o] = '0;
+    foreach (directed_depart[o]) directed_depart[o] = -1;
+    pick = '0;
+    mc_head = '0;
+    decision = '0;
     for (int unsigned row = 0; row < NI; row++) area[row] = random_area();
     mc_area = '0;
     reset_model();
@@ -1068,19 +1187,22 @@ module tb_mcam;
         "rows reinitialized %0d, releasing %0d addresses (%0d records, %0d while more were due),",
         count_reinit, count_reinit_release, count_reinit_record, count_reinit_spread);
     $display("several addresses in one reinit %0d, beside a departure %0d (%0d addresses emptied",
-             count_reinit_multi, count_reinit_departure, count_reinit_shared);
+             count_reinit_multi, count_reinit_departure, count_deferred_reinit);
     $display("by both), beside an arrival %0d; lookups %0d (%0d with reinit records due)",
              count_reinit_arrival, count_lookup, count_lookup_pending);
     $display("reinit records on the immediate bit %0d, rows with records due and the bit busy %0d",
              count_immediate_record, count_immediate_blocked);
+    $display("releases deferred beside a reinit %0d, for a lookup of the row %0d",
+             count_deferred_reinit, count_deferred_lookup);
     check("every case was seen",
           count_alloc > 0 && count_violation > 0 && count_violation_no_area > 0 &&
           count_fence_release > 0 && count_partial_fence > 0 && count_release > 0 &&
           count_shared_release > 0 && count_shared_upper_lane > 0 && count_same_slot > 0 &&
           count_reuse > 0 && count_first_slot > 0 && count_refill > 0 && count_resets > 0 &&
           count_realigns > 0 && count_reinit_multi > 0 && count_reinit_spread > 0 &&
-          count_reinit_departure > 0 && count_reinit_shared > 0 && count_reinit_arrival > 0 &&
-          count_lookup_pending > 0 && count_immediate_record > 0 && count_immediate_blocked > 0);
+          count_reinit_departure > 0 && count_deferred_reinit > 0 && count_reinit_arrival > 0 &&
+          count_lookup_pending > 0 && count_immediate_record > 0 && count_immediate_blocked > 0 &&
+          count_deferred_lookup > 0);
 
     report_result();
     $finish;
