@@ -94,10 +94,8 @@ module rdg_cicq
   logic [NUM_SUBPORTS-1:0][COUNT_W-1:0] uc_occupancy;
 
   // Departure path and credits
-  // No unit reads the pick yet
-  // verilator lint_off UNUSEDSIGNAL
   pick_t [NUM_OUTPUTS-1:0] pick;
-  // verilator lint_on UNUSEDSIGNAL
+  mc_head_t [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] mc_head;
   decision_t [NUM_OUTPUTS-1:0] decision;
   logic [NUM_OUTPUTS-1:0][NUM_AREAS-1:0] area_credit;
   logic [NUM_OUTPUTS-1:0] egress_overflow;
@@ -241,6 +239,9 @@ module rdg_cicq
     .arrival_i       (arrival),
     .fence_i         (fence),
     .mc_area_i       (mc_area),
+    .pick_i          (pick),
+    .mc_head_i       (mc_head),
+    .decision_i      (decision),
     .dequeue_i       (dequeue),
     .reinit_i        (reinit),
     .occ_query_i     (occ_query),
@@ -265,6 +266,7 @@ module rdg_cicq
     .subport_mode_i(port_mode),
     .mc_area_i     (mc_area),
     .decision_i    (decision),
+    .pick_i        (pick),
     .reinit_i      (reinit),
     .scrub_enable_i(scrub_enable),
     .occ_query_i   (occ_query),
@@ -275,6 +277,7 @@ module rdg_cicq
     .fence_o       (fence),
     .store_o       (store),
     .dequeue_o     (dequeue),
+    .mc_head_o     (mc_head),
     .accepted_o    (accepted),
     .violation_o   (uc_violation),
     .fence_drop_o  (uc_fence_drop),
