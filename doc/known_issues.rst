@@ -98,13 +98,6 @@ Design limits found
        a credit can wait up to about ten slots in the coalescer under load
        (seen in ``chip_uc_bursty`` and ``make perf``). The two-slot share
        holds for a single changed domain, as the specification states.
-   * - Egress credit of a refused dequeue
-     - A decision whose dequeue meets a double error in the pointer memory
-       gives no retrieve command, but it has used an egress credit, and no
-       report returns it. In ``mc_err_pointer`` the area of limit 4 takes 3
-       cells after the fence and the resync of its output. The specification
-       does not say whether such a decision uses its credit. The area stays
-       one short until the output is disabled and enabled again.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
        are tested in the exchange's own testbench. A strict multicast flood
@@ -119,18 +112,7 @@ Design limits found
 Tests that fail
 ---------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - reason
-   * - ``mc_perm_rtt2``, ``mc_perm_rtt16``
-     - A multicast location's credit leaves one slot after a unicast one
-       (see Multicast credit share above), so with the multicast limit equal
-       to the round trip an output is busy in 66.6% of the slots at a round
-       trip of 2 and in 94.0% at 16 (target 99.5%). ``make perf`` point
-       ``perf_mc_perm`` measures the same load at full size and was not run.
+No test of the list fails at present.
 
 Mutants that survive
 --------------------

@@ -132,14 +132,9 @@ class rdg_ref_model;
   int release_from[NUM_GROUPS][NUM_INPUTS][$];
   int release_reinit_slot[NUM_GROUPS][NUM_INPUTS];
   bit [NUM_OUTPUTS-1:0] mc_lanes_taken[NUM_GROUPS];
-  bit [NUM_OUTPUTS-1:0] mc_lanes_before[NUM_GROUPS];
   bit immediate_used[NUM_GROUPS][NUM_INPUTS];
   int reinit_cleared[NUM_GROUPS][NUM_INPUTS][XP_DEPTH];
   int deferred_count;
-  // Multicast releases of a departure go on the exchange in the slot of the
-  // departure; before that change they went one slot later, on the lanes
-  // left free by the multicast departures of the slot before.
-  bit mc_same_slot = 0;
 
   // crosspoints that a double error may fence in a slot not seen outside
   bit fence_risk[NUM_XP];
@@ -1155,15 +1150,15 @@ class rdg_ref_model;
   endfunction
 
   // Multicast releases
+  // A departure's record goes on the exchange, and lands, in its own slot
   function int mc_release_land(int core_slot);
-    return mc_same_slot ? core_slot : core_slot + 1;
+    return core_slot;
   endfunction
 
   function void reset_releases();
     deferred_count = 0;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       mc_lanes_taken[group] = '0;
-      mc_lanes_before[group] = '0;
       for (int row = 0; row < NUM_INPUTS; row++) begin
         release_from[group][row].delete();
         release_reinit_slot[group][row] = -1;
@@ -1178,10 +1173,10 @@ class rdg_ref_model;
   // record is deferred when the grant walker looks up the row in slot u,
   // or when a reinit at the end of u - 1 cleared some of its bits.
   function void mc_release(int group, int row, int addr, int core_slot, int header_slot = -1);
-    int lookup = mc_same_slot ? drains[group].looks_up(row, core_slot) : 0;
-    bit after_reinit = mc_same_slot && reinit_cleared[group][row][addr] == core_slot - 1;
+    int lookup = drains[group].looks_up(row, core_slot);
+    bit after_reinit = reinit_cleared[group][row][addr] == core_slot - 1;
     reinit_cleared[group][row][addr] = -1;
-    if (mc_same_slot && lookup == 0 && enable_grant_waits(group, row)) lookup = -1;
+    if (lookup == 0 && enable_grant_waits(group, row)) lookup = -1;
     if (lookup < 0) begin
       // a grant whose row is not known here: the total follows what is seen
       loose_until[row][MC_DOMAIN_BASE + group] = core_slot + 2 * NUM_DOMAINS + 64;
@@ -1254,8 +1249,7 @@ class rdg_ref_model;
       mc_lanes_taken[port / NUM_OUTPUTS][port % NUM_OUTPUTS] = item != null && item.multicast;
     end
     for (int group = 0; group < NUM_GROUPS; group++) begin
-      bit [NUM_OUTPUTS-1:0] taken = mc_same_slot ? mc_lanes_taken[group] : mc_lanes_before[group];
-      int lanes = NUM_OUTPUTS - popcount16(16'(taken));
+      int lanes = NUM_OUTPUTS - popcount16(16'(mc_lanes_taken[group]));
       for (int row = 0; row < NUM_INPUTS && lanes > 0; row++)
         while (lanes > 0 && take_release(group, row, core_slot)) begin
           lanes--;
@@ -1266,7 +1260,6 @@ class rdg_ref_model;
           push_release(group, row, core_slot + 1, core_slot);
         immediate_used[group][row] = 0;
       end
-      mc_lanes_before[group] = mc_lanes_taken[group];
     end
   endfunction
 

@@ -382,10 +382,7 @@ package rdg_mc_test_pkg;
       env.drain_request(group, DRAIN_RESYNC, port, 0);
       env.wait_drains_idle(drain_wait);
       lost_range(group, lost_before);
-      // A decision whose dequeue is refused has used an egress credit for a
-      // cell that never reaches the egress, so the area keeps one credit
-      // less, and the output is followed loosely to the end.
-      if (!pointer_memory) env.model.sched_loose[port] = 0;
+      env.model.sched_loose[port] = 0;
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[row][port * NUM_SUBPORTS + subport] = -1;
       env.ingress[row].enqueue_unicast(port, 0, 2, 2 * XP_DEPTH);
       env.wait_slots(2 * XP_DEPTH + 100);
@@ -396,7 +393,7 @@ package rdg_mc_test_pkg;
       env.wait_slots(60);
       tb_info($sformatf("port %0d sends %0d cells into its stopped egress area of limit %0d after the recovery", port,
                         env.egress[port].buffer[0].size(), env.cfg.eg_limit[port][0]));
-      if (!pointer_memory && env.egress[port].buffer[0].size() != env.cfg.eg_limit[port][0])
+      if (env.egress[port].buffer[0].size() != env.cfg.eg_limit[port][0])
         tb_error($sformatf("port %0d sent %0d cells into a stopped egress area of limit %0d", port,
                            env.egress[port].buffer[0].size(), env.cfg.eg_limit[port][0]));
       env.cfg.drain_ppm[port][0] = 1000000;
