@@ -25,27 +25,11 @@ Features not yet built
 Targets not met
 ---------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - target
-     - best figure and cause
-   * - Throughput within 1% of offered load up to 98%
-     - Missed at 95% load (98.8% of the offered load delivered) and at 98%
-       (97.6%), each over a 20,000-slot window after a 3,000-slot warm-up
-       (``make perf``, points ``perf_throughput_95`` and
-       ``perf_throughput_98``; the first attempt, with 5,000-slot windows,
-       gave 96.5% and 95.6%). 50, 80 and 90% meet it. Most of the shortfall
-       is the window: an ideal output-queued switch fed the same cells
-       delivers 99.0% and 97.9%, because the output queues of bursty traffic
-       are still filling, and the chip delivers 99.7% to 99.8% of what that
-       switch does. The chip's own part builds up at the inputs: a sub-port
-       domain holds 32 credits over a 64-slot round trip, the coalescer adds
-       up to 13 or 14 slots under load (one update per egress header), and
-       the third of the bursts that are longer than 32 cells wait for
-       credit. A literal measurement needs some 100,000 slots per point,
-       hours at full size, and was not run.
+Every target of the requirements that has been measured is met. The
+throughput points at 95 and 98% load, which missed over 20,000-slot windows
+because even an ideal output-queued switch was still filling its queues,
+meet the target over 100,000-slot windows after a 20,000-slot warm-up
+(``make perf``, README).
 
 Design limits found
 -------------------
