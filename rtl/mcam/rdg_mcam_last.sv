@@ -73,11 +73,10 @@ module rdg_mcam_last
 
   // Only pairs with the lower output first are kept
   always_comb begin
-    same_d = '0;
     for (int unsigned low = 0; low < NUM_OUTPUTS; low++) begin
-      for (int unsigned high = low + 1; high < NUM_OUTPUTS; high++) begin
+      for (int unsigned high = 0; high < NUM_OUTPUTS; high++) begin
         for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-          same_d[low][high][row] = head_valid[low][row] && head_valid[high][row]
+          same_d[low][high][row] = low < high && head_valid[low][row] && head_valid[high][row]
                                 && head_addr[low][row] == head_addr[high][row];
         end
       end
