@@ -453,10 +453,9 @@ alone in port mode) and multicast. Turns rotate over SP0, MC, SP1, MC, SP2,
 MC, SP3, MC (SP0, MC in port mode), and a turn whose destination has nothing
 eligible passes to the next destination in that order that has, so an output
 idles only when nothing is eligible. The turn pointer advances past the
-destination served. After reset the turn pointer is at SP0 and every current
-value is zero. One eight-turn pointer serves both modes, and in port mode its
-parity selects SP0 or MC, so a mode change keeps the pointer and the current
-values.
+destination served. After reset the turn pointer is at SP0. One eight-turn
+pointer serves both modes, and in port mode its parity selects SP0 or MC, so
+a mode change keeps the pointer.
 
 The class of the chosen destination comes from the multi-layer scheduler.
 Class c of output o has a minimum m, byte c of ``CLASS_MIN_BW[o]`` (0 to
@@ -538,50 +537,151 @@ behind at the first pick under the new settings. A class set to minimum 0
 or made strict therefore never goes first through step 1 on service owed
 under its old settings. The M of a class whose settings stay the same is
 kept, and so is an M at or below 0. A sub-port mode change keeps every M and
-V, as it keeps the turn pointer and the crosspoint values (in port mode
-sub-ports 1 to 3 are never decided, so their values wait unchanged). A reset
-sets every M and V to zero.
+V, as it keeps the turn pointer (in port mode sub-ports 1 to 3 are never
+decided, so their values wait unchanged). A reset sets every M and V to
+zero.
 
 A decision is sampled in a phase 0 clock and is taken only when the next
 four clocks are phases 1, 2, 3 and 4. A slot strobe out of phase that
 restarts the counter at phase 0 or 1 right after phase 0, 1, 2 or 3 of the
 decision loses it whole: no decision is given, and the turn pointer, M, V
-and the crosspoint values stay as they were. A slot that begins at phase 1
+and the crosspoint contexts stay as they were. A slot that begins at phase 1
 has no sample and decides nothing. A strobe in phase 4 or later comes after
 the decision of its slot is taken and leaves it as it is.
 
 While ``flush`` of an output is high, its arbiter treats every egress area
 of the output as having credit and sets ``discard`` in its decisions (the
 output is still enabled during a flush). A discarded decision updates the
-turn pointer, M, V and the crosspoint values as any other decision does.
+turn pointer, M, V and the crosspoint context as any other decision does.
 
-The crosspoint is picked among the eligible crosspoints of that destination
-and class by a smooth weighted round robin over ``WRR_WEIGHT`` (1 to 255),
-with signed current values kept per output and destination (zero after
-reset). Every eligible crosspoint adds its weight to its current value, the
-largest current value wins (lowest row on a tie), and the winner subtracts W,
-the sum of the eligible weights. The current value of every eligible
-crosspoint is then limited to the range -W to W. The others keep their
-values, so no value ever leaves plus or minus ``NUM_INPUTS * 255``. The
-weights are those of the phase 0 sample.
+The crosspoint is picked among the eligible crosspoints of the chosen
+destination and class by a smooth weighted round robin over ``WRR_WEIGHT``
+(1 to 255), with the weights of the phase 0 sample. Each output keeps the
+round-robin state in 40 contexts, one per destination and class. Context
+k = 8 d + c belongs to destination d (sub-ports 0 to 3 as d = 0 to 3,
+multicast as d = 4) and class c. It holds a signed current value for every
+row, a valid bit and a fallback pointer, which is a row number. Each context
+also has a fixed start row
 
-With a constant eligible set and constant weights the limit leaves the
-shares as they were. It stops a crosspoint from waiting on a value left by
-old weights or by a larger eligible set. For
-example, with row 0 at weight 1 among 63 saturated rows at 255, row 0 holds
-about -15,800 after a pick. When the other rows but row 1 become ineligible,
-the first decision brings row 0 to -256 and row 1 to at most 256, and row 0
-is picked again within 386 decisions. After a warm-up, the shares of
-saturated crosspoints over a window follow their weights when the crosspoints
-are eligible in the same decisions, that is when they carry the same mix of
-classes. When rows carry different classes, the class layer sets their
-shares: with row X holding only weighted class 5 (m = 64) and row Y only
-strict class 0, both saturated and of equal weight, X gets one decision in
-four and Y three. The current values are shared by the classes of a
-destination. The service of one class of one crosspoint is not bounded: when a
-strict class takes most decisions in a fixed rotation, a lower class's picks
-can keep falling on the same phase of it and pass one row over for as long
-as the pattern lasts.
+    r = floor(NUM_INPUTS * (4 c + d) / 32) mod NUM_INPUTS,
+
+which is 8 c + 2 d (mod 64) at full size and 2 c + floor(d / 2) (mod 16)
+at the chip-test and layout sizes.
+
+A decision of a context, with E its eligible rows, w the weight of a row
+and W the sum of the weights of E, runs as follows:
+
+1. The current value v of each row is the stored one when the context is
+   valid and 0 when it is not.
+2. Every row of E gets the key v + w.
+3. The row with the largest key wins. Among tied rows the first in the order
+   r, r + 1, ..., NUM_INPUTS - 1, 0, ..., r - 1 wins.
+4. The winner subtracts W from its key. The value of every row of E becomes
+   its key limited to the range -W to W, and every other row keeps its value.
+5. The context is written back with these values and is valid from then on.
+
+The other 39 contexts of the output do not change, so the service of one
+class does not move the order in which another class serves its rows. A
+stored value never leaves plus or minus ``NUM_INPUTS * 255``.
+
+The start rows matter when many contexts are busy at once. With equal
+weights a context serves its rows one per decision in the tie order, so
+context SP1, class 2 (r = 18 at full size) serves rows 18 to 63, then 0 to
+17, and again from 18. If every context started at row 0, the partial round
+that each context has under way at the end of a window would favour the low
+rows in all of them. With all 64 rows saturated in the 32 unicast classes of
+a sub-port output at equal weights, rows 56 to 63 would get 128 of the first
+10,000 decisions and the other rows 160. With the start rows spread as
+above, every row gets 156 or 157.
+
+The limit stops a crosspoint from waiting on a value left by old weights or
+by a larger eligible set. For example, with row 0 at weight 1 among 63
+saturated rows at 255 in one class, row 0 holds about -15,800 after a pick.
+When the other rows but row 1 become ineligible, the next decision of that
+context brings row 0 to -256 and row 1 to at most 256, and row 0 is picked
+again within 386 decisions. After a warm-up, the shares of the saturated
+crosspoints of one destination and class over a window follow their
+weights. Between classes the class layer sets the shares: with row X
+holding only weighted class 5 (m = 64) and row Y only strict class 0, both
+saturated and of equal weight, X gets one decision in four and Y three.
+
+An eligible row is never passed over for long while its context keeps the
+same eligible set and weights. Take row x of weight w_x in a context with n
+eligible rows of weight sum W. Counting from the first decision of the
+context under that set and those weights, x can lose at most
+
+    B = ceil(W / w_x) + floor(2 (n - 1) W / w_x)
+
+decisions of the context in a row. A change of the eligible set or of a
+weight starts the count again, and so does a decision with a context parity
+error (see below). The reason is as follows. The first decision limits every
+eligible value to -W to W. While x loses, its value grows by w_x per
+decision, so after at most ceil(W / w_x) - 1 more decisions its key is at
+least 0. From then on every winner has a key of at least 0, so no limit
+raises a value, and a row y that wins its j-th time within the next m
+decisions needs (j - 1) W <= W + m w_y. Summed over the n - 1 other rows
+this gives m <= 2 (n - 1) + m (W - w_x) / W, that is
+m <= 2 (n - 1) W / w_x. For four saturated rows of weight 1 in one class,
+B = 4 + 24 = 28 decisions of that class. For a row of weight 1 beside 63
+rows of weight 255, B = 16,066 + 2,024,316. The bound is loose, but it
+rules out a row being passed over for as long as a traffic pattern lasts,
+which one set of values shared by the classes of a destination allowed.
+
+Context parity
+~~~~~~~~~~~~~~
+
+Each context is stored as one context word of ``NUM_INPUTS / 4`` fields.
+Field g holds the values of rows 4 g to 4 g + 3 in two's complement, b bits
+each (b = 15 at full size and 13 at the smaller sizes), followed by one
+parity bit that makes the number of ones in the field even. With f = 4 b + 1, row
+4 g + j sits at bits g f + j b to g f + j b + b - 1 and the parity bit at
+g f + 4 b, so a word has 976 bits at full size and 212 at the smaller
+sizes. When a decision reads the word of a valid context and a field fails
+its parity, the decision is taken as follows instead of steps 1 to 5:
+
+* The first eligible row in the order P, P + 1, ..., NUM_INPUTS - 1, 0, ...,
+  P - 1 wins, where P is the fallback pointer of the context, and P moves to
+  the row after the winner (modulo ``NUM_INPUTS``).
+* The context is written back with every value zero and stays valid.
+* ``CNT_CONTEXT_PARITY`` counts one and ``IRQ_STATUS.CONTEXT_PARITY`` is set.
+
+The pointer moves on these decisions only. A stuck bit that fails every read
+turns the context into a plain round robin over its eligible rows, so no row
+can win every decision. A context that is not valid has no parity to check.
+
+A decision writes its context in phase 5 of its slot. When
+``ERR_INJECT[3]`` is armed, the first context write of output
+``ERR_INJECT[11:8]`` in a phase 5 after the clock of the ``ERR_INJECT``
+write has bit ``ERR_INJECT[23:16]`` of its word flipped, and the injection
+is done. A bit number beyond the word flips nothing, and the injection is
+done all the same.
+
+Contexts and settings
+~~~~~~~~~~~~~~~~~~~~~
+
+=========================================== ===========================================
+event                                       contexts of the output
+=========================================== ===========================================
+reset                                       not valid, every pointer at its start row
+commit of ``WRR_WEIGHT``                    kept; each context limits its values at its
+                                            next decision
+commit of class settings                    kept, also for a class that changes between
+                                            strict and weighted
+sub-port mode change or enable change of    not valid, every pointer at its start row,
+the output                                  from phase 0 of the slot in which it
+                                            applies
+multicast resize, resync                    kept
+flush                                       a discarded decision updates its context
+                                            as any other decision
+decision lost to a slot strobe out of phase nothing written and nothing counted
+=========================================== ===========================================
+
+A mode or enable change applies in slot A of its drain, or in the slot in
+which it starts when it needs no drain, so the decision of that slot already
+finds every context of the output not valid.
+
+Egress credit
+~~~~~~~~~~~~~
 
 Each decision sends one cell to the egress area of its destination and so
 uses one egress credit. An area has credit while the cells sent minus the
@@ -683,7 +783,9 @@ that a reference model can follow them.
    passed (A = S1 for a resync). At phase 0 of slot A the new setting goes
    to its register (``SUBPORT_MODE``, ``MC_AREA`` or ``PORT_EN``), a mode
    change makes the unicast egress areas of output o wait again for an empty
-   report as after an enable, and the flush ends. At phase 7 of slot A the
+   report as after an enable, a mode or enable change of output o makes its
+   crosspoint contexts not valid (Departure path), and the flush ends. At
+   phase 7 of slot A the
    covered crosspoints are reinitialized: for a resize and a disable every
    covered crosspoint, and for a mode change and a resync the fenced ones
    only. A reinitialized crosspoint has empty queues, its fence cleared, its
