@@ -54,6 +54,7 @@ module rdg_csr
     input  logic                                                             drain_done_i,
     input  logic                                                             drain_abort_i,
     input  logic                                                             err_inject_done_i,
+    input  logic       [     NUM_OUTPUTS-1:0]                                context_parity_i,
     // Drain sequencer
     output drain_req_t                                                       drain_req_o,
     input  drain_req_t                                                       drain_apply_i,
@@ -176,7 +177,8 @@ module rdg_csr
       .slot_phase_error_i(slot_phase_error_i),
       .cells_lost_i      (cells_lost_i),
       .drain_done_i      (drain_done_i),
-      .drain_abort_i     (drain_abort_i)
+      .drain_abort_i     (drain_abort_i),
+      .context_parity_i  (context_parity_i)
   );
 
   // Drain requests and status

@@ -31,6 +31,7 @@ module rdg_csr_counters
   input  logic                                   drain_abort_i,
   input  logic [ NUM_INPUTS-1:0]                 accepted_i,
   input  logic [NUM_OUTPUTS-1:0]                 departure_i,
+  input  logic [NUM_OUTPUTS-1:0]                 context_parity_i,
   input  logic [NUM_COUNTERS-1:0]                clear_i,
   input  logic [ NUM_INPUTS-1:0]                 crc_clear_i,
   output logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] count_o,
@@ -58,6 +59,7 @@ module rdg_csr_counters
   logic [ InputCountW-1:0] mc_empty_count;
   logic [ InputCountW-1:0] accepted_count;
   logic [OutputCountW-1:0] departure_count;
+  logic [OutputCountW-1:0] context_parity_count;
 
   rdg_popcount #(.N(NUM_INPUTS)) u_crc (.in_i(crc_error_i), .count_o(crc_count));
   rdg_popcount #(.N(NUM_INPUTS)) u_disabled_input (
@@ -80,6 +82,10 @@ module rdg_csr_counters
   rdg_popcount #(.N(NUM_INPUTS)) u_mc_empty (.in_i(mc_empty_i), .count_o(mc_empty_count));
   rdg_popcount #(.N(NUM_INPUTS)) u_accepted (.in_i(accepted_i), .count_o(accepted_count));
   rdg_popcount #(.N(NUM_OUTPUTS)) u_departure (.in_i(departure_i), .count_o(departure_count));
+  rdg_popcount #(.N(NUM_OUTPUTS)) u_context_parity (
+    .in_i   (context_parity_i),
+    .count_o(context_parity_count)
+  );
 
   always_comb begin
     inc[CNT_CRC_ERROR] = COUNTER_INC_W'(crc_count);
@@ -100,6 +106,7 @@ module rdg_csr_counters
     inc[CNT_DRAIN_ABORT] = COUNTER_INC_W'(drain_abort_i);
     inc[CNT_ARRIVALS] = COUNTER_INC_W'(accepted_count);
     inc[CNT_DEPARTURES] = COUNTER_INC_W'(departure_count);
+    inc[CNT_CONTEXT_PARITY] = COUNTER_INC_W'(context_parity_count);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

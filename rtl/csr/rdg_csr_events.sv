@@ -42,7 +42,8 @@ module rdg_csr_events
     input  logic                                      slot_phase_error_i,
     input  logic       [  NUM_BANKS-1:0][COUNT_W+1:0] cells_lost_i,
     input  logic                                      drain_done_i,
-    input  logic                                      drain_abort_i
+    input  logic                                      drain_abort_i,
+    input  logic       [NUM_OUTPUTS-1:0]              context_parity_i
 );
 
   function automatic logic write_to(logic [15:2] target);
@@ -182,6 +183,7 @@ module rdg_csr_events
   logic       [CELLS_LOST_W-1:0] cells_lost_q;
   logic                          drain_done_q;
   logic                          drain_abort_q;
+  logic       [ NUM_OUTPUTS-1:0] context_parity_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,6 +207,7 @@ module rdg_csr_events
       cells_lost_q       <= '0;
       drain_done_q       <= 1'b0;
       drain_abort_q      <= 1'b0;
+      context_parity_q   <= '0;
     end else begin
       crc_error_q <= crc_error_i;
       disabled_input_q <= disabled_input_i;
@@ -227,6 +230,7 @@ module rdg_csr_events
                                                              : CELLS_LOST_W'(lost_total);
       drain_done_q <= drain_done_i;
       drain_abort_q <= drain_abort_i;
+      context_parity_q <= context_parity_i;
     end
   end
 
@@ -248,6 +252,7 @@ module rdg_csr_events
     irq_set[IRQ_SLOT_PHASE] = slot_phase_error_q;
     irq_set[IRQ_DRAIN_DONE] = drain_done_q;
     irq_set[IRQ_DRAIN_ABORT] = drain_abort_q;
+    irq_set[IRQ_CONTEXT_PARITY] = |context_parity_q;
   end
 
   // First violation of the clock, lowest row first. The pick is registered once more
@@ -382,6 +387,7 @@ module rdg_csr_events
       .mc_empty_i        (mc_empty_q),
       .cells_lost_i      (cells_lost_q),
       .drain_abort_i     (drain_abort_q),
+      .context_parity_i  (context_parity_q),
       .accepted_i        (accepted_q),
       .departure_i       (departure_q),
       .clear_i           (count_clear),

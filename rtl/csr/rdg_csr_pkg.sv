@@ -67,6 +67,7 @@ package rdg_csr_pkg;
     CNT_DRAIN_ABORT,
     CNT_ARRIVALS,
     CNT_DEPARTURES,
+    CNT_CONTEXT_PARITY,
     NUM_COUNTERS
   } counter_e;
 
@@ -166,6 +167,7 @@ package rdg_csr_pkg;
     IRQ_SLOT_PHASE,
     IRQ_DRAIN_DONE,
     IRQ_DRAIN_ABORT,
+    IRQ_CONTEXT_PARITY,
     NUM_IRQS
   } irq_e;
 

@@ -42,6 +42,7 @@ module rdg_drain_seq
     output drain_scope_t                                                  grant_o,
     output drain_req_t                                                    apply_o,
     output logic         [               NUM_OUTPUTS-1:0]                 reload_o,
+    output logic         [               NUM_OUTPUTS-1:0]                 clear_o,
     output logic         [               NUM_OUTPUTS-1:0]                 flush_o,
     output logic         [               NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_o,
     output logic                                                          done_o,
@@ -330,21 +331,33 @@ module rdg_drain_seq
   drain_req_t                     apply_q;
   drain_scope_t                   grant_q;
   logic         [NUM_OUTPUTS-1:0] reload_q;
+  logic         [NUM_OUTPUTS-1:0] clear_q;
   logic                           abort_q;
   logic                           apply_setting;
+  logic                           apply_direct;
+  logic                           direct_clear;
+  logic                           drained_clear;
 
   assign apply_setting = tick && state_q == ST_HOLD;
+  assign apply_direct = start_sw && sw_kind_q == KIND_DIRECT;
+
+  // A mode or enable change of an own output clears the arbiter contexts of that output
+  assign direct_clear = apply_direct && (sw_q.op == DRAIN_MODE || sw_q.op == DRAIN_ENABLE) &&
+      GROUP_W'(sw_q.port >> OUTPUT_W) == group_id_i;
+  assign drained_clear = apply_setting && (op_q == DRAIN_MODE || op_q == DRAIN_ENABLE) &&
+      cover_column_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       apply_q        <= '0;
       grant_q        <= '0;
       reload_q       <= '0;
+      clear_q        <= '0;
       abort_q        <= 1'b0;
       second_grant_q <= 1'b0;
       aborting_q     <= 1'b0;
     end else if (tick) begin
-      apply_q.valid <= (start_sw && sw_kind_q == KIND_DIRECT) || apply_setting;
+      apply_q.valid <= apply_direct || apply_setting;
       apply_q.op <= apply_setting ? op_q : sw_q.op;
       apply_q.port <= apply_setting ? port_q : sw_q.port;
       apply_q.value <= apply_setting ? value_q : sw_q.value;
@@ -357,6 +370,13 @@ module rdg_drain_seq
       if (apply_setting && op_q == DRAIN_MODE) begin
         reload_q[column_q] <= 1'b1;
       end
+      clear_q <= '0;
+      if (direct_clear) begin
+        clear_q[OUTPUT_W'(sw_q.port)] <= 1'b1;
+      end
+      if (drained_clear) begin
+        clear_q[column_q] <= 1'b1;
+      end
       abort_q <= enter_abort;
       if (start) begin
         aborting_q <= 1'b0;
@@ -367,6 +387,7 @@ module rdg_drain_seq
       apply_q  <= '0;
       grant_q  <= '0;
       reload_q <= '0;
+      clear_q  <= '0;
       abort_q  <= 1'b0;
     end
   end
@@ -374,6 +395,7 @@ module rdg_drain_seq
   assign apply_o  = apply_q;
   assign grant_o  = grant_q;
   assign reload_o = reload_q;
+  assign clear_o  = clear_q;
   assign abort_o  = abort_q;
 
   // Flush of a disabled output from S1 until the end of the slot before A or the abort
@@ -468,6 +490,7 @@ module rdg_drain_seq
   `RDG_ASSERT(a_grant_in_phase0, grant_o.valid |-> phase_i[0], clk_i, rst_ni)
   `RDG_ASSERT(a_apply_in_phase0, apply_o.valid |-> phase_i[0], clk_i, rst_ni)
   `RDG_ASSERT(a_reload_in_phase0, |reload_o |-> phase_i[0], clk_i, rst_ni)
+  `RDG_ASSERT(a_clear_in_phase0, |clear_o |-> phase_i[0], clk_i, rst_ni)
   `RDG_ASSERT(a_abort_in_phase0, abort_o |-> phase_i[0], clk_i, rst_ni)
   `RDG_ASSERT(a_reinit_in_phase7, |reinit_o |-> phase_i[SLOT_CYCLES-1], clk_i, rst_ni)
   `RDG_ASSERT(a_one_flush, $onehot0(flush_o), clk_i, rst_ni)

@@ -3,17 +3,20 @@
 // One arbiter serves one output and makes one decision per slot. At phase 0 we mask the queue
 // flags with the fences and the egress credit (ignored during a flush), pick a class for every
 // destination from the class state and the destination by its turns, and register the eligible
-// rows of each destination. Phases 1 to 3 run the weighted round robin over the rows of the
-// chosen destination and class while the class state of that destination is worked out. A
-// decision whose phases 0 to 4 did not run in five clocks in a row is dropped whole, and
-// otherwise all scheduler state is updated at the end of phase 4, when it is taken elsewhere.
+// rows of each destination. The round-robin context of the chosen destination and class is read
+// in phase 1 and searched in phases 2 and 3 while the class state of that destination is worked
+// out. A decision whose phases 0 to 4 did not run in five clocks in a row is dropped whole, and
+// otherwise all scheduler state is updated at the end of phase 4, when it is taken elsewhere,
+// and the context is written back in the clock after.
 
 `include "rdg_assert.svh"
 
 module rdg_oarb
   import rdg_pkg::*;
   import rdg_oarb_pkg::*;
-(
+#(
+    parameter int unsigned OUTPUT_INDEX = 0
+) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  logic       [SLOT_CYCLES-1:0]                phase_i,
@@ -27,6 +30,10 @@ module rdg_oarb
     input  logic       [NUM_CLASSES-1:0]                class_mode_i,
     input  logic       [NUM_CLASSES-1:0][          7:0] class_min_bw_i,
     input  logic                                        flush_i,
+    input  logic                                        clear_i,
+    input  inject_t                                     inject_i,
+    output logic                                        inject_done_o,
+    output logic                                        context_parity_o,
     output pick_t                                       pick_o,
     output decision_t                                   decision_o
 );
@@ -57,6 +64,7 @@ module rdg_oarb
   logic      [NUM_INPUTS-1:0]                                  chosen_rows;
   logic      [   CLASS_W-1:0]                                  chosen_class;
   logic      [ SUBPORT_W-1:0]                                  chosen_subport;
+  logic      [    DEST_W-1:0]                                  chosen_dest;
   logic                                                        winner_valid;
   logic      [   INPUT_W-1:0]                                  winner_row;
   decision_t                                                   decision_q;
@@ -188,11 +196,13 @@ module rdg_oarb
   end
 
   always_comb begin
-    chosen_subport = '0;
-    for (int unsigned dest = 0; dest < NUM_SUBPORTS; dest++) begin
-      chosen_subport = chosen_subport | (dest_q[dest] ? SUBPORT_W'(dest) : '0);
+    chosen_dest = '0;
+    for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
+      chosen_dest = chosen_dest | (dest_q[dest] ? DEST_W'(dest) : '0);
     end
   end
+
+  assign chosen_subport = dest_q[MC_DEST] ? '0 : SUBPORT_W'(chosen_dest);
 
   // Destination and class of the coming decision
   assign pick_o = '{
@@ -203,16 +213,23 @@ module rdg_oarb
   };
 
   // Crosspoint
-  rdg_oarb_wrr u_wrr (
+  rdg_oarb_wrr #(
+      .OUTPUT_INDEX(OUTPUT_INDEX)
+  ) u_wrr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .phase_i       (phase_i),
-      .dest_i        (dest_q),
+      .read_i        (pick_o.valid),
+      .context_i     ({chosen_dest, chosen_class}),
       .eligible_i    (chosen_rows),
       .weight_i      (weight_i),
       .update_i      (served),
+      .clear_i       (clear_i),
+      .inject_i      (inject_i),
+      .inject_done_o (inject_done_o),
       .winner_valid_o(winner_valid),
-      .winner_row_o  (winner_row)
+      .winner_row_o  (winner_row),
+      .parity_error_o(context_parity_o)
   );
 
   // Decision

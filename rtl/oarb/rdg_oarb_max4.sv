@@ -6,24 +6,14 @@ module rdg_oarb_max4
   import rdg_pkg::*;
   import rdg_oarb_pkg::*;
 (
-    input  wrr_node_t [TREE_RADIX-1:0]               child_i,
-    input  logic      [TREE_RADIX-1:0][WEIGHT_W-1:0] bonus_i,
-    output wrr_node_t                                node_o
+    input  wrr_node_t [TREE_RADIX-1:0] child_i,
+    output wrr_node_t                  node_o
 );
 
   localparam int unsigned DiffWidth = KEY_W + 1;
 
-  logic [TREE_RADIX-1:0][DiffWidth-1:0] operand;
   logic [TREE_RADIX-1:0][TREE_RADIX-1:0] beats;
   logic [TREE_RADIX-1:0] wins;
-
-  // Key plus bonus
-  // The bonus is the weight of the row at the leaves and zero above them.
-  always_comb begin
-    for (int unsigned a = 0; a < TREE_RADIX; a++) begin
-      operand[a] = {child_i[a].key[KEY_W-1], child_i[a].key} + DiffWidth'(bonus_i[a]);
-    end
-  end
 
   // Pairwise compares, the lower child winning a tie
   always_comb begin
@@ -31,7 +21,8 @@ module rdg_oarb_max4
     beats = '1;
     for (int unsigned a = 0; a < TREE_RADIX; a++) begin
       for (int unsigned b = a + 1; b < TREE_RADIX; b++) begin
-        difference  = operand[a] - operand[b];
+        difference = {child_i[a].key[KEY_W-1], child_i[a].key} -
+            {child_i[b].key[KEY_W-1], child_i[b].key};
         beats[a][b] = child_i[a].valid & (~child_i[b].valid | ~difference[DiffWidth-1]);
         beats[b][a] = child_i[b].valid & (~child_i[a].valid | difference[DiffWidth-1]);
       end
@@ -46,7 +37,7 @@ module rdg_oarb_max4
     node_o = '0;
     node_o.valid = |wins;
     for (int unsigned a = 0; a < TREE_RADIX; a++) begin
-      node_o.key = node_o.key | (wins[a] ? operand[a][KEY_W-1:0] : '0);
+      node_o.key = node_o.key | (wins[a] ? child_i[a].key : '0);
       node_o.row = node_o.row | (wins[a] ? child_i[a].row : '0);
       node_o.weight_sum = node_o.weight_sum + child_i[a].weight_sum;
     end

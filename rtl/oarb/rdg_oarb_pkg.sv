@@ -16,14 +16,44 @@ package rdg_oarb_pkg;
   localparam int unsigned TREE_RADIX = 4;
   localparam int unsigned TREE_LEVELS = $clog2(NUM_INPUTS) / 2;
 
-  // Weight sums and scheduler values
-  // A value needs the range of twice the largest weight sum; see rdg_oarb_wrr.
+  // Weight sums and crosspoint values
+  // A stored value lies within plus or minus the largest weight sum. A key adds a weight to a
+  // value, and the node key appends the tie-break bit below it.
   localparam int unsigned SUM_W = $clog2(NUM_INPUTS * ((1 << WEIGHT_W) - 1) + 1);
-  localparam int unsigned VALUE_W = SUM_W + 2;
-  localparam int unsigned KEY_W = VALUE_W + 1;
+  localparam int unsigned VALUE_W = SUM_W + 1;
+  localparam int unsigned RAISED_W = VALUE_W + 1;
+  localparam int unsigned KEY_W = RAISED_W + 1;
 
   typedef logic signed [VALUE_W-1:0] wrr_value_t;
+  typedef logic signed [RAISED_W-1:0] wrr_raised_t;
   typedef logic signed [KEY_W-1:0] wrr_key_t;
+
+  // Crosspoint contexts, one per destination and class, at address 8 d + c
+  localparam int unsigned NUM_CONTEXTS = NUM_DESTS * NUM_CLASSES;
+  localparam int unsigned DEST_W = $clog2(NUM_DESTS);
+  localparam int unsigned CONTEXT_W = DEST_W + CLASS_W;
+  localparam int unsigned CONTEXT_DEPTH = NUM_DESTS << CLASS_W;
+
+  // Context word: one field of four rows and a parity bit per group of four rows
+  localparam int unsigned FIELD_ROWS = 4;
+  localparam int unsigned NUM_FIELDS = NUM_INPUTS / FIELD_ROWS;
+  localparam int unsigned FIELD_W = FIELD_ROWS * VALUE_W + 1;
+  localparam int unsigned CONTEXT_WORD_W = NUM_FIELDS * FIELD_W;
+
+  // Start rows of the contexts, which also start their tie-break orders
+  function automatic logic [CONTEXT_DEPTH-1:0][INPUT_W-1:0] start_rows();
+    logic [CONTEXT_DEPTH-1:0][INPUT_W-1:0] rows;
+    rows = '0;
+    for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        rows[dest*NUM_CLASSES+cls] =
+            INPUT_W'((NUM_INPUTS * (NUM_SUBPORTS * cls + dest)) / (NUM_SUBPORTS * NUM_CLASSES));
+      end
+    end
+    return rows;
+  endfunction
+
+  localparam logic [CONTEXT_DEPTH-1:0][INPUT_W-1:0] START_ROWS = start_rows();
 
   // Class scheduler
   // The owed service M counts in 1/256 of a cell and V is the value of the weighted classes,

@@ -1,217 +1,371 @@
-// Crosspoint choice by smooth weighted round robin
+// Crosspoint choice by smooth weighted round robin, one context per destination and class
 //
-// We keep a value per destination and row. At each decision every eligible row adds its weight
-// to its value, the largest sum wins (the lowest row on a tie), and the winner gives back the sum
-// of the eligible weights. A tree of four-way nodes finds the winner and the weight sum, one
-// level per clock from phase 1. The values of the served destination are written at the end of
-// phase 4, and in the clock after it every eligible value is clamped to the weight sum.
+// The current values of the 40 contexts of an output live in one register-file word per
+// context. We read the chosen context in phase 1, add the weights and run the first level of
+// four-way nodes in phase 2, and the remaining levels in phase 3. The update is worked out in
+// phase 4 and the whole context is written back, limited and with parity, in the clock after
+// the decision is taken. A word that fails parity is replaced by zeros, and that decision
+// goes to the context's fallback pointer instead of the tree.
 
 `include "rdg_assert.svh"
 
 module rdg_oarb_wrr
   import rdg_pkg::*;
   import rdg_oarb_pkg::*;
-(
+#(
+    parameter int unsigned OUTPUT_INDEX = 0
+) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic [SLOT_CYCLES-1:0]               phase_i,
-    input  logic [  NUM_DESTS-1:0]               dest_i,
+    input  logic                                 read_i,
+    input  logic [  CONTEXT_W-1:0]               context_i,
     input  logic [ NUM_INPUTS-1:0]               eligible_i,
     input  logic [ NUM_INPUTS-1:0][WEIGHT_W-1:0] weight_i,
     input  logic                                 update_i,
+    input  logic                                 clear_i,
+    // The pointer memory and double error bits belong to the queue banks.
+    // verilator lint_off UNUSEDSIGNAL
+    input  inject_t                              inject_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                 inject_done_o,
     output logic                                 winner_valid_o,
-    output logic [    INPUT_W-1:0]               winner_row_o
+    output logic [    INPUT_W-1:0]               winner_row_o,
+    output logic                                 parity_error_o
 );
 
-  localparam int unsigned WideWidth = VALUE_W + 2;
-  localparam logic signed [VALUE_W-1:0] ValueMax = {1'b0, {(VALUE_W - 1) {1'b1}}};
-  localparam logic signed [VALUE_W-1:0] ValueMin = {1'b1, {(VALUE_W - 1) {1'b0}}};
+  localparam int unsigned WideWidth = RAISED_W + 1;
+  localparam int unsigned LevelOneNodes = NUM_INPUTS / TREE_RADIX;
 
-  wrr_value_t                  value_q         [NUM_DESTS][NUM_INPUTS];
-  wrr_value_t [NUM_INPUTS-1:0] current;
-  wrr_value_t [NUM_INPUTS-1:0] next_value;
-  wrr_node_t  [NUM_INPUTS-1:0] leaf;
-  logic                        root_valid;
-  logic       [   INPUT_W-1:0] root_row;
-  logic       [     SUM_W-1:0] root_weight_sum;
-  logic                        root_valid_q;
-  logic       [   INPUT_W-1:0] root_row_q;
-  logic       [     SUM_W-1:0] weight_sum_q;
-  wrr_value_t [NUM_INPUTS-1:0] clamped_value;
-  logic                        clamp_q;
-  logic       [NUM_INPUTS-1:0][WideWidth-1:0] raised_q;
+  // Context state in flops
+  logic [CONTEXT_DEPTH-1:0]              context_valid_q;
+  logic [CONTEXT_DEPTH-1:0][INPUT_W-1:0] pointer_q;
 
-  // Values of the chosen destination
-  always_comb begin
-    current = '0;
-    for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
+  // Phase 1: select the context
+  logic [   NUM_INPUTS-1:0] eligible_q;
+  logic                     context_valid_sel_q;
+  logic [      INPUT_W-1:0] pointer_sel_q;
+  logic [   NUM_INPUTS-1:0] upper_q;
+  logic [CONTEXT_WORD_W-1:0] read_word;
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i[1]) begin
+      eligible_q <= eligible_i;
+      context_valid_sel_q <= context_valid_q[context_i];
+      pointer_sel_q <= pointer_q[context_i];
       for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-        current[row] = current[row] | (dest_i[dest] ? value_q[dest][row] : '0);
+        upper_q[row] <= INPUT_W'(row) >= START_ROWS[context_i];
       end
     end
   end
 
-  // Leaves
+  // Phase 2: values, keys and the first tree level
+  // A context that is not valid is not read and counts as zero.
+  wrr_value_t  [NUM_INPUTS-1:0] current;
+  wrr_raised_t [NUM_INPUTS-1:0] raised;
+  wrr_node_t   [NUM_INPUTS-1:0] leaf;
+  logic        [NUM_FIELDS-1:0] field_bad;
+
   always_comb begin
     for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-      leaf[row].valid = eligible_i[row];
-      leaf[row].key = {current[row][VALUE_W-1], current[row]};
+      current[row] = read_word[(row/FIELD_ROWS)*FIELD_W+(row%FIELD_ROWS)*VALUE_W+:VALUE_W] &
+          {VALUE_W{context_valid_sel_q}};
+      raised[row] = RAISED_W'(current[row]) +
+          (eligible_q[row] ? RAISED_W'(weight_i[row]) : '0);
+      leaf[row].valid = eligible_q[row];
+      leaf[row].key = {raised[row], upper_q[row]};
       leaf[row].row = INPUT_W'(row);
-      leaf[row].weight_sum = eligible_i[row] ? SUM_W'(weight_i[row]) : '0;
+      leaf[row].weight_sum = eligible_q[row] ? SUM_W'(weight_i[row]) : '0;
+    end
+    for (int unsigned field = 0; field < NUM_FIELDS; field++) begin
+      field_bad[field] = ^read_word[field*FIELD_W+:FIELD_W];
     end
   end
 
-  // Tree
-  // Level 1 takes the rows and adds their weights, and each later level takes four nodes of the
-  // level before. Every level but the root is registered at the end of the phase of its number.
-  for (genvar level = 1; level <= TREE_LEVELS; level++) begin : g_level
+  wrr_node_t [LevelOneNodes-1:0] level_one;
+  wrr_node_t [LevelOneNodes-1:0] level_one_q;
+
+  for (genvar index = 0; index < LevelOneNodes; index++) begin : g_level_one
+    rdg_oarb_max4 u_max (
+        .child_i(leaf[TREE_RADIX*index+:TREE_RADIX]),
+        .node_o (level_one[index])
+    );
+  end
+
+  // Fallback pick: the first eligible row at or after the pointer, wrapping
+  logic [NUM_INPUTS-1:0] at_or_after;
+  logic                  after_found;
+  logic [   INPUT_W-1:0] after_row;
+  logic [   INPUT_W-1:0] first_row;
+
+  always_comb begin
+    for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+      at_or_after[row] = eligible_q[row] && INPUT_W'(row) >= pointer_sel_q;
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  rdg_find_first #(
+      .N(NUM_INPUTS)
+  ) u_after (
+      .in_i    (at_or_after),
+      .valid_o (after_found),
+      .onehot_o(),
+      .index_o (after_row)
+  );
+
+  rdg_find_first #(
+      .N(NUM_INPUTS)
+  ) u_first (
+      .in_i    (eligible_q),
+      .valid_o (),
+      .onehot_o(),
+      .index_o (first_row)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  wrr_raised_t [NUM_INPUTS-1:0] raised_q;
+  logic                         parity_bad_q;
+  logic        [   INPUT_W-1:0] fallback_row_q;
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i[2]) begin
+      level_one_q <= level_one;
+      raised_q <= raised;
+      parity_bad_q <= context_valid_sel_q && |field_bad;
+      fallback_row_q <= after_found ? after_row : first_row;
+    end
+  end
+
+  // Phase 3: the remaining levels
+
+  for (genvar level = 2; level <= TREE_LEVELS; level++) begin : g_level
     localparam int unsigned Nodes = NUM_INPUTS >> (2 * level);
 
     wrr_node_t [Nodes-1:0] node;
 
     for (genvar index = 0; index < Nodes; index++) begin : g_node
-      wrr_node_t [TREE_RADIX-1:0]               child;
-      logic      [TREE_RADIX-1:0][WEIGHT_W-1:0] bonus;
+      wrr_node_t [TREE_RADIX-1:0] child;
 
-      if (level == 1) begin : g_leaf
-        assign child = leaf[TREE_RADIX*index+:TREE_RADIX];
-        assign bonus = weight_i[TREE_RADIX*index+:TREE_RADIX];
-      end else begin : g_inner
-        assign child = g_level[level-1].g_stage.node_q[TREE_RADIX*index+:TREE_RADIX];
-        assign bonus = '0;
+      if (level == 2) begin : g_from_level_one
+        assign child = level_one_q[TREE_RADIX*index+:TREE_RADIX];
+      end else begin : g_from_level
+        assign child = g_level[level-1].node[TREE_RADIX*index+:TREE_RADIX];
       end
 
       rdg_oarb_max4 u_max (
           .child_i(child),
-          .bonus_i(bonus),
           .node_o (node[index])
       );
     end
-
-    if (level < TREE_LEVELS) begin : g_stage
-      wrr_node_t [Nodes-1:0] node_q;
-
-      always_ff @(posedge clk_i) begin
-        if (phase_i[level]) begin
-          node_q <= node;
-        end
-      end
-    end else begin : g_root
-      // The key of the root is not needed
-      assign root_valid = node[0].valid;
-      assign root_row = node[0].row;
-      assign root_weight_sum = node[0].weight_sum;
-    end
   end
 
-  assign winner_valid_o = root_valid;
-  assign winner_row_o   = root_row;
+  // The key of the root is not needed
+  // verilator lint_off UNUSEDSIGNAL
+  wrr_node_t root;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Winner and weight sum, kept for the update
+  assign root = g_level[TREE_LEVELS].node[0];
+  assign winner_valid_o = root.valid;
+  assign winner_row_o = parity_bad_q ? fallback_row_q : root.row;
+
+  logic               winner_valid_q;
+  logic [INPUT_W-1:0] winner_row_q;
+  logic [  SUM_W-1:0] weight_sum_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      root_valid_q <= 1'b0;
-      root_row_q   <= '0;
-      weight_sum_q <= '0;
-    end else if (phase_i[PH_DECISION-1]) begin
-      root_valid_q <= root_valid;
-      root_row_q   <= root_row;
-      weight_sum_q <= root_weight_sum;
+      winner_valid_q <= 1'b0;
+      winner_row_q   <= '0;
+      weight_sum_q   <= '0;
+    end else if (phase_i[3]) begin
+      winner_valid_q <= winner_valid_o;
+      winner_row_q   <= winner_row_o;
+      weight_sum_q   <= root.weight_sum;
     end
   end
 
-  // Update
-  // The values add up to zero, because a decision adds the eligible weights and the winner gives
-  // back their sum, and with a fixed eligible set each value stays within the sum of the weights.
-  // Changing sets can push a value further, so the update saturates at the limits of VALUE_W,
-  // twice the largest weight sum. That keeps every value bounded whatever the traffic does.
-  // The values of the destination and the eligible weights do not change between phase 0 and
-  // the write at the end of phase 4, so their sum is taken in phase 3 and registered, which
-  // keeps the destination select and the add off the path of the write.
+  // Phase 4: update
+  // The winner gives back the weight sum and every eligible value is limited to plus or minus
+  // that sum. Rows that were not eligible keep their values, which the raise left alone.
+  wrr_value_t [NUM_INPUTS-1:0] next_value;
+  wrr_value_t [NUM_INPUTS-1:0] next_value_q;
+
+  always_comb begin
+    logic signed [WideWidth-1:0] wide;
+    logic signed [WideWidth-1:0] bound;
+    bound = WideWidth'(weight_sum_q);
+    for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+      wide = WideWidth'(raised_q[row]);
+      if (winner_valid_q && winner_row_q == INPUT_W'(row)) begin
+        wide = wide - bound;
+      end
+      if (eligible_q[row] && wide > bound) begin
+        wide = bound;
+      end else if (eligible_q[row] && wide < -bound) begin
+        wide = -bound;
+      end
+      next_value[row] = parity_bad_q ? '0 : wide[VALUE_W-1:0];
+    end
+  end
+
+  logic write_q;
+
   always_ff @(posedge clk_i) begin
-    if (phase_i[PH_DECISION-1]) begin
-      for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-        raised_q[row] <= {{2{current[row][VALUE_W-1]}}, current[row]} +
-            (eligible_i[row] ? WideWidth'(weight_i[row]) : '0);
-      end
-    end
-  end
-
-  always_comb begin
-    logic [WideWidth-1:0] wide;
-    for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-      wide = raised_q[row];
-      if (root_valid_q && root_row_q == INPUT_W'(row)) begin
-        wide = wide - WideWidth'(weight_sum_q);
-      end
-      if (wide[WideWidth-1] && wide[WideWidth-2:VALUE_W-1] != '1) begin
-        next_value[row] = ValueMin;
-      end else if (!wide[WideWidth-1] && wide[WideWidth-2:VALUE_W-1] != '0) begin
-        next_value[row] = ValueMax;
-      end else begin
-        next_value[row] = wide[VALUE_W-1:0];
-      end
-    end
-  end
-
-  // Clamp
-  // A value left far out by an earlier weight or eligible set would hold its row back or ahead
-  // for thousands of decisions, so every eligible value is pulled into plus or minus the weight
-  // sum of the decision. The clamp runs in its own clock after the write to stay off the update
-  // path. The sample, the eligible rows and the sum still hold then, and no tree level reads the
-  // values in that clock unless a strobe out of phase has already lost the decision of that slot.
-  always_comb begin
-    wrr_value_t bound;
-    bound = wrr_value_t'(weight_sum_q);
-    for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-      if (eligible_i[row] && $signed(current[row]) > $signed(bound)) begin
-        clamped_value[row] = bound;
-      end else if (eligible_i[row] && $signed(current[row]) < -$signed(bound)) begin
-        clamped_value[row] = -bound;
-      end else begin
-        clamped_value[row] = current[row];
-      end
+    if (phase_i[PH_DECISION]) begin
+      next_value_q <= next_value;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clamp_q <= 1'b0;
+      write_q <= 1'b0;
     end else begin
-      clamp_q <= phase_i[PH_DECISION] & update_i;
+      write_q <= update_i;
     end
   end
+
+  // Write, in the clock after the decision is taken
+  logic                      inject_here;
+  logic                      inject_taken_q;
+  logic                      inject_done_q;
+  logic [CONTEXT_WORD_W-1:0] write_word;
+
+  assign inject_here = inject_i.arm && inject_i.context_ram && !inject_taken_q &&
+      32'(inject_i.bank) == OUTPUT_INDEX;
+
+  always_comb begin
+    for (int unsigned field = 0; field < NUM_FIELDS; field++) begin
+      logic [FIELD_W-2:0] values;
+      values = next_value_q[field*FIELD_ROWS+:FIELD_ROWS];
+      write_word[field*FIELD_W+:FIELD_W] = {^values, values};
+    end
+    if (inject_here) begin
+      write_word = write_word ^ (CONTEXT_WORD_W'(1) << inject_i.bit_index);
+    end
+  end
+
+  rdg_ram_1r1w #(
+      .DEPTH      (CONTEXT_DEPTH),
+      .WIDTH      (CONTEXT_WORD_W),
+      .FIELD_WIDTH(FIELD_W),
+      .MACRO      (1'b1)
+  ) u_context (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .rd_en_i  (read_i && context_valid_q[context_i]),
+      .rd_addr_i(context_i),
+      .rd_data_o(read_word),
+      .wr_en_i  (write_q),
+      .wr_addr_i(context_i),
+      .wr_data_i(write_word),
+      .wr_mask_i('1)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
-        for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-          value_q[dest][row] <= '0;
-        end
-      end
-    end else if (phase_i[PH_DECISION] && update_i) begin
-      for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
-        if (dest_i[dest]) begin
-          for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-            value_q[dest][row] <= next_value[row];
-          end
-        end
-      end
-    end else if (clamp_q) begin
-      for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
-        if (dest_i[dest]) begin
-          for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-            value_q[dest][row] <= clamped_value[row];
-          end
-        end
+      inject_taken_q <= 1'b0;
+      inject_done_q  <= 1'b0;
+    end else begin
+      inject_done_q <= write_q && inject_here;
+      if (!inject_i.arm) begin
+        inject_taken_q <= 1'b0;
+      end else if (write_q && inject_here) begin
+        inject_taken_q <= 1'b1;
       end
     end
   end
 
-  `RDG_ASSERT_INIT(a_tree_size, NUM_INPUTS == (1 << (2 * TREE_LEVELS)) && TREE_LEVELS <= 3)
-  `RDG_ASSERT(a_dest_onehot, $onehot0(dest_i), clk_i, rst_ni)
-  `RDG_ASSERT(a_update_winner, phase_i[PH_DECISION] && update_i |-> root_valid_q, clk_i, rst_ni)
-  `RDG_ASSERT(a_update_dest, phase_i[PH_DECISION] && update_i |-> $onehot(dest_i), clk_i, rst_ni)
-  `RDG_ASSERT(a_clamp_dest, clamp_q |-> $onehot(dest_i) && !phase_i[PH_DECISION], clk_i, rst_ni)
+  assign inject_done_o  = inject_done_q;
+  assign parity_error_o = write_q && parity_bad_q;
+
+  // Valid bits and fallback pointers
+  // A clear comes in phase 0 and a write in the clock after phase 4, so they never meet.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      context_valid_q <= '0;
+      pointer_q       <= START_ROWS;
+    end else if (clear_i) begin
+      context_valid_q <= '0;
+      pointer_q       <= START_ROWS;
+    end else if (write_q) begin
+      context_valid_q[context_i] <= 1'b1;
+      if (parity_bad_q) begin
+        pointer_q[context_i] <= fallback_row_q + 1'b1;
+      end
+    end
+  end
+
+  `RDG_ASSERT_INIT(a_tree_size,
+                   NUM_INPUTS == (1 << (2 * TREE_LEVELS)) && TREE_LEVELS >= 2 &&
+                   TREE_LEVELS <= 3)
+  `RDG_ASSERT_INIT(a_class_field, NUM_CLASSES == (1 << CLASS_W))
+  `RDG_ASSERT(a_context_known, read_i || write_q |-> !$isunknown(context_i), clk_i, rst_ni)
+  `RDG_ASSERT(a_context_range, read_i || write_q |-> 32'(context_i) < NUM_CONTEXTS, clk_i,
+              rst_ni)
+  `RDG_ASSERT(a_update_winner, update_i |-> winner_valid_q && phase_i[PH_DECISION], clk_i,
+              rst_ni)
+  `RDG_ASSERT(a_clear_apart, clear_i |-> !write_q, clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN_IF(a_read_known, read_word, phase_i[2] && $past(read_i) && context_valid_sel_q,
+                       clk_i, rst_ni)
+  `RDG_COVER(c_parity_error, parity_error_o, clk_i, rst_ni)
+  `RDG_COVER(c_inject, write_q && inject_here, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Wait bound
+  // While a context keeps its eligible set and weights, a row x of weight w among n eligible
+  // rows of weight sum W loses at most ceil(W / w) + floor(2 (n - 1) W / w) decisions of the
+  // context in a row. A change of set or weights, a parity error or a clear restarts the count.
+  int unsigned                          wait_count_q[CONTEXT_DEPTH][NUM_INPUTS];
+  logic        [NUM_INPUTS-1:0]               last_eligible_q[CONTEXT_DEPTH];
+  logic        [NUM_INPUTS-1:0][WEIGHT_W-1:0] last_weight_q[CONTEXT_DEPTH];
+  logic                                 wait_bound_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < CONTEXT_DEPTH; index++) begin
+        last_eligible_q[index] <= '0;
+        last_weight_q[index] <= '0;
+        for (int unsigned row = 0; row < NUM_INPUTS; row++) wait_count_q[index][row] <= 0;
+      end
+      wait_bound_ok_q <= 1'b1;
+    end else if (clear_i) begin
+      for (int unsigned index = 0; index < CONTEXT_DEPTH; index++) begin
+        last_eligible_q[index] <= '0;
+      end
+    end else if (update_i) begin
+      automatic longint unsigned sum = 0;
+      automatic longint unsigned count = 0;
+      automatic longint unsigned weight;
+      automatic longint unsigned bound;
+      automatic longint unsigned waited;
+      automatic logic restart;
+      restart = parity_bad_q || last_eligible_q[context_i] != eligible_q ||
+          last_weight_q[context_i] != weight_i;
+      for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+        if (eligible_q[row]) begin
+          sum += longint'(weight_i[row]);
+          count++;
+        end
+      end
+      wait_bound_ok_q <= 1'b1;
+      for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+        if (!eligible_q[row] || parity_bad_q || winner_row_q == INPUT_W'(row)) begin
+          wait_count_q[context_i][row] <= 0;
+        end else begin
+          weight = longint'(weight_i[row]);
+          bound = (sum + weight - 1) / weight + 2 * (count - 1) * sum / weight;
+          waited = (restart ? 0 : longint'(wait_count_q[context_i][row])) + 1;
+          wait_count_q[context_i][row] <= 32'(waited);
+          if (waited > bound) wait_bound_ok_q <= 1'b0;
+        end
+      end
+      last_eligible_q[context_i] <= parity_bad_q ? '0 : eligible_q;
+      last_weight_q[context_i] <= weight_i;
+    end
+  end
+
+  `RDG_ASSERT(a_wait_bound, wait_bound_ok_q, clk_i, rst_ni)
+`endif
 
 endmodule

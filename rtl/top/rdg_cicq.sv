@@ -97,6 +97,8 @@ module rdg_cicq
   pick_t [NUM_OUTPUTS-1:0] pick;
   // verilator lint_on UNUSEDSIGNAL
   decision_t [NUM_OUTPUTS-1:0] decision;
+  logic [NUM_OUTPUTS-1:0] context_parity;
+  logic [NUM_OUTPUTS-1:0] context_inject_done;
   logic [NUM_OUTPUTS-1:0][NUM_AREAS-1:0] area_credit;
   logic [NUM_OUTPUTS-1:0] egress_overflow;
   logic [NUM_OUTPUTS-1:0] departure;
@@ -125,6 +127,7 @@ module rdg_cicq
   logic [NUM_OUTPUTS-1:0] ecrd_reload;
   logic [NUM_OUTPUTS-1:0] uc_idle;
   logic [NUM_OUTPUTS-1:0] flush;
+  logic [NUM_OUTPUTS-1:0] context_clear;
   logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit;
 
   rdg_slot_timer u_slot_timer (
@@ -172,7 +175,8 @@ module rdg_cicq
     .cells_lost_i      (cells_lost),
     .drain_done_i      (drain_done),
     .drain_abort_i     (drain_abort),
-    .err_inject_done_i (inject_done),
+    .err_inject_done_i (inject_done || |context_inject_done),
+    .context_parity_i  (context_parity),
     .drain_req_o       (drain_req),
     .drain_apply_i     (drain_apply),
     .drain_busy_i      (drain_busy),
@@ -287,7 +291,9 @@ module rdg_cicq
   end
 
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : gen_output
-    rdg_oarb u_oarb (
+    rdg_oarb #(
+      .OUTPUT_INDEX(o)
+    ) u_oarb (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .phase_i        (phase),
@@ -301,6 +307,10 @@ module rdg_cicq
       .class_mode_i   (class_mode[o]),
       .class_min_bw_i (class_min_bw[o]),
       .flush_i        (flush[o]),
+      .clear_i        (context_clear[o]),
+      .inject_i       (err_inject),
+      .inject_done_o  (context_inject_done[o]),
+      .context_parity_o(context_parity[o]),
       .pick_o         (pick[o]),
       .decision_o     (decision[o])
     );
@@ -347,6 +357,7 @@ module rdg_cicq
     .grant_o         (regrant),
     .apply_o         (drain_apply),
     .reload_o        (ecrd_reload),
+    .clear_o         (context_clear),
     .flush_o         (flush),
     .reinit_o        (reinit),
     .done_o          (drain_done),

@@ -8,7 +8,13 @@ module tb_oarb;
 
   localparam int unsigned MaxWeight = 255;
   localparam int unsigned McDest = NUM_SUBPORTS;
-  localparam longint ValueBound = 2 * NUM_INPUTS * MaxWeight;
+  localparam longint ValueBound = NUM_INPUTS * MaxWeight;
+
+  // Context word layout of the specification: a field of four values and a parity bit per four
+  // rows. Value bits hold plus or minus NUM_INPUTS * 255.
+  localparam int unsigned ValueBits = $clog2(NUM_INPUTS * MaxWeight + 1) + 1;
+  localparam int unsigned FieldBits = 4 * ValueBits + 1;
+  localparam int unsigned WordBits = NUM_INPUTS / 4 * FieldBits;
   localparam int unsigned SaturateLevel = 4;
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned WatchdogCycles = 1_000_000;
@@ -19,6 +25,11 @@ module tb_oarb;
   localparam int OwedCeiling = 1023;
   localparam int ClassValueMin = -4096;
   localparam int ClassValueMax = 4095;
+
+  // Stuck bit of the parity test: bit 5 of row 1's value in the word of SP1, class 2
+  localparam int unsigned StuckDest = 1;
+  localparam int unsigned StuckClass = 2;
+  localparam int unsigned StuckBit = ValueBits + 5;
 
   // Feed of a queue: chance in percent of one arrival per slot, or kept saturated
   localparam byte unsigned FeedSaturate = 8'd255;
@@ -36,6 +47,11 @@ module tb_oarb;
   logic       [NUM_CLASSES-1:0]                class_mode;
   logic       [NUM_CLASSES-1:0][          7:0] class_min_bw;
   logic                                        flush;
+  logic                                        clear;
+  logic                                        next_clear;
+  inject_t                                     inject;
+  logic                                        inject_done;
+  logic                                        context_parity;
   pick_t                                       pick;
   decision_t                                   decision;
 
@@ -58,6 +74,10 @@ module tb_oarb;
       .class_mode_i   (class_mode),
       .class_min_bw_i (class_min_bw),
       .flush_i        (flush),
+      .clear_i        (clear),
+      .inject_i       (inject),
+      .inject_done_o  (inject_done),
+      .context_parity_o(context_parity),
       .pick_o         (pick),
       .decision_o     (decision)
   );
@@ -72,12 +92,35 @@ module tb_oarb;
   int unsigned  realign_permille;
 
   // Scheduler model
-  longint       model_value            [  NUM_AREAS] [ NUM_INPUTS];
+  longint       model_value            [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
+  bit           model_valid            [  NUM_AREAS] [NUM_CLASSES];
+  int unsigned  model_pointer          [  NUM_AREAS] [NUM_CLASSES];
+  bit           model_corrupt          [  NUM_AREAS] [NUM_CLASSES];
+  bit           model_injected;
+  int unsigned  model_parity_errors;
+  int unsigned  model_inject_writes;
   int unsigned  model_turn;
   bit           expected_valid;
   decision_t    expected;
   bit           sample_eligible        [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
-  longint       saved_value            [  NUM_AREAS] [ NUM_INPUTS];
+  longint       saved_value            [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
+  bit           saved_valid            [  NUM_AREAS] [NUM_CLASSES];
+  int unsigned  saved_pointer          [  NUM_AREAS] [NUM_CLASSES];
+  bit           saved_corrupt          [  NUM_AREAS] [NUM_CLASSES];
+  bit           saved_injected;
+  int unsigned  saved_parity_errors;
+  int unsigned  saved_inject_writes;
+
+  // Stuck bit of the memory (stuck_bit < 0 for none) and injection requests
+  int           stuck_bit;
+  int unsigned  stuck_dest;
+  int unsigned  stuck_class;
+  bit           stuck_value;
+  bit           inject_armed;
+  int unsigned  inject_bit;
+  int unsigned  parity_events;
+  int unsigned  inject_dones;
+  int unsigned  class_row_count        [NUM_CLASSES] [NUM_INPUTS];
   int unsigned  saved_turn;
   int           model_owed             [  NUM_AREAS] [NUM_CLASSES];
   int           model_class_value      [  NUM_AREAS] [NUM_CLASSES];
@@ -226,6 +269,104 @@ module tb_oarb;
     return chosen;
   endfunction
 
+  // Start row of a context: floor(NUM_INPUTS (4 c + d) / 32) mod NUM_INPUTS
+  function automatic int unsigned start_of(int unsigned dest, int unsigned cls);
+    return (NUM_INPUTS * (4 * cls + dest) / 32) % NUM_INPUTS;
+  endfunction
+
+  function automatic void model_clear();
+    for (int dest = 0; dest < NUM_AREAS; dest++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        model_valid[dest][cls] = 1'b0;
+        model_pointer[dest][cls] = start_of(dest, cls);
+        model_corrupt[dest][cls] = 1'b0;
+      end
+    end
+  endfunction
+
+  // Bit of a stored context word
+  function automatic bit word_bit(int unsigned dest, int unsigned cls, int unsigned position);
+    int unsigned field;
+    int unsigned offset;
+    bit          parity;
+    longint      value;
+    field  = position / FieldBits;
+    offset = position % FieldBits;
+    if (offset < 4 * ValueBits) begin
+      value = model_value[dest][cls][4*field+offset/ValueBits];
+      return value[offset%ValueBits];
+    end
+    parity = 1'b0;
+    for (int index = 0; index < 4 * ValueBits; index++) begin
+      value  = model_value[dest][cls][4*field+index/ValueBits];
+      parity = parity ^ value[index%ValueBits];
+    end
+    return parity;
+  endfunction
+
+  // The crosspoint rule of the specification; returns the winning row
+  function automatic int pick_crosspoint(int unsigned dest, int unsigned cls);
+    longint key        [NUM_INPUTS];
+    longint weight_sum;
+    int     best_row;
+    int     start;
+    bit     parity_bad;
+
+    parity_bad = model_valid[dest][cls] && (model_corrupt[dest][cls] ||
+        (stuck_bit >= 0 && dest == stuck_dest && cls == stuck_class &&
+         word_bit(dest, cls, stuck_bit) != stuck_value));
+    if (!model_valid[dest][cls]) begin
+      for (int row = 0; row < NUM_INPUTS; row++) model_value[dest][cls][row] = 0;
+    end
+
+    best_row = -1;
+    if (parity_bad) begin
+      for (int step = 0; step < NUM_INPUTS && best_row < 0; step++) begin
+        int row;
+        row = (model_pointer[dest][cls] + step) % NUM_INPUTS;
+        if (sample_eligible[dest][cls][row]) best_row = row;
+      end
+      model_pointer[dest][cls] = (best_row + 1) % NUM_INPUTS;
+      for (int row = 0; row < NUM_INPUTS; row++) model_value[dest][cls][row] = 0;
+      model_parity_errors++;
+    end else begin
+      weight_sum = 0;
+      start = start_of(dest, cls);
+      for (int step = 0; step < NUM_INPUTS; step++) begin
+        int row;
+        row = (start + step) % NUM_INPUTS;
+        if (!sample_eligible[dest][cls][row]) continue;
+        weight_sum += weight[row];
+        key[row] = model_value[dest][cls][row] + weight[row];
+        if (best_row < 0 || key[row] > key[best_row]) best_row = row;
+      end
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        if (!sample_eligible[dest][cls][row]) continue;
+        if (row == best_row) key[row] -= weight_sum;
+        if (key[row] > weight_sum) key[row] = weight_sum;
+        if (key[row] < -weight_sum) key[row] = -weight_sum;
+        model_value[dest][cls][row] = key[row];
+      end
+    end
+    model_valid[dest][cls] = 1'b1;
+
+    // The write of this decision takes a pending injection
+    model_corrupt[dest][cls] = 1'b0;
+    if (inject_armed && !model_injected) begin
+      model_injected = 1'b1;
+      model_inject_writes++;
+      model_corrupt[dest][cls] = inject_bit < WordBits;
+    end
+
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      if (model_value[dest][cls][row] > ValueBound || model_value[dest][cls][row] < -ValueBound) begin
+        fail($sformatf("model value %0d of row %0d is outside the stored range",
+                       model_value[dest][cls][row], row));
+      end
+    end
+    return best_row;
+  endfunction
+
   // Model decision from the inputs sampled at phase 0
   function automatic void model_decide();
     bit     dest_open;
@@ -234,8 +375,6 @@ module tb_oarb;
     int     chosen_dest;
     int     chosen_turn;
     int     chosen_class;
-    longint weight_sum;
-    longint best_value;
     int     best_row;
 
     expected_valid = 1'b0;
@@ -273,36 +412,8 @@ module tb_oarb;
 
     chosen_class = model_class(chosen_dest);
 
-    // Crosspoint: smooth weighted round robin
-    weight_sum = 0;
-    best_row = -1;
-    best_value = 0;
-    for (int row = 0; row < NUM_INPUTS; row++) begin
-      if (sample_eligible[chosen_dest][chosen_class][row]) begin
-        weight_sum += weight[row];
-        model_value[chosen_dest][row] += weight[row];
-        if (best_row < 0 || model_value[chosen_dest][row] > best_value) begin
-          best_row   = row;
-          best_value = model_value[chosen_dest][row];
-        end
-      end
-    end
-    model_value[chosen_dest][best_row] -= weight_sum;
-    for (int row = 0; row < NUM_INPUTS; row++) begin
-      if (!sample_eligible[chosen_dest][chosen_class][row]) continue;
-      if (model_value[chosen_dest][row] > weight_sum) model_value[chosen_dest][row] = weight_sum;
-      if (model_value[chosen_dest][row] < -weight_sum) model_value[chosen_dest][row] = -weight_sum;
-    end
-    for (int row = 0; row < NUM_INPUTS; row++) begin
-      if (model_value[chosen_dest][row] >= ValueBound ||
-          model_value[chosen_dest][row] <= -ValueBound) begin
-        fail($sformatf(
-             "model value %0d of row %0d is outside the bounded range",
-             model_value[chosen_dest][row],
-             row
-             ));
-      end
-    end
+    // Crosspoint: smooth weighted round robin in the context of the destination and class
+    best_row = pick_crosspoint(chosen_dest, chosen_class);
 
     expected_valid = 1'b1;
     expected.valid = 1'b1;
@@ -314,8 +425,11 @@ module tb_oarb;
   endfunction
 
   function automatic void model_reset();
+    model_clear();
+    model_injected = 1'b0;
+    model_parity_errors = 0;
+    model_inject_writes = 0;
     for (int dest = 0; dest < NUM_AREAS; dest++) begin
-      for (int row = 0; row < NUM_INPUTS; row++) model_value[dest][row] = 0;
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         model_owed[dest][cls] = 0;
         model_class_value[dest][cls] = 0;
@@ -445,7 +559,19 @@ module tb_oarb;
       stale_allowed = 1'b0;
       case (phase_index)
         0: begin
+          if (clear) model_clear();
+          clear <= 1'b0;
+          if (inject_armed && !inject.arm) begin
+            inject <= '{arm: 1'b1, context_ram: 1'b1, bank: '0,
+                        bit_index: INJECT_BIT_W'(inject_bit), default: '0};
+          end
           saved_value = model_value;
+          saved_valid = model_valid;
+          saved_pointer = model_pointer;
+          saved_corrupt = model_corrupt;
+          saved_injected = model_injected;
+          saved_parity_errors = model_parity_errors;
+          saved_inject_writes = model_inject_writes;
           saved_turn = model_turn;
           saved_owed = model_owed;
           saved_class_value = model_class_value;
@@ -465,6 +591,13 @@ module tb_oarb;
         end
         7: begin
           slot_end();
+          if (parity_events != model_parity_errors) begin
+            fail($sformatf("%0d context parity errors, model %0d", parity_events,
+                           model_parity_errors));
+            parity_events = model_parity_errors;
+          end
+          clear <= next_clear;
+          next_clear = 1'b0;
           drive_flags();
           // A commit cuts M of every changed class to at most zero
           for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -487,6 +620,12 @@ module tb_oarb;
         if (phase_index < 4 && decision_pending) begin
           decision_pending = 1'b0;
           model_value = saved_value;
+          model_valid = saved_valid;
+          model_pointer = saved_pointer;
+          model_corrupt = saved_corrupt;
+          model_injected = saved_injected;
+          model_parity_errors = saved_parity_errors;
+          model_inject_writes = saved_inject_writes;
           model_turn = saved_turn;
           model_owed = saved_owed;
           model_class_value = saved_class_value;
@@ -501,6 +640,24 @@ module tb_oarb;
     end
     if (fence_percent != 0 && $urandom_range(999) < fence_percent) begin
       fence[$urandom_range(NUM_INPUTS-1)] <= $urandom_range(1);
+    end
+  end
+
+  // Parity events, injection done and the stuck memory bit
+  always @(posedge clk) begin
+    if (rst_n && context_parity === 1'b1) parity_events++;
+    if (rst_n && inject_done === 1'b1) begin
+      inject_dones++;
+      inject <= '0;
+      inject_armed = 1'b0;
+      model_injected = 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (stuck_bit == StuckBit && rst_n) begin
+      dut.u_wrr.u_context.g_macro.g_depth[0].g_width[StuckBit/64].g_64x64.u_macro.u_model.
+          memory_q[StuckDest*8+StuckClass][StuckBit%64] = stuck_value;
     end
   end
 
@@ -1188,6 +1345,17 @@ module tb_oarb;
     class_mode = '1;
     class_min_bw = '0;
     flush = 1'b0;
+    clear = 1'b0;
+    next_clear = 1'b0;
+    inject = '0;
+    stuck_bit = -1;
+    stuck_dest = StuckDest;
+    stuck_class = StuckClass;
+    stuck_value = 1'b1;
+    inject_armed = 1'b0;
+    inject_bit = 0;
+    parity_events = 0;
+    inject_dones = 0;
     next_class_mode = '1;
     next_class_min_bw = '0;
     next_flush = 1'b0;
