@@ -47,6 +47,7 @@ module tb_rdg_csr;
   logic        [      Banks-1:0][COUNT_W+1:0]             cells_lost;
   logic                                                   drain_done;
   logic                                                   drain_abort;
+  logic        [NUM_OUTPUTS-1:0]                          context_parity;
   logic                                                   err_inject_done;
   drain_req_t                                             drain_req;
   drain_req_t                                             drain_apply;
@@ -111,6 +112,7 @@ module tb_rdg_csr;
     .drain_done_i      (drain_done),
     .drain_abort_i     (drain_abort),
     .err_inject_done_i (err_inject_done),
+    .context_parity_i  (context_parity),
     .drain_req_o       (drain_req),
     .drain_apply_i     (drain_apply),
     .drain_busy_i      (drain_busy),
@@ -214,7 +216,7 @@ module tb_rdg_csr;
   logic [31:0] m_irq_enable;
   logic [31:0] m_violation_capture;
   logic [31:0] m_ram_capture;
-  logic [31:0] m_counter [18];
+  logic [31:0] m_counter [19];
   logic [31:0] m_crc_counter [NUM_INPUTS];
   logic [7:0]  m_mc_area [NUM_INPUTS];
   logic [7:0]  m_mc_limit [NUM_INPUTS];
@@ -271,7 +273,7 @@ module tb_rdg_csr;
     if (a <= 32'h034) return 1;
     if (a >= 32'h040 && a <= 32'h048) return 1;
     if (a == 32'h050 || a == 32'h054) return 1;
-    if (a >= 32'h100 && a <= 32'h144) return 1;
+    if (a >= 32'h100 && a <= 32'h148) return 1;
     if (a >= 32'h200 && a < 32'h200 + 4 * NUM_INPUTS) return 1;
     if (a >= 32'h300 && a < 32'h300 + 4 * NUM_INPUTS) return 1;
     if (a >= 32'h400 && a < 32'h400 + 4 * NUM_INPUTS) return 1;
@@ -366,17 +368,17 @@ module tb_rdg_csr;
         end
       end
       32'h030: m_scrub = bytes(m_scrub, data, strobe) & 1;
-      32'h034: m_err_inject = bytes(m_err_inject, data, strobe) & 32'h00FF_FF07;
+      32'h034: m_err_inject = bytes(m_err_inject, data, strobe) & 32'h00FF_FF0F;
       32'h040: m_irq_status = m_irq_status & ~bytes(0, data, strobe);
-      32'h044: m_irq_enable = bytes(m_irq_enable, data, strobe) & 32'h1FF;
-      32'h048: m_irq_status = m_irq_status | (bytes(0, data, strobe) & 32'h1FF);
+      32'h044: m_irq_enable = bytes(m_irq_enable, data, strobe) & 32'h3FF;
+      32'h048: m_irq_status = m_irq_status | (bytes(0, data, strobe) & 32'h3FF);
       32'h050: m_violation_capture = 0;
       32'h054: m_ram_capture = 0;
       default: ;
     endcase
     m_port_en &= (64'd1 << NUM_PORTS) - 1;
     m_subport &= (32'd1 << NUM_OUTPUTS) - 1;
-    if (a >= 32'h100 && a <= 32'h144) m_counter[(a-32'h100)/4] = 0;
+    if (a >= 32'h100 && a <= 32'h148) m_counter[(a-32'h100)/4] = 0;
     if (a >= 32'h200 && a < 32'h300) m_crc_counter[(a-32'h200)/4] = 0;
     if (a >= 32'h300 && a < 32'h400 && strobe[0]) begin
       n = (a - 32'h300) / 4;
@@ -438,7 +440,7 @@ module tb_rdg_csr;
       32'h054: value = m_ram_capture;
       default: ;
     endcase
-    if (a >= 32'h100 && a <= 32'h144) value = m_counter[(a-32'h100)/4];
+    if (a >= 32'h100 && a <= 32'h148) value = m_counter[(a-32'h100)/4];
     if (a >= 32'h200 && a < 32'h300) value = m_crc_counter[(a-32'h200)/4];
     if (a >= 32'h300 && a < 32'h400) value = m_mc_area[(a-32'h300)/4];
     if (a >= 32'h400 && a < 32'h500) value = m_mc_limit[(a-32'h400)/4];
@@ -536,6 +538,7 @@ module tb_rdg_csr;
     fence_drop = 0;
     accepted = 0;
     departure = 0;
+    context_parity = 0;
     egress_overflow = 0;
     ram_single = 0;
     ram_double = '0;
@@ -594,6 +597,7 @@ module tb_rdg_csr;
     end
     drain_done = ($urandom_range(0, 99) < percent);
     drain_abort = ($urandom_range(0, 99) < percent);
+    context_parity = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
 
     m_counter[0] = saturate(m_counter[0], $countones(crc_error));
     m_counter[1] = saturate(m_counter[1], $countones(disabled_input));
@@ -625,6 +629,7 @@ module tb_rdg_csr;
     m_counter[15] = saturate(m_counter[15], drain_abort);
     m_counter[16] = saturate(m_counter[16], $countones(accepted));
     m_counter[17] = saturate(m_counter[17], $countones(departure));
+    m_counter[18] = saturate(m_counter[18], $countones(context_parity));
     for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
       m_crc_counter[i] = saturate(m_crc_counter[i], crc_error[i]);
     end
@@ -638,6 +643,7 @@ module tb_rdg_csr;
     if (slot_phase_error) m_irq_status[6] = 1;
     if (drain_done) m_irq_status[7] = 1;
     if (drain_abort) m_irq_status[8] = 1;
+    if (context_parity != 0) m_irq_status[9] = 1;
 
     if (first != NUM_INPUTS && !m_violation_capture[31]) begin
       m_violation_capture = {1'b1, 9'd0, 6'(violation[first].row), 4'd0,
@@ -877,7 +883,7 @@ module tb_rdg_csr;
 
     // Unmapped holes, reads and writes
     begin
-      automatic logic [15:0] holes [10] = '{16'h038, 16'h03C, 16'h04C, 16'h058, 16'h0FC, 16'h148, 16'h60C,
+      automatic logic [15:0] holes [10] = '{16'h038, 16'h03C, 16'h04C, 16'h058, 16'h0FC, 16'h14C, 16'h60C,
                                  16'h7FC, 16'h2000, 16'hFFFC};
       foreach (holes[k]) begin
         write_reg(holes[k], 32'hFFFF_FFFF);
@@ -919,13 +925,13 @@ module tb_rdg_csr;
     check_all("commit");
 
     // Counters, interrupts and captures under random events
-    write_reg(REG_IRQ_ENABLE, 32'h1FF);
+    write_reg(REG_IRQ_ENABLE, 32'h3FF);
     for (int unsigned round = 0; round < 20; round++) begin
       int unsigned clocks;
       clocks = $urandom_range(1, 40);
       for (int unsigned c = 0; c < clocks; c++) event_clock((round % 4 == 0) ? 30 : 3);
       settle();
-      for (int unsigned a = 32'h100; a <= 32'h144; a += 4) check_reg(16'(a));
+      for (int unsigned a = 32'h100; a <= 32'h148; a += 4) check_reg(16'(a));
       for (int unsigned i = 0; i < NUM_INPUTS; i++) check_reg(16'(32'h200 + 4 * i));
       check_reg(REG_IRQ_STATUS);
       check_reg(REG_VIOLATION_CAPTURE);
@@ -944,7 +950,7 @@ module tb_rdg_csr;
     end
 
     // Test register sets status bits
-    write_reg(REG_IRQ_STATUS, 32'h1FF);
+    write_reg(REG_IRQ_STATUS, 32'h3FF);
     write_reg(REG_IRQ_TEST, 32'h0000_0125);
     check_reg(REG_IRQ_STATUS);
     check_reg(REG_IRQ_TEST);
@@ -988,7 +994,7 @@ module tb_rdg_csr;
     settle();
     if (m_counter[8] != 32'hFFFF_FFFF || m_counter[16] != 32'hFFFF_FFFF) fail("saturation not reached");
     if (m_counter[17] < 32'h0002_0000 || m_counter[17] == 32'hFFFF_FFFF) fail("no carry into the high half");
-    for (int unsigned a = 32'h100; a <= 32'h144; a += 4) check_reg(16'(a));
+    for (int unsigned a = 32'h100; a <= 32'h148; a += 4) check_reg(16'(a));
     check_reg(16'h200);
     write_reg(16'h120, 0, 4'h0);
     write_reg(16'h140, 0);
@@ -1079,7 +1085,7 @@ module tb_rdg_csr;
     drain_take_all();
 
     // Drain interrupts and counters
-    write_reg(REG_IRQ_STATUS, 32'h1FF);
+    write_reg(REG_IRQ_STATUS, 32'h3FF);
     write_reg(REG_IRQ_ENABLE, 32'h180);
     write_reg(16'h138, 0);
     write_reg(16'h13C, 0);

@@ -120,7 +120,10 @@ module tb_oarb;
   int unsigned  inject_bit;
   int unsigned  parity_events;
   int unsigned  inject_dones;
-  int unsigned  class_row_count        [NUM_CLASSES] [NUM_INPUTS];
+  int unsigned  context_row_count      [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
+  int unsigned  context_row_wait       [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
+  int unsigned  context_row_longest    [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
+  int unsigned  context_decisions      [  NUM_AREAS] [NUM_CLASSES];
   int unsigned  saved_turn;
   int           model_owed             [  NUM_AREAS] [NUM_CLASSES];
   int           model_class_value      [  NUM_AREAS] [NUM_CLASSES];
@@ -495,6 +498,23 @@ module tb_oarb;
       if (model_step_of_decision == 1) behind_count[decision.cls]++;
       window_decisions++;
       if (first_watched < 0 && watched_row[decision.row]) first_watched = window_decisions;
+
+      // Service of each row in the decisions of its context
+      context_decisions[area][decision.cls]++;
+      context_row_count[area][decision.cls][decision.row]++;
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        if (row == decision.row) begin
+          context_row_wait[area][decision.cls][row] = 0;
+        end else if (sample_eligible[area][decision.cls][row]) begin
+          context_row_wait[area][decision.cls][row]++;
+          if (context_row_wait[area][decision.cls][row] >
+              context_row_longest[area][decision.cls][row]) begin
+            context_row_longest[area][decision.cls][row] = context_row_wait[area][decision.cls][row];
+          end
+        end else begin
+          context_row_wait[area][decision.cls][row] = 0;
+        end
+      end
     end
   endfunction
 
@@ -704,6 +724,16 @@ module tb_oarb;
     for (int cls = 0; cls < NUM_CLASSES; cls++) behind_count[cls] = 0;
     window_decisions = 0;
     first_watched = -1;
+    for (int area = 0; area < NUM_AREAS; area++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        context_decisions[area][cls] = 0;
+        for (int row = 0; row < NUM_INPUTS; row++) begin
+          context_row_count[area][cls][row] = 0;
+          context_row_wait[area][cls][row] = 0;
+          context_row_longest[area][cls][row] = 0;
+        end
+      end
+    end
     busy_slots = 0;
     idle_slots = 0;
     window_open = 1;
@@ -1325,6 +1355,217 @@ module tb_oarb;
     $display("flush toggled: %0d discarded in total", discard_count);
   endtask
 
+  // Crosspoint contexts
+  // Row shares of one context over the window, within 2% of the weights or one cell
+  function automatic void check_context_rows(string label, int unsigned dest, int unsigned cls,
+                                             int unsigned programmed[NUM_INPUTS],
+                                             bit selected[NUM_INPUTS]);
+    int unsigned total;
+    real         ideal;
+    total = 0;
+    for (int row = 0; row < NUM_INPUTS; row++) if (selected[row]) total += programmed[row];
+    $display("%s: %0d decisions of destination %0d class %0d", label,
+             context_decisions[dest][cls], dest, cls);
+    $display("row  weight  ideal  served  longest_wait");
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      if (!selected[row]) continue;
+      ideal = real'(context_decisions[dest][cls]) * programmed[row] / total;
+      $display("%3d  %6d  %5.1f  %6d  %12d", row, programmed[row], ideal,
+               context_row_count[dest][cls][row], context_row_longest[dest][cls][row]);
+      if ((context_row_count[dest][cls][row] > ideal ? context_row_count[dest][cls][row] - ideal :
+           ideal - context_row_count[dest][cls][row]) > ((0.02 * ideal > 1.0) ? 0.02 * ideal : 1.0)) begin
+        fail($sformatf("%s: row %0d got %0d decisions of its class, expected %.1f", label, row,
+                       context_row_count[dest][cls][row], ideal));
+      end
+    end
+  endfunction
+
+  // A strict class in a fixed rotation against a weighted class with a minimum on the same rows.
+  // With one set of values per destination, the class-3 picks fell on one row every time.
+  task automatic run_class_rotation();
+    int unsigned minimum   [NUM_CLASSES] = '{0, 0, 0, 64, 0, 0, 0, 0};
+    int unsigned programmed[NUM_INPUTS];
+    bit          selected  [NUM_INPUTS];
+    int unsigned bound;
+    mode <= MODE_PORT;
+    open_credit();
+    set_classes(8'b0000_0001, minimum);
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      programmed[row] = 1;
+      selected[row] = row < 4;
+      if (row < 4) begin
+        feed[row][queue_of(0, 0)] = FeedSaturate;
+        feed[row][queue_of(0, 3)] = FeedSaturate;
+      end
+    end
+    wait_slots(100);
+    open_window();
+    wait_slots(8000);
+    check_context_rows("strict class 0 against class 3", 0, 3, programmed, selected);
+    check_context_rows("strict class 0 against class 3", 0, 0, programmed, selected);
+    if (class_count[3] < 1950 || class_count[3] > 2050) begin
+      fail($sformatf("class 3 got %0d of 8,000 decisions, expected 2,000", class_count[3]));
+    end
+
+    // The wait bound of the specification for four rows of weight 1: 4 + 2 * 3 * 4
+    bound = 4 + 2 * 3 * 4;
+    for (int row = 0; row < 4; row++) begin
+      if (context_row_longest[0][3][row] > bound) begin
+        fail($sformatf("row %0d of class 3 waited %0d decisions of its class, bound %0d", row,
+                       context_row_longest[0][3][row], bound));
+      end
+    end
+  endtask
+
+  // Weights 1, 2, 254 and 255 in one class, beside the same rows at other weights in another
+  task automatic run_weight_extremes();
+    int unsigned programmed[NUM_INPUTS];
+    bit          selected  [NUM_INPUTS];
+    int unsigned minimum   [NUM_CLASSES] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    int unsigned extremes  [4] = '{1, 2, 254, 255};
+    mode <= MODE_PORT;
+    open_credit();
+    set_classes('0, minimum);
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      programmed[row] = (row < 4) ? extremes[row] : 1;
+      selected[row] = row < 4;
+      weight[row] <= WEIGHT_W'(programmed[row]);
+      if (row < 4) begin
+        feed[row][queue_of(0, 5)] = FeedSaturate;
+        feed[row][queue_of(0, 6)] = FeedSaturate;
+      end
+    end
+    feed[4][queue_of(0, 6)] = FeedSaturate;
+    open_window();
+    wait_slots(2 * 10 * 512);
+    check_context_rows("weights 1, 2, 254, 255", 0, 5, programmed, selected);
+    selected[4] = 1'b1;
+    check_context_rows("same rows and row 4 at weight 1", 0, 6, programmed, selected);
+  endtask
+
+  // Weight commits, flushes, clears and class changes in the middle of random traffic
+  task automatic run_commit_clear();
+    int unsigned minimum[NUM_CLASSES];
+    mode <= MODE_SUBPORT;
+    for (int pick = 0; pick < 120; pick++) begin
+      feed[$urandom_range(NUM_INPUTS-1)][$urandom_range(XP_QUEUES-1)] =
+          byte'(5 + $urandom_range(60));
+    end
+    for (int area = 0; area < NUM_AREAS; area++) begin
+      limit[area] = 8;
+      free_percent[area] = 70;
+    end
+    realign_permille = 5;
+    for (int round = 0; round < 12; round++) begin
+      wait_slots(150 + $urandom_range(100));
+      @(posedge clk iff phase_index == SLOT_CYCLES - 1);
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        weight[row] <= WEIGHT_W'($urandom_range(3) == 0 ? MaxWeight : 1 + $urandom_range(MaxWeight - 1));
+      end
+      if (round % 3 == 1) next_clear = 1'b1;
+      if (round % 4 == 2) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) minimum[cls] = $urandom_range(40);
+        set_classes(NUM_CLASSES'($urandom), minimum);
+      end
+      if (round % 5 == 3) begin
+        next_flush = 1'b1;
+        wait_slots(20);
+        next_flush = 1'b0;
+      end
+    end
+    realign_permille = 0;
+    $display("commits and clears in traffic: %0d realigns, %0d discarded", realigns, discard_count);
+  endtask
+
+  // A stuck bit in the word of one context: every row of that context keeps being served
+  task automatic run_context_stuck();
+    int unsigned programmed[NUM_INPUTS];
+    bit          selected  [NUM_INPUTS];
+    int unsigned minimum   [NUM_CLASSES] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    mode <= MODE_SUBPORT;
+    open_credit();
+    set_classes('0, minimum);
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      programmed[row] = (row % 4 == 0) ? MaxWeight : 1 + row;
+      selected[row] = 1'b1;
+      weight[row] <= WEIGHT_W'(programmed[row]);
+      feed[row][queue_of(StuckDest, StuckClass)] = FeedSaturate;
+      feed[row][queue_of(StuckDest, 0)] = FeedSaturate;
+    end
+    for (int value = 1; value >= 0; value--) begin
+      stuck_value = 1'(value);
+      stuck_bit = StuckBit;
+      wait_slots(50);
+      open_window();
+      wait_slots(8 * NUM_INPUTS * 40);
+      $display("bit %0d of the word stuck at %0d: %0d parity errors, %0d decisions of the context",
+               StuckBit, value, parity_events, context_decisions[StuckDest][StuckClass]);
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        if (context_row_count[StuckDest][StuckClass][row] == 0) begin
+          fail($sformatf("row %0d of the stuck context never served", row));
+        end
+        // Stuck at 1 on a word of zeros fails every read, and the pointer serves the rows in turn
+        if (value == 1 && context_row_longest[StuckDest][StuckClass][row] > NUM_INPUTS - 1) begin
+          fail($sformatf("row %0d of the stuck context waited %0d decisions", row,
+                         context_row_longest[StuckDest][StuckClass][row]));
+        end
+      end
+      if (parity_events == 0) fail("stuck bit raised no parity error");
+    end
+
+    if (context_decisions[StuckDest][StuckClass] == 0) fail("stuck context not decided");
+    stuck_bit = -1;
+  endtask
+
+  // Injection into the next context write, within the word and beyond it
+  task automatic run_context_inject();
+    int unsigned armings;
+    mode <= MODE_SUBPORT;
+    open_credit();
+    for (int pick = 0; pick < 100; pick++) begin
+      feed[$urandom_range(NUM_INPUTS-1)][$urandom_range(XP_QUEUES-1)] =
+          byte'(10 + $urandom_range(80));
+    end
+    wait_slots(100);
+    armings = 0;
+    for (int round = 0; round < 40; round++) begin
+      // The bit field reaches bit 255, beyond the word only at the smaller sizes
+      if (round % 8 == 7 && WordBits < 256) begin
+        inject_bit = WordBits + $urandom_range(255 - WordBits);
+      end else begin
+        inject_bit = $urandom_range(((WordBits < 256) ? WordBits : 256) - 1);
+      end
+      inject_armed = 1'b1;
+      armings++;
+      while (inject_armed) @(posedge clk);
+      wait_slots(5 + $urandom_range(30));
+    end
+    wait_slots(20);
+    $display("%0d injections done of %0d, %0d parity errors seen", inject_dones, armings,
+             parity_events);
+    if (inject_dones != armings) fail("injection not done once per arming");
+    if (parity_events == 0) fail("no injection raised a parity error");
+  endtask
+
+  // Every queue saturated in sub-port mode, every class weighted alike, equal weights
+  task automatic run_subport_saturated();
+    int unsigned programmed[NUM_INPUTS];
+    bit          selected  [NUM_INPUTS];
+    int unsigned minimum   [NUM_CLASSES] = '{8, 8, 8, 8, 8, 8, 8, 8};
+    mode <= MODE_SUBPORT;
+    open_credit();
+    set_classes('0, minimum);
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      programmed[row] = 1;
+      selected[row] = 1'b1;
+      for (int queue = 0; queue < XP_QUEUES; queue++) feed[row][queue] = FeedSaturate;
+    end
+    wait_slots(2);
+    open_window();
+    wait_slots(10_000);
+    check_shares(programmed, selected, 10_000);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random_subport";
     $display("test %s, %0d inputs", test_name, NUM_INPUTS);
@@ -1399,6 +1640,12 @@ module tb_oarb;
       "weight_commit": run_weight_commit();
       "shrink": run_shrink();
       "flush": run_flush();
+      "class_rotation": run_class_rotation();
+      "weight_extremes": run_weight_extremes();
+      "commit_clear": run_commit_clear();
+      "context_stuck": run_context_stuck();
+      "context_inject": run_context_inject();
+      "subport_saturated": run_subport_saturated();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
