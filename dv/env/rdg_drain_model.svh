@@ -197,6 +197,7 @@ class rdg_drain_model;
         end
         if (!cfg.enabled_in(group, port)) begin
           cfg.subport_mode[port] = job.value[0];
+          model.clear_contexts(port);
           requeue();
           complete_now(u);
           return;
@@ -266,6 +267,7 @@ class rdg_drain_model;
     int port = job.port;
     cfg.set_enable_in(group, port, 1);
     if (owner) begin
+      model.clear_contexts(port);
       model.eg_waiting[port] = 1;
       model.eg_reload[port] = 0;
       model.eg_empty_seen[port] = '0;
@@ -368,12 +370,16 @@ class rdg_drain_model;
     case (job.op)
       DRAIN_MODE: begin
         cfg.subport_mode[port] = job.value[0];
+        model.clear_contexts(port);
         model.eg_reload[port] = 1;
         for (int area = 0; area < NUM_SUBPORTS; area++) model.eg_empty_seen[port][area] = 1'b0;
       end
       DRAIN_RESIZE: cfg.mc_area[group][port] = job.value;
       DRAIN_ENABLE: begin
-        if (owner) model.flush_on[port] = 0;
+        if (owner) begin
+          model.flush_on[port] = 0;
+          model.clear_contexts(port);
+        end
         cfg.set_enable_in(group, port, 0);
       end
       default: ;
