@@ -57,12 +57,14 @@ t       5                 header channels sampled
 t       6                 CRC-8, group filter, enables, malformed check
 t       7                 area check, allocation, non-empty and last-cell flags set
 t+1     0                 arbiter samples flags and egress credit; mask
-t+1     1                 store command out; arbiter destination and class
-t+1     1 to 3            arbiter crosspoint pick (smooth weighted round robin)
+t+1     1                 store command out; arbiter destination and class; read of
+                          the round-robin context of that destination and class
+t+1     2 to 3            arbiter crosspoint pick (smooth weighted round robin)
 t+1     4                 decision; non-empty cleared from last-cell, egress credit
                           used; unicast record encoded for the exchange; pointer
                           memory read of the head
-t+1     5                 exchange bus out; head address decoded
+t+1     5                 exchange bus out; head address decoded; round-robin
+                          context written back
 t+1     6                 exchange bus in (one chip-top register); records decoded;
                           link read of the next head
 t+1     7                 records land in the coalescer counters; last-cell flag
@@ -157,11 +159,41 @@ behind its minimum bandwidth goes first, then strict classes by priority,
 then weighted classes by a smooth weighted round robin. Its state is updated
 across phases 1 to 4 of the slot and limited to the weight sums of the
 decision in the clock after, so phase 0 only reads registered flags and
-comparisons. The crosspoint is picked by a smooth
-weighted round robin, which interleaves service in proportion to the weights
-instead of serving one crosspoint its whole weight in a row.
+comparisons.
+
+The crosspoint is picked by a smooth weighted round robin, which interleaves
+service in proportion to the weights instead of serving one crosspoint its
+whole weight in a row. Following the reference paper (crosspoint
+arbitration, step 4), each destination and class has its own round-robin
+state, a context of one current value per row, so the service of a strict
+class cannot push a lower class onto the same rows over and over. An output
+has 40 contexts of 64 values each, about 41,000 bits, which we keep in a
+register file rather than in flops:
+
+* The context word holds 16 fields of four 15-bit values and a parity bit
+  (976 bits). All 64 values of a context must come out in one read, so the
+  width sets the macro count: 16 fakeregfile_64x64 per output (40 of their
+  64 words used), 256 per instance. At the layout and chip-test sizes the
+  word has 212 bits and maps onto 4 fakeregfile_64x64 per output.
+* The context is read in phase 1, from the destination and class that phase
+  0 registered (the same registers drive the pick record for the lookups
+  that start beside this read). Phase 2 adds the weights to the values and
+  runs the first level of four-way nodes, with a tie-break bit below each
+  key that ranks the rows from the context's start row on. Phase 3 runs the
+  two remaining levels and the decision is registered as before, so the
+  decision interface keeps its phase 4.
+* Phase 4 subtracts the weight sum from the winner and limits the eligible
+  values, and the whole word is written back with its parity in the clock
+  after the decision is taken, well before the next read in phase 1.
+* Per context, a valid bit and a fallback pointer live in flops. A context
+  that is not valid is not read and counts as zeros, so nothing depends on
+  the memory after reset or after the drain sequencer clears the output on a
+  mode or enable change. A word that fails parity is replaced by zeros and
+  that decision goes to the pointer, which keeps a stuck bit from handing
+  one row every decision of its context.
 
 Egress credits
+--------------Egress credits
 --------------
 
 ``rdg_ecrd`` keeps, per output and area, the running total of cells sent and
@@ -246,6 +278,7 @@ memory                       full instance     organization
 ============================ ================= =============================================
 link memory                  256 x 128 x 48    one fakeregfile_128x64 per bank
 pointer memory               256 x 40 x 80     two fakeregfile_64x64 per bank
+arbiter contexts             16 x 40 x 976     16 fakeregfile_64x64 per output
 non-empty and last-cell      81,920 flops      read by the column's arbiter every slot
 free lists, fresh pointers,  about 50,000      in the unicast address managers
 area counters                flops
@@ -254,7 +287,8 @@ coalescer                    16 x 260 domains  total, frozen, revoke repeats, ch
 
 At the layout size (16 inputs, 32 locations) the link memory maps onto
 fakeregfile_32x46 and the pointer memory onto fakeregfile_64x64, so the bank
-memories never turn into flops.
+memories never turn into flops. The arbiter contexts take four
+fakeregfile_64x64 per output there (212-bit words).
 
 How the targets are read
 ------------------------
