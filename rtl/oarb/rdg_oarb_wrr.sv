@@ -42,19 +42,40 @@ module rdg_oarb_wrr
   logic [CONTEXT_DEPTH-1:0][INPUT_W-1:0] pointer_q;
 
   // Phase 1: select the context
+  // The context number is kept for the write and the flop updates, which keeps the wide
+  // destination and class select off the write port of the macros.
+  logic [    CONTEXT_W-1:0] context_q;
   logic [   NUM_INPUTS-1:0] eligible_q;
   logic                     context_valid_sel_q;
   logic [      INPUT_W-1:0] pointer_sel_q;
   logic [   NUM_INPUTS-1:0] upper_q;
   logic [CONTEXT_WORD_W-1:0] read_word;
+  logic                     context_valid;
+  logic [      INPUT_W-1:0] context_pointer;
+  logic [      INPUT_W-1:0] context_start;
+
+  // Select of the context's flops and start row; numbers past the last context read zero
+  always_comb begin
+    context_valid = 1'b0;
+    context_pointer = '0;
+    context_start = '0;
+    for (int unsigned index = 0; index < CONTEXT_DEPTH; index++) begin
+      if (context_i == CONTEXT_W'(index)) begin
+        context_valid = context_valid_q[index];
+        context_pointer = pointer_q[index];
+        context_start = START_ROWS[index];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (phase_i[1]) begin
+      context_q <= context_i;
       eligible_q <= eligible_i;
-      context_valid_sel_q <= context_valid_q[context_i];
-      pointer_sel_q <= pointer_q[context_i];
+      context_valid_sel_q <= context_valid;
+      pointer_sel_q <= context_pointer;
       for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-        upper_q[row] <= INPUT_W'(row) >= START_ROWS[context_i];
+        upper_q[row] <= INPUT_W'(row) >= context_start;
       end
     end
   end
@@ -253,11 +274,11 @@ module rdg_oarb_wrr
   ) u_context (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .rd_en_i  (read_i && context_valid_q[context_i]),
+      .rd_en_i  (read_i && context_valid),
       .rd_addr_i(context_i),
       .rd_data_o(read_word),
       .wr_en_i  (write_q),
-      .wr_addr_i(context_i),
+      .wr_addr_i(context_q),
       .wr_data_i(write_word),
       .wr_mask_i('1)
   );
@@ -289,9 +310,13 @@ module rdg_oarb_wrr
       context_valid_q <= '0;
       pointer_q       <= START_ROWS;
     end else if (write_q) begin
-      context_valid_q[context_i] <= 1'b1;
-      if (parity_bad_q) begin
-        pointer_q[context_i] <= fallback_row_q + 1'b1;
+      for (int unsigned index = 0; index < CONTEXT_DEPTH; index++) begin
+        if (context_q == CONTEXT_W'(index)) begin
+          context_valid_q[index] <= 1'b1;
+          if (parity_bad_q) begin
+            pointer_q[index] <= fallback_row_q + 1'b1;
+          end
+        end
       end
     end
   end
@@ -300,9 +325,9 @@ module rdg_oarb_wrr
                    NUM_INPUTS == (1 << (2 * TREE_LEVELS)) && TREE_LEVELS >= 2 &&
                    TREE_LEVELS <= 3)
   `RDG_ASSERT_INIT(a_class_field, NUM_CLASSES == (1 << CLASS_W))
-  `RDG_ASSERT(a_context_known, read_i || write_q |-> !$isunknown(context_i), clk_i, rst_ni)
-  `RDG_ASSERT(a_context_range, read_i || write_q |-> 32'(context_i) < NUM_CONTEXTS, clk_i,
-              rst_ni)
+  `RDG_ASSERT(a_context_known, read_i |-> !$isunknown(context_i), clk_i, rst_ni)
+  `RDG_ASSERT(a_context_range, read_i |-> 32'(context_i) < NUM_CONTEXTS, clk_i, rst_ni)
+  `RDG_ASSERT(a_context_held, write_q |-> context_q == context_i, clk_i, rst_ni)
   `RDG_ASSERT(a_update_winner, update_i |-> winner_valid_q && phase_i[PH_DECISION], clk_i,
               rst_ni)
   `RDG_ASSERT(a_clear_apart, clear_i |-> !write_q, clk_i, rst_ni)
@@ -340,8 +365,8 @@ module rdg_oarb_wrr
       automatic longint unsigned bound;
       automatic longint unsigned waited;
       automatic logic restart;
-      restart = parity_bad_q || last_eligible_q[context_i] != eligible_q ||
-          last_weight_q[context_i] != weight_i;
+      restart = parity_bad_q || last_eligible_q[context_q] != eligible_q ||
+          last_weight_q[context_q] != weight_i;
       for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
         if (eligible_q[row]) begin
           sum += longint'(weight_i[row]);
@@ -351,17 +376,17 @@ module rdg_oarb_wrr
       wait_bound_ok_q <= 1'b1;
       for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
         if (!eligible_q[row] || parity_bad_q || winner_row_q == INPUT_W'(row)) begin
-          wait_count_q[context_i][row] <= 0;
+          wait_count_q[context_q][row] <= 0;
         end else begin
           weight = longint'(weight_i[row]);
           bound = (sum + weight - 1) / weight + 2 * (count - 1) * sum / weight;
-          waited = (restart ? 0 : longint'(wait_count_q[context_i][row])) + 1;
-          wait_count_q[context_i][row] <= 32'(waited);
+          waited = (restart ? 0 : longint'(wait_count_q[context_q][row])) + 1;
+          wait_count_q[context_q][row] <= 32'(waited);
           if (waited > bound) wait_bound_ok_q <= 1'b0;
         end
       end
-      last_eligible_q[context_i] <= parity_bad_q ? '0 : eligible_q;
-      last_weight_q[context_i] <= weight_i;
+      last_eligible_q[context_q] <= parity_bad_q ? '0 : eligible_q;
+      last_weight_q[context_q] <= weight_i;
     end
   end
 
