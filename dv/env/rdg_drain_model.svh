@@ -197,7 +197,6 @@ class rdg_drain_model;
         end
         if (!cfg.enabled_in(group, port)) begin
           cfg.subport_mode[port] = job.value[0];
-          model.clear_contexts(port);
           requeue();
           complete_now(u);
           return;
@@ -267,7 +266,6 @@ class rdg_drain_model;
     int port = job.port;
     cfg.set_enable_in(group, port, 1);
     if (owner) begin
-      model.clear_contexts(port);
       model.eg_waiting[port] = 1;
       model.eg_reload[port] = 0;
       model.eg_empty_seen[port] = '0;
@@ -370,16 +368,12 @@ class rdg_drain_model;
     case (job.op)
       DRAIN_MODE: begin
         cfg.subport_mode[port] = job.value[0];
-        model.clear_contexts(port);
         model.eg_reload[port] = 1;
         for (int area = 0; area < NUM_SUBPORTS; area++) model.eg_empty_seen[port][area] = 1'b0;
       end
       DRAIN_RESIZE: cfg.mc_area[group][port] = job.value;
       DRAIN_ENABLE: begin
-        if (owner) begin
-          model.flush_on[port] = 0;
-          model.clear_contexts(port);
-        end
+        if (owner) model.flush_on[port] = 0;
         cfg.set_enable_in(group, port, 0);
       end
       default: ;

@@ -342,7 +342,7 @@ class rdg_env;
     if (model.latency_count > 0)
       tb_info($sformatf("latency at an empty crosspoint with credit: min %0d, max %0d slots over %0d cells (target 3)",
                         model.latency_min, model.latency_max, model.latency_count));
-    tb_info($sformatf("largest WRR current value %0d (stored range %0d)", model.wrr_peak, NUM_INPUTS * 255));
+    tb_info($sformatf("largest WRR current value %0d (saturation read as %0d)", model.wrr_peak, 2 * NUM_INPUTS * 255));
     if (model.share_count > 0)
       tb_info($sformatf("core share of the credit loop: min %0d, max %0d slots over %0d credits (specified 2)",
                         model.share_min, model.share_max, model.share_count));

@@ -111,8 +111,7 @@ class rdg_ref_model;
   // arbiter
   rdg_class_model classes;
   int turn[NUM_PORTS];
-  longint wrr_current[NUM_PORTS][NUM_AREAS][NUM_CLASSES][NUM_INPUTS];
-  bit wrr_valid[NUM_PORTS][NUM_AREAS][NUM_CLASSES];
+  longint wrr_current[NUM_PORTS][NUM_AREAS][NUM_INPUTS];
 
   // coalescer, per input and domain
   int total[NUM_INPUTS][NUM_DOMAINS];
@@ -217,9 +216,9 @@ class rdg_ref_model;
         eg_sent[port][area] = 0;
         eg_reported[port][area] = 0;
         for (int cls = 0; cls < NUM_CLASSES; cls++) dest_count[port][area][cls] = 0;
+        for (int row = 0; row < NUM_INPUTS; row++) wrr_current[port][area][row] = 0;
       end
     end
-    for (int port = 0; port < NUM_PORTS; port++) clear_contexts(port);
     cfg.reset_registers();
     classes.reset();
     for (int xp = 0; xp < NUM_XP; xp++) begin
@@ -441,59 +440,46 @@ class rdg_ref_model;
     end
     eligible_rows(port, choice.dest, choice.cls, rows);
     choice.row = -1;
-    for (int step_index = 0; step_index < NUM_INPUTS; step_index++) begin
-      int row = (start_row(choice.dest, choice.cls) + step_index) % NUM_INPUTS;
-      longint value;
-      if (!(row inside {rows})) continue;
-      value = context_value(port, choice.dest, choice.cls, row) + cfg.weight[port][row];
+    foreach (rows[position]) begin
+      longint value = wrr_current[port][choice.dest][rows[position]] + cfg.weight[port][rows[position]];
       if (choice.row < 0 || value > best) begin
         best = value;
-        choice.row = row;
+        choice.row = rows[position];
       end
     end
     return choice;
   endfunction
 
-  // Crosspoint contexts, one per output, destination and class. The tie-break
-  // order of a context starts at its start row, and a context that no decision
-  // has written since reset or since a mode or enable change of its output
-  // counts as all zeros.
-  function int start_row(int dest, int cls);
-    return (NUM_INPUTS * (NUM_SUBPORTS * cls + dest) / (NUM_SUBPORTS * NUM_CLASSES)) % NUM_INPUTS;
-  endfunction
-
-  function longint context_value(int port, int dest, int cls, int row);
-    return wrr_valid[port][dest][cls] ? wrr_current[port][dest][cls][row] : 0;
-  endfunction
-
-  function void clear_contexts(int port);
-    for (int area = 0; area < NUM_AREAS; area++)
-      for (int cls = 0; cls < NUM_CLASSES; cls++) wrr_valid[port][area][cls] = 0;
+  // The current values saturate at twice the largest weight sum, read here
+  // as NUM_INPUTS weights of 255
+  function longint saturate(longint value);
+    longint bound = 2 * NUM_INPUTS * 255;
+    if (value > wrr_peak) wrr_peak = value;
+    if (-value > wrr_peak) wrr_peak = -value;
+    if (value > bound) return bound;
+    if (value < -bound) return -bound;
+    return value;
   endfunction
 
   // Move the arbiter state past a departure, whether or not we predicted it.
-  // Every eligible value of the context is then limited to the eligible weight
-  // sum.
+  // Every eligible value is then clamped to the eligible weight sum.
   function void advance_arbiter(int port, int dest, int cls, int row);
     int positions = turn_positions(port);
     int rows[$];
     longint weight_sum = 0;
     classes.advance(port, dest, cls, eligible_classes(port, dest));
     eligible_rows(port, dest, cls, rows);
-    foreach (rows[position]) weight_sum += cfg.weight[port][rows[position]];
-    for (int other = 0; other < NUM_INPUTS; other++) begin
-      longint value = context_value(port, dest, cls, other);
-      if (other inside {rows}) begin
-        value += cfg.weight[port][other];
-        if (other == row) value -= weight_sum;
-        if (value > weight_sum) value = weight_sum;
-        if (value < -weight_sum) value = -weight_sum;
-      end
-      if (value > wrr_peak) wrr_peak = value;
-      if (-value > wrr_peak) wrr_peak = -value;
-      wrr_current[port][dest][cls][other] = value;
+    foreach (rows[position]) begin
+      wrr_current[port][dest][rows[position]] = saturate(wrr_current[port][dest][rows[position]] +
+                                                         cfg.weight[port][rows[position]]);
+      weight_sum += cfg.weight[port][rows[position]];
     end
-    wrr_valid[port][dest][cls] = 1;
+    wrr_current[port][dest][row] = saturate(wrr_current[port][dest][row] - weight_sum);
+    foreach (rows[position]) begin
+      longint value = wrr_current[port][dest][rows[position]];
+      if (value > weight_sum) wrr_current[port][dest][rows[position]] = weight_sum;
+      if (value < -weight_sum) wrr_current[port][dest][rows[position]] = -weight_sum;
+    end
     turn[port] = turn[port] % positions;
     for (int step_index = 0; step_index < positions; step_index++) begin
       int position = (turn[port] + step_index) % positions;
