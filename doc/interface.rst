@@ -572,12 +572,13 @@ A decision of a context, with E its eligible rows, w the weight of a row
 and W the sum of the weights of E, runs as follows:
 
 1. The current value v of each row is the stored one when the context is
-   valid and 0 when it is not.
+   valid and 0 for every row when it is not.
 2. Every row of E gets the key v + w.
 3. The row with the largest key wins. Among tied rows the first in the order
    r, r + 1, ..., NUM_INPUTS - 1, 0, ..., r - 1 wins.
 4. The winner subtracts W from its key. The value of every row of E becomes
-   its key limited to the range -W to W, and every other row keeps its value.
+   its key limited to the range -W to W, and every other row keeps its current
+   value v (so a context that was not valid is written with 0 there).
 5. The context is written back with these values and is valid from then on.
 
 The other 39 contexts of the output do not change, so the service of one
@@ -614,7 +615,8 @@ context under that set and those weights, x can lose at most
 
 decisions of the context in a row. A change of the eligible set or of a
 weight starts the count again, and so does a decision with a context parity
-error (see below). The reason is as follows. The first decision limits every
+error (see below), which counts as the first decision of the new count. The
+reason is as follows. The first decision limits every
 eligible value to -W to W. While x loses, its value grows by w_x per
 decision, so after at most ceil(W / w_x) - 1 more decisions its key is at
 least 0. From then on every winner has a key of at least 0, so no limit
@@ -637,24 +639,28 @@ parity bit that makes the number of ones in the field even. With f = 4 b + 1, ro
 4 g + j sits at bits g f + j b to g f + j b + b - 1 and the parity bit at
 g f + 4 b, so a word has 976 bits at full size and 212 at the smaller
 sizes. When a decision reads the word of a valid context and a field fails
-its parity, the decision is taken as follows instead of steps 1 to 5:
+its parity, the decision differs from steps 1 to 5 in two points:
 
-* The first eligible row in the order P, P + 1, ..., NUM_INPUTS - 1, 0, ...,
-  P - 1 wins, where P is the fallback pointer of the context, and P moves to
-  the row after the winner (modulo ``NUM_INPUTS``).
-* The context is written back with every value zero and stays valid.
-* ``CNT_CONTEXT_PARITY`` counts one and ``IRQ_STATUS.CONTEXT_PARITY`` is set.
+* Every current value v is taken as 0, as for a context that is not valid.
+* The winner of step 3 is the first eligible row in the order P, P + 1, ...,
+  NUM_INPUTS - 1, 0, ..., P - 1, where P is the fallback pointer of the
+  context, and P moves to the row after the winner (modulo ``NUM_INPUTS``).
 
-The pointer moves on these decisions only. A stuck bit that fails every read
-turns the context into a plain round robin over its eligible rows, so no row
-can win every decision. A context that is not valid has no parity to check.
+Steps 4 and 5 then run as usual, so the winner pays W and the next decision
+goes to another row. ``CNT_CONTEXT_PARITY`` counts one and
+``IRQ_STATUS.CONTEXT_PARITY`` is set. The pointer moves on these decisions
+only. A stuck bit that fails every read turns the context into a plain round
+robin over its eligible rows, so no row can win every decision. A context
+that is not valid has no parity to check.
 
 A decision writes its context in phase 5 of its slot. When
 ``ERR_INJECT[3]`` is armed, the first context write of output
 ``ERR_INJECT[11:8]`` in a phase 5 after the clock of the ``ERR_INJECT``
 write has bit ``ERR_INJECT[23:16]`` of its word flipped, and the injection
 is done. A bit number beyond the word flips nothing, and the injection is
-done all the same.
+done all the same. Bit numbers reach 255, so at full size only fields 0 to 4
+(rows 0 to 19) can be hit. An injection that names an output the instance
+does not have is never done and stays armed until software clears it.
 
 Contexts and settings
 ~~~~~~~~~~~~~~~~~~~~~
@@ -668,8 +674,11 @@ commit of ``WRR_WEIGHT``                    kept; each context limits its values
 commit of class settings                    kept, also for a class that changes between
                                             strict and weighted
 sub-port mode change or enable change of    not valid, every pointer at its start row,
-the output                                  from phase 0 of the slot in which it
+the output through ``DRAIN_REQ``            from phase 0 of the slot in which it
                                             applies
+the same change aborted                     kept
+direct write of ``SUBPORT_MODE`` or         kept (see below)
+``PORT_EN``
 multicast resize, resync                    kept
 flush                                       a discarded decision updates its context
                                             as any other decision
@@ -678,7 +687,10 @@ decision lost to a slot strobe out of phase nothing written and nothing counted
 
 A mode or enable change applies in slot A of its drain, or in the slot in
 which it starts when it needs no drain, so the decision of that slot already
-finds every context of the output not valid.
+finds every context of the output not valid. A direct write changes only a
+disabled output. Its contexts are already not valid then, because the drain
+that disabled it cleared them (or a reset did) and a disabled output makes
+no decisions.
 
 Egress credit
 ~~~~~~~~~~~~~
@@ -919,9 +931,9 @@ exchange single-bit error          correct; ``CNT_XCH_SINGLE``
 exchange double-bit error          drop the record; ``CNT_XCH_DOUBLE``; IRQ XCH_DOUBLE (fatal)
 slot strobe out of phase           ``CNT_SLOT_PHASE``; IRQ SLOT_PHASE; realign
 drain time-out                     abort; ``CNT_DRAIN_ABORT``; IRQ DRAIN_ABORT
-arbiter context parity error       use zeros and the context's round-robin pointer for that
-                                   decision, write zeros back; ``CNT_CONTEXT_PARITY``; IRQ
-                                   CONTEXT_PARITY
+arbiter context parity error       take the context's values as zeros and the winner from its
+                                   fallback pointer, update as usual; ``CNT_CONTEXT_PARITY``;
+                                   IRQ CONTEXT_PARITY
 ================================== ===========================================================
 
 Reset

@@ -4,8 +4,8 @@
 // context. We read the chosen context in phase 1, add the weights and run the first level of
 // four-way nodes in phase 2, and the remaining levels in phase 3. The update is worked out in
 // phase 4 and the whole context is written back, limited and with parity, in the clock after
-// the decision is taken. A word that fails parity is replaced by zeros, and that decision
-// goes to the context's fallback pointer instead of the tree.
+// the decision is taken. A word that fails parity counts as zeros, and that decision goes to
+// the context's fallback pointer instead of the tree.
 
 `include "rdg_assert.svh"
 
@@ -208,7 +208,8 @@ module rdg_oarb_wrr
 
   // Phase 4: update
   // The winner gives back the weight sum and every eligible value is limited to plus or minus
-  // that sum. Rows that were not eligible keep their values, which the raise left alone.
+  // that sum. Rows that were not eligible keep their values, which the raise left alone. After
+  // a parity error the values start from zero, so the raise is the weight alone.
   wrr_value_t [NUM_INPUTS-1:0] next_value;
   wrr_value_t [NUM_INPUTS-1:0] next_value_q;
 
@@ -217,7 +218,11 @@ module rdg_oarb_wrr
     logic signed [WideWidth-1:0] bound;
     bound = WideWidth'(weight_sum_q);
     for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-      wide = WideWidth'(raised_q[row]);
+      if (parity_bad_q) begin
+        wide = eligible_q[row] ? WideWidth'(weight_i[row]) : '0;
+      end else begin
+        wide = WideWidth'(raised_q[row]);
+      end
       if (winner_valid_q && winner_row_q == INPUT_W'(row)) begin
         wide = wide - bound;
       end
@@ -226,7 +231,7 @@ module rdg_oarb_wrr
       end else if (eligible_q[row] && wide < -bound) begin
         wide = -bound;
       end
-      next_value[row] = parity_bad_q ? '0 : wide[VALUE_W-1:0];
+      next_value[row] = wide[VALUE_W-1:0];
     end
   end
 
