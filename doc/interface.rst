@@ -614,9 +614,10 @@ context under that set and those weights, x can lose at most
     B = ceil(W / w_x) + floor(2 (n - 1) W / w_x)
 
 decisions of the context in a row. A change of the eligible set or of a
-weight starts the count again, and so does a decision with a context parity
-error (see below), which counts as the first decision of the new count. The
-reason is as follows. The first decision limits every
+weight starts the count again. So do a mode or enable change that makes the
+context not valid, because it takes back what x had gained, and a decision
+with a context parity error (see below), which counts as the first decision
+of the new count. The reason is as follows. The first decision limits every
 eligible value to -W to W. While x loses, its value grows by w_x per
 decision, so after at most ceil(W / w_x) - 1 more decisions its key is at
 least 0. From then on every winner has a key of at least 0, so no limit
