@@ -101,6 +101,20 @@ class rdg_class_model;
   // decisions by the step that made them, over the whole run
   int step_count[4];
 
+  // crosspoint round robin
+  longint xp_current[NUM_PORTS][NUM_AREAS][NUM_INPUTS];
+  longint xp_peak;
+
+  // service of each queue: departures in the measured slots, and the
+  // decisions of its destination and class that passed it over while it
+  // was eligible
+  int row_seen[NUM_PORTS][NUM_AREAS][NUM_CLASSES][NUM_INPUTS];
+  int passed_over[NUM_PORTS][NUM_AREAS][NUM_CLASSES][NUM_INPUTS];
+  int passed_peak;
+  int passed_peak_bound;
+  string passed_peak_where = "";
+  int bound_errors;
+
   function new();
     for (int port = 0; port < NUM_PORTS; port++)
       for (int dest = 0; dest < NUM_AREAS; dest++) sched[port][dest] = new();
@@ -119,6 +133,12 @@ class rdg_class_model;
       end
       for (int dest = 0; dest < NUM_AREAS; dest++) sched[port][dest].reset();
     end
+    reset_rows();
+  endfunction
+
+  function void reset_rows();
+    foreach (xp_current[port, dest, row]) xp_current[port][dest][row] = 0;
+    foreach (passed_over[port, dest, cls, row]) passed_over[port][dest][cls][row] = 0;
   endfunction
 
   // A COMMIT moves the shadows of its instance to the live copies, and M of a class whose
@@ -195,6 +215,74 @@ class rdg_class_model;
     foreach (seen_total[port, dest, cls]) begin
       seen_total[port][dest][cls] = 0;
       predicted_total[port][dest][cls] = 0;
+    end
+    foreach (row_seen[port, dest, cls, row]) row_seen[port][dest][cls][row] = 0;
+  endfunction
+
+  // Crosspoint pick among the eligible rows of the decided class
+  function int pick_row(int port, int dest, int cls, int rows[$], int weight[NUM_INPUTS]);
+    int best_row = -1;
+    longint best;
+    foreach (rows[position]) begin
+      longint value = xp_current[port][dest][rows[position]] + weight[rows[position]];
+      if (best_row < 0 || value > best) begin
+        best = value;
+        best_row = rows[position];
+      end
+    end
+    return best_row;
+  endfunction
+
+  // Every eligible row adds its weight, the served row subtracts the sum,
+  // and every eligible value is then limited to the sum
+  function void advance_rows(int port, int dest, int cls, int row, int rows[$], int weight[NUM_INPUTS]);
+    longint weight_sum = 0;
+    note_service(port, dest, cls, row, rows, weight);
+    foreach (rows[position]) begin
+      xp_current[port][dest][rows[position]] += weight[rows[position]];
+      weight_sum += weight[rows[position]];
+    end
+    xp_current[port][dest][row] -= weight_sum;
+    foreach (rows[position]) begin
+      longint value = xp_current[port][dest][rows[position]];
+      if (value > xp_peak) xp_peak = value;
+      if (-value > xp_peak) xp_peak = -value;
+      if (value > weight_sum) xp_current[port][dest][rows[position]] = weight_sum;
+      if (value < -weight_sum) xp_current[port][dest][rows[position]] = -weight_sum;
+    end
+  endfunction
+
+  // Decisions of a destination and class that an eligible row may wait
+  function int service_bound(int row, int rows[$], int weight[NUM_INPUTS]);
+    return -1;
+  endfunction
+
+  // The served row's wait ends; every other eligible row waited one more
+  // decision, and a row that is not eligible has no wait.
+  function void note_service(int port, int dest, int cls, int row, int rows[$], int weight[NUM_INPUTS]);
+    bit eligible[NUM_INPUTS];
+    for (int index = 0; index < NUM_INPUTS; index++) eligible[index] = 0;
+    foreach (rows[position]) eligible[rows[position]] = 1;
+    if (measuring()) row_seen[port][dest][cls][row]++;
+    for (int index = 0; index < NUM_INPUTS; index++) begin
+      int bound;
+      if (!eligible[index] || index == row) begin
+        passed_over[port][dest][cls][index] = 0;
+        continue;
+      end
+      passed_over[port][dest][cls][index]++;
+      bound = service_bound(index, rows, weight);
+      if (passed_over[port][dest][cls][index] > passed_peak) begin
+        passed_peak = passed_over[port][dest][cls][index];
+        passed_peak_bound = bound;
+        passed_peak_where = $sformatf("port %0d destination %0d class %0d row %0d in slot %0d", port, dest, cls,
+                                      index, core_slot);
+      end
+      if (bound >= 0 && passed_over[port][dest][cls][index] == bound + 1) begin
+        bound_errors++;
+        tb_error($sformatf("port %0d destination %0d class %0d: row %0d eligible and passed over by %0d decisions, bound %0d",
+                           port, dest, cls, index, passed_over[port][dest][cls][index], bound));
+      end
     end
   endfunction
 

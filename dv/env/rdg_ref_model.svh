@@ -111,7 +111,6 @@ class rdg_ref_model;
   // arbiter
   rdg_class_model classes;
   int turn[NUM_PORTS];
-  longint wrr_current[NUM_PORTS][NUM_AREAS][NUM_INPUTS];
 
   // coalescer, per input and domain
   int total[NUM_INPUTS][NUM_DOMAINS];
@@ -216,7 +215,6 @@ class rdg_ref_model;
         eg_sent[port][area] = 0;
         eg_reported[port][area] = 0;
         for (int cls = 0; cls < NUM_CLASSES; cls++) dest_count[port][area][cls] = 0;
-        for (int row = 0; row < NUM_INPUTS; row++) wrr_current[port][area][row] = 0;
       end
     end
     cfg.reset_registers();
@@ -418,7 +416,6 @@ class rdg_ref_model;
     choice_t choice;
     int positions = turn_positions(port);
     int rows[$];
-    longint best;
     choice.valid = 0;
     if (port_queued[port] == 0) return choice;
     for (int step_index = 0; step_index < positions; step_index++) begin
@@ -439,47 +436,18 @@ class rdg_ref_model;
       return choice;
     end
     eligible_rows(port, choice.dest, choice.cls, rows);
-    choice.row = -1;
-    foreach (rows[position]) begin
-      longint value = wrr_current[port][choice.dest][rows[position]] + cfg.weight[port][rows[position]];
-      if (choice.row < 0 || value > best) begin
-        best = value;
-        choice.row = rows[position];
-      end
-    end
+    choice.row = classes.pick_row(port, choice.dest, choice.cls, rows, cfg.weight[port]);
     return choice;
   endfunction
 
-  // The current values saturate at twice the largest weight sum, read here
-  // as NUM_INPUTS weights of 255
-  function longint saturate(longint value);
-    longint bound = 2 * NUM_INPUTS * 255;
-    if (value > wrr_peak) wrr_peak = value;
-    if (-value > wrr_peak) wrr_peak = -value;
-    if (value > bound) return bound;
-    if (value < -bound) return -bound;
-    return value;
-  endfunction
-
-  // Move the arbiter state past a departure, whether or not we predicted it.
-  // Every eligible value is then clamped to the eligible weight sum.
+  // Move the arbiter state past a departure, whether or not we predicted it
   function void advance_arbiter(int port, int dest, int cls, int row);
     int positions = turn_positions(port);
     int rows[$];
-    longint weight_sum = 0;
     classes.advance(port, dest, cls, eligible_classes(port, dest));
     eligible_rows(port, dest, cls, rows);
-    foreach (rows[position]) begin
-      wrr_current[port][dest][rows[position]] = saturate(wrr_current[port][dest][rows[position]] +
-                                                         cfg.weight[port][rows[position]]);
-      weight_sum += cfg.weight[port][rows[position]];
-    end
-    wrr_current[port][dest][row] = saturate(wrr_current[port][dest][row] - weight_sum);
-    foreach (rows[position]) begin
-      longint value = wrr_current[port][dest][rows[position]];
-      if (value > weight_sum) wrr_current[port][dest][rows[position]] = weight_sum;
-      if (value < -weight_sum) wrr_current[port][dest][rows[position]] = -weight_sum;
-    end
+    classes.advance_rows(port, dest, cls, row, rows, cfg.weight[port]);
+    wrr_peak = classes.xp_peak;
     turn[port] = turn[port] % positions;
     for (int step_index = 0; step_index < positions; step_index++) begin
       int position = (turn[port] + step_index) % positions;

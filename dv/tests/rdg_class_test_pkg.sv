@@ -8,10 +8,15 @@ package rdg_class_test_pkg;
   class rdg_class_test extends rdg_chip_test;
     rdg_class_regs class_regs;
 
-    // closed-loop sources: cells of each (input, port, class) not yet delivered
-    rdg_cell outstanding[NUM_INPUTS][NUM_PORTS][NUM_CLASSES][$];
+    // closed-loop sources: cells of each (input, port, sub-port, class) and
+    // of each (input, group, class) multicast stream not yet delivered
+    rdg_cell outstanding[NUM_INPUTS][NUM_PORTS][NUM_SUBPORTS][NUM_CLASSES][$];
+    rdg_cell mc_outstanding[NUM_INPUTS][NUM_GROUPS][NUM_CLASSES][$];
     bit [NUM_PORTS-1:0] feed_ports[NUM_INPUTS];
+    bit [NUM_SUBPORTS-1:0] feed_subports = 4'b0001;
+    logic [NUM_OUTPUTS-1:0] feed_mc_bitmap[NUM_INPUTS][NUM_GROUPS];
     int feed_depth[NUM_CLASSES];
+    int feed_mc_depth[NUM_CLASSES];
     bit feeding;
 
     // settings of the measured run
@@ -25,6 +30,7 @@ package rdg_class_test_pkg;
     function new(virtual rdg_chip_if vif, longint unsigned seed);
       super.new(vif, seed);
       class_regs = new(env.apb, env.model.classes);
+      foreach (feed_mc_bitmap[row, group]) feed_mc_bitmap[row][group] = '0;
     endfunction
 
     task run(string name);
@@ -50,11 +56,11 @@ package rdg_class_test_pkg;
     // the crosspoint, so that the strict class order of the ingress model
     // cannot starve a class inside the crosspoint and every queue stays
     // non-empty.
-    function void retire(int row, int port, int cls);
-      while (outstanding[row][port][cls].size() > 0) begin
-        rdg_cell item = outstanding[row][port][cls][0];
+    function void retire(ref rdg_cell queue[$]);
+      while (queue.size() > 0) begin
+        rdg_cell item = queue[0];
         if (!item.lost && !(item.accepted && item.pending == '0)) break;
-        void'(outstanding[row][port][cls].pop_front());
+        void'(queue.pop_front());
       end
     endfunction
 
@@ -66,12 +72,26 @@ package rdg_class_test_pkg;
           if (!env.cfg.port_enable[row]) continue;
           for (int port = 0; port < NUM_PORTS; port++) begin
             if (!feed_ports[row][port] || !env.cfg.port_enable[port]) continue;
+            for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
+              if (!feed_subports[subport] || (subport > 0 && !env.cfg.subport_mode[port])) continue;
+              for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+                retire(outstanding[row][port][subport][cls]);
+                while (outstanding[row][port][subport][cls].size() < feed_depth[cls]) begin
+                  rdg_cell item = env.ingress[row].make_unicast(port, subport, cls);
+                  env.ingress[row].enqueue(item);
+                  outstanding[row][port][subport][cls].push_back(item);
+                end
+              end
+            end
+          end
+          for (int group = 0; group < NUM_GROUPS; group++) begin
+            if (feed_mc_bitmap[row][group] == '0) continue;
             for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-              retire(row, port, cls);
-              while (outstanding[row][port][cls].size() < feed_depth[cls]) begin
-                rdg_cell item = env.ingress[row].make_unicast(port, 0, cls);
+              retire(mc_outstanding[row][group][cls]);
+              while (mc_outstanding[row][group][cls].size() < feed_mc_depth[cls]) begin
+                rdg_cell item = env.ingress[row].make_multicast(group, BITMAP_W'(feed_mc_bitmap[row][group]), cls);
                 env.ingress[row].enqueue(item);
-                outstanding[row][port][cls].push_back(item);
+                mc_outstanding[row][group][cls].push_back(item);
               end
             end
           end
