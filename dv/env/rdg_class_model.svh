@@ -79,6 +79,99 @@ class rdg_class_sched;
   endfunction
 endclass
 
+// Crosspoint round robin of one output, destination and class. A context
+// that is not valid reads as zeros; a corrupt one has a bad parity field.
+class rdg_xp_context;
+  int start_row;
+  bit valid;
+  int current[NUM_INPUTS];
+  int pointer;
+  bit corrupt;
+
+  // eligible rows and weights of the last decision, for the bound
+  int last_rows[$];
+  int last_weights[$];
+
+  function new(int dest, int cls);
+    start_row = (NUM_INPUTS * (4 * cls + dest) / 32) % NUM_INPUTS;
+    for (int row = 0; row < NUM_INPUTS; row++) current[row] = 0;
+    invalidate();
+  endfunction
+
+  function void invalidate();
+    valid = 0;
+    pointer = start_row;
+    corrupt = 0;
+  endfunction
+
+  function int value_of(int row);
+    return valid ? current[row] : 0;
+  endfunction
+
+  function bit parity_read();
+    return valid && corrupt;
+  endfunction
+
+  // Largest key v + w, ties to the first row from the start row; after a
+  // parity error the first eligible row from the pointer
+  function int pick(bit eligible[NUM_INPUTS], int weight[NUM_INPUTS]);
+    int best_row = -1;
+    int best;
+    for (int offset = 0; offset < NUM_INPUTS; offset++) begin
+      int row = ((parity_read() ? pointer : start_row) + offset) % NUM_INPUTS;
+      if (!eligible[row]) continue;
+      if (parity_read()) return row;
+      if (best_row < 0 || value_of(row) + weight[row] > best) begin
+        best = value_of(row) + weight[row];
+        best_row = row;
+      end
+    end
+    return best_row;
+  endfunction
+
+  // Write back after the decision that served row; 1 when the read failed
+  // its parity
+  function bit advance(int row, bit eligible[NUM_INPUTS], int weight[NUM_INPUTS]);
+    int weight_sum = 0;
+    int next[NUM_INPUTS];
+    if (parity_read()) begin
+      pointer = (row + 1) % NUM_INPUTS;
+      for (int index = 0; index < NUM_INPUTS; index++) current[index] = 0;
+      corrupt = 0;
+      return 1;
+    end
+    for (int index = 0; index < NUM_INPUTS; index++) begin
+      next[index] = value_of(index);
+      if (!eligible[index]) continue;
+      next[index] += weight[index];
+      weight_sum += weight[index];
+    end
+    next[row] -= weight_sum;
+    for (int index = 0; index < NUM_INPUTS; index++) begin
+      if (eligible[index] && next[index] > weight_sum) next[index] = weight_sum;
+      if (eligible[index] && next[index] < -weight_sum) next[index] = -weight_sum;
+      current[index] = next[index];
+    end
+    valid = 1;
+    return 0;
+  endfunction
+
+  // The eligible set or a weight of it changed since the last decision
+  function bit set_changed(int rows[$], int weight[NUM_INPUTS]);
+    bit changed = rows.size() != last_rows.size();
+    if (!changed)
+      foreach (rows[position])
+        if (rows[position] != last_rows[position] || weight[rows[position]] != last_weights[position]) changed = 1;
+    last_rows.delete();
+    last_weights.delete();
+    foreach (rows[position]) begin
+      last_rows.push_back(rows[position]);
+      last_weights.push_back(weight[rows[position]]);
+    end
+    return changed;
+  endfunction
+endclass
+
 // Settings of every output, shadow and live, and the schedulers
 class rdg_class_model;
   rdg_class_sched sched[NUM_PORTS][NUM_AREAS];
@@ -101,9 +194,17 @@ class rdg_class_model;
   // decisions by the step that made them, over the whole run
   int step_count[4];
 
-  // crosspoint round robin
-  longint xp_current[NUM_PORTS][NUM_AREAS][NUM_INPUTS];
-  longint xp_peak;
+  // crosspoint round robin, the last settings seen of each output, and the
+  // ERR_INJECT of the arbiter context memory
+  rdg_xp_context contexts[NUM_PORTS][NUM_AREAS][NUM_CLASSES];
+  int xp_peak;
+  bit output_mode[NUM_PORTS];
+  bit output_enabled[NUM_PORTS];
+  bit inject_armed[NUM_PORTS];
+  int inject_from[NUM_PORTS];
+  int inject_bit[NUM_PORTS];
+  int inject_done_slot[NUM_PORTS];
+  int parity_errors;
 
   // service of each queue: departures in the measured slots, and the
   // decisions of its destination and class that passed it over while it
@@ -114,10 +215,14 @@ class rdg_class_model;
   int passed_peak_bound;
   string passed_peak_where = "";
   int bound_errors;
+  bit bound_stated = 1;
 
   function new();
     for (int port = 0; port < NUM_PORTS; port++)
-      for (int dest = 0; dest < NUM_AREAS; dest++) sched[port][dest] = new();
+      for (int dest = 0; dest < NUM_AREAS; dest++) begin
+        sched[port][dest] = new();
+        for (int cls = 0; cls < NUM_CLASSES; cls++) contexts[port][dest][cls] = new(dest, cls);
+      end
     void'($value$plusargs("class_trace=%d", trace_port));
     reset();
   endfunction
@@ -137,8 +242,43 @@ class rdg_class_model;
   endfunction
 
   function void reset_rows();
-    foreach (xp_current[port, dest, row]) xp_current[port][dest][row] = 0;
+    foreach (contexts[port, dest, cls]) begin
+      contexts[port][dest][cls].invalidate();
+      contexts[port][dest][cls].last_rows.delete();
+    end
     foreach (passed_over[port, dest, cls, row]) passed_over[port][dest][cls][row] = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      output_mode[port] = 0;
+      output_enabled[port] = 0;
+      inject_armed[port] = 0;
+      inject_done_slot[port] = -1;
+    end
+  endfunction
+
+  // A sub-port mode or enable change of an output makes its contexts not
+  // valid from the slot in which it applies
+  function void output_settings(int port, bit subport_mode, bit enabled);
+    if (subport_mode != output_mode[port] || enabled != output_enabled[port])
+      for (int dest = 0; dest < NUM_AREAS; dest++)
+        for (int cls = 0; cls < NUM_CLASSES; cls++) contexts[port][dest][cls].invalidate();
+    output_mode[port] = subport_mode;
+    output_enabled[port] = enabled;
+  endfunction
+
+  // ERR_INJECT with [3] written in phase 0 to 4 of slot t reaches the
+  // context write of the first decision of the output from slot t, and in
+  // phase 5 to 7 from slot t + 1
+  function void arm_injection(int port, int bit_number, int slot, int phase);
+    inject_armed[port] = 1;
+    inject_from[port] = phase < 5 ? slot : slot + 1;
+    inject_bit[port] = bit_number;
+    inject_done_slot[port] = -1;
+  endfunction
+
+  function int context_word_bits();
+    int field_bits = 1;
+    while ((1 << (field_bits - 1)) <= NUM_INPUTS * 255) field_bits++;
+    return (NUM_INPUTS / 4) * (4 * field_bits + 1);
   endfunction
 
   // A COMMIT moves the shadows of its instance to the live copies, and M of a class whose
@@ -219,57 +359,70 @@ class rdg_class_model;
     foreach (row_seen[port, dest, cls, row]) row_seen[port][dest][cls][row] = 0;
   endfunction
 
+  function void eligible_mask(int rows[$], output bit eligible[NUM_INPUTS]);
+    for (int row = 0; row < NUM_INPUTS; row++) eligible[row] = 0;
+    foreach (rows[position]) eligible[rows[position]] = 1;
+  endfunction
+
   // Crosspoint pick among the eligible rows of the decided class
   function int pick_row(int port, int dest, int cls, int rows[$], int weight[NUM_INPUTS]);
-    int best_row = -1;
-    longint best;
-    foreach (rows[position]) begin
-      longint value = xp_current[port][dest][rows[position]] + weight[rows[position]];
-      if (best_row < 0 || value > best) begin
-        best = value;
-        best_row = rows[position];
-      end
-    end
-    return best_row;
-  endfunction
-
-  // Every eligible row adds its weight, the served row subtracts the sum,
-  // and every eligible value is then limited to the sum
-  function void advance_rows(int port, int dest, int cls, int row, int rows[$], int weight[NUM_INPUTS]);
-    longint weight_sum = 0;
-    note_service(port, dest, cls, row, rows, weight);
-    foreach (rows[position]) begin
-      xp_current[port][dest][rows[position]] += weight[rows[position]];
-      weight_sum += weight[rows[position]];
-    end
-    xp_current[port][dest][row] -= weight_sum;
-    foreach (rows[position]) begin
-      longint value = xp_current[port][dest][rows[position]];
-      if (value > xp_peak) xp_peak = value;
-      if (-value > xp_peak) xp_peak = -value;
-      if (value > weight_sum) xp_current[port][dest][rows[position]] = weight_sum;
-      if (value < -weight_sum) xp_current[port][dest][rows[position]] = -weight_sum;
-    end
-  endfunction
-
-  // Decisions of a destination and class that an eligible row may wait
-  function int service_bound(int row, int rows[$], int weight[NUM_INPUTS]);
-    return -1;
-  endfunction
-
-  // The served row's wait ends; every other eligible row waited one more
-  // decision, and a row that is not eligible has no wait.
-  function void note_service(int port, int dest, int cls, int row, int rows[$], int weight[NUM_INPUTS]);
     bit eligible[NUM_INPUTS];
-    for (int index = 0; index < NUM_INPUTS; index++) eligible[index] = 0;
-    foreach (rows[position]) eligible[rows[position]] = 1;
+    eligible_mask(rows, eligible);
+    return contexts[port][dest][cls].pick(eligible, weight);
+  endfunction
+
+  // The context of the decision moves by the row that departed, and an
+  // injection that is armed corrupts its write. Returns 1 on a parity error.
+  function bit advance_rows(int port, int dest, int cls, int row, int rows[$], int weight[NUM_INPUTS]);
+    rdg_xp_context state = contexts[port][dest][cls];
+    bit eligible[NUM_INPUTS];
+    bit parity;
+    eligible_mask(rows, eligible);
+    if (!eligible[row]) tb_error($sformatf("port %0d destination %0d class %0d: row %0d departed while not eligible",
+                                          port, dest, cls, row));
+    parity = state.parity_read();
+    note_service(port, dest, cls, row, rows, weight, parity);
+    void'(state.advance(row, eligible, weight));
+    for (int index = 0; index < NUM_INPUTS; index++) begin
+      if (state.current[index] > xp_peak) xp_peak = state.current[index];
+      if (-state.current[index] > xp_peak) xp_peak = -state.current[index];
+    end
+    if (parity) begin
+      parity_errors++;
+      tb_info($sformatf("port %0d destination %0d class %0d: context parity error, fallback pick row %0d", port, dest,
+                        cls, row));
+    end
+    if (inject_armed[port] && core_slot >= inject_from[port]) begin
+      inject_armed[port] = 0;
+      inject_done_slot[port] = core_slot;
+      if (inject_bit[port] < context_word_bits()) state.corrupt = 1;
+      tb_info($sformatf("port %0d: context write of destination %0d class %0d takes the injected bit %0d%s", port,
+                        dest, cls, inject_bit[port], state.corrupt ? "" : ", beyond the word"));
+    end
+    return parity;
+  endfunction
+
+  // Decisions of its context that an eligible row can lose in a row while
+  // the eligible set and its weights stay the same
+  function int service_bound(int row, int rows[$], int weight[NUM_INPUTS]);
+    int weight_sum = 0;
+    foreach (rows[position]) weight_sum += weight[rows[position]];
+    return (weight_sum + weight[row] - 1) / weight[row] + (2 * (rows.size() - 1) * weight_sum) / weight[row];
+  endfunction
+
+  // The served row's wait ends, and every other eligible row waited one
+  // more decision. A row that is not eligible has no wait. A new eligible
+  // set, a new weight in it or a parity error starts every count again, the
+  // decision itself counting as the first.
+  function void note_service(int port, int dest, int cls, int row, int rows[$], int weight[NUM_INPUTS], bit parity);
+    bit eligible[NUM_INPUTS];
+    bit restart = contexts[port][dest][cls].set_changed(rows, weight) || parity;
+    eligible_mask(rows, eligible);
     if (measuring()) row_seen[port][dest][cls][row]++;
     for (int index = 0; index < NUM_INPUTS; index++) begin
       int bound;
-      if (!eligible[index] || index == row) begin
-        passed_over[port][dest][cls][index] = 0;
-        continue;
-      end
+      if (!eligible[index] || index == row || restart) passed_over[port][dest][cls][index] = 0;
+      if (!eligible[index] || index == row) continue;
       passed_over[port][dest][cls][index]++;
       bound = service_bound(index, rows, weight);
       if (passed_over[port][dest][cls][index] > passed_peak) begin
@@ -278,7 +431,7 @@ class rdg_class_model;
         passed_peak_where = $sformatf("port %0d destination %0d class %0d row %0d in slot %0d", port, dest, cls,
                                       index, core_slot);
       end
-      if (bound >= 0 && passed_over[port][dest][cls][index] == bound + 1) begin
+      if (passed_over[port][dest][cls][index] == bound + 1) begin
         bound_errors++;
         tb_error($sformatf("port %0d destination %0d class %0d: row %0d eligible and passed over by %0d decisions, bound %0d",
                            port, dest, cls, index, passed_over[port][dest][cls][index], bound));

@@ -241,8 +241,9 @@ class rdg_env;
           tb_error($sformatf("instance %0d CNT_CRC_INPUT[%0d] reads %0d, expected %0d", group, row, data, model.crc_input[group][row]));
       end
       apb.read(group, REG_IRQ_STATUS, data);
-      if (data[8:0] !== model.irq[group][8:0])
-        tb_error($sformatf("instance %0d IRQ_STATUS[8:0] reads %b, expected %b", group, data[8:0], model.irq[group][8:0]));
+      if (data[9:0] !== model.irq[group])
+        tb_error($sformatf("instance %0d IRQ_STATUS[9:0] reads %b, expected %b", group, data[9:0], model.irq[group]));
+      // the plan enables bits 8 to 0
       if (model.irq[group][8:0] != 0) irq_expected = 1;
       apb.read(group, REG_VIOLATION_CAPTURE, data);
       if (data[31] !== model.violation_capture[group][31] ||
@@ -342,7 +343,7 @@ class rdg_env;
     if (model.latency_count > 0)
       tb_info($sformatf("latency at an empty crosspoint with credit: min %0d, max %0d slots over %0d cells (target 3)",
                         model.latency_min, model.latency_max, model.latency_count));
-    tb_info($sformatf("largest WRR current value %0d (saturation read as %0d)", model.wrr_peak, 2 * NUM_INPUTS * 255));
+    tb_info($sformatf("largest stored crosspoint value %0d (NUM_INPUTS * 255 is %0d)", model.wrr_peak, NUM_INPUTS * 255));
     if (model.share_count > 0)
       tb_info($sformatf("core share of the credit loop: min %0d, max %0d slots over %0d credits (specified 2)",
                         model.share_min, model.share_max, model.share_count));

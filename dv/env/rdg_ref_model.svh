@@ -19,6 +19,7 @@ typedef enum int {
   CNT_DRAIN_ABORT,
   CNT_ARRIVALS,
   CNT_DEPARTURES,
+  CNT_CONTEXT_PARITY,
   NUM_COUNTERS
 } counter_e;
 
@@ -27,7 +28,8 @@ typedef enum int {
   IRQ_ECF_ERROR = 1,
   IRQ_VIOLATION = 2,
   IRQ_EGRESS_OVERFLOW = 3,
-  IRQ_SLOT_PHASE = 6
+  IRQ_SLOT_PHASE = 6,
+  IRQ_CONTEXT_PARITY = 9
 } irq_bit_e;
 
 typedef enum int {
@@ -141,7 +143,7 @@ class rdg_ref_model;
   int counter_min[NUM_GROUPS][NUM_COUNTERS];
   int counter_max[NUM_GROUPS][NUM_COUNTERS];
   int crc_input[NUM_GROUPS][NUM_INPUTS];
-  bit [8:0] irq[NUM_GROUPS];
+  bit [9:0] irq[NUM_GROUPS];
   logic [31:0] violation_capture[NUM_GROUPS];
 
   // weights committed in mid-traffic, live from a given slot
@@ -446,7 +448,10 @@ class rdg_ref_model;
     int rows[$];
     classes.advance(port, dest, cls, eligible_classes(port, dest));
     eligible_rows(port, dest, cls, rows);
-    classes.advance_rows(port, dest, cls, row, rows, cfg.weight[port]);
+    if (classes.advance_rows(port, dest, cls, row, rows, cfg.weight[port])) begin
+      counter[port / NUM_OUTPUTS][CNT_CONTEXT_PARITY]++;
+      irq[port / NUM_OUTPUTS][IRQ_CONTEXT_PARITY] = 1'b1;
+    end
     wrr_peak = classes.xp_peak;
     turn[port] = turn[port] % positions;
     for (int step_index = 0; step_index < positions; step_index++) begin
@@ -650,6 +655,8 @@ class rdg_ref_model;
     classes.start_slot(core_slot);
 
     for (int group = 0; group < NUM_GROUPS; group++) drains[group].slot_start(core_slot);
+    for (int port = 0; port < NUM_PORTS; port++)
+      classes.output_settings(port, cfg.subport_mode[port], cfg.enabled_in(port / NUM_OUTPUTS, port));
 
     // Decisions of slot u
     for (int port = 0; port < NUM_PORTS; port++) begin

@@ -26,6 +26,8 @@ package rdg_class_test_pkg;
     int window_slots = 1000;
     real worst_class;
     real worst_row;
+    real worst_queue;
+    real worst_queue_large;
 
     function new(virtual rdg_chip_if vif, longint unsigned seed);
       super.new(vif, seed);
@@ -46,6 +48,8 @@ package rdg_class_test_pkg;
         "class_mixed_saturated": test_mixed_saturated();
         "class_weighted_saturated": test_weighted_saturated();
         "class_commit": test_class_commit();
+        "class_subport_equal": test_subport_equal();
+        "class_mc_strict_flood": test_mc_strict_flood();
         default: $fatal(1, "unknown test %s", name);
       endcase
       finish();
@@ -136,7 +140,7 @@ package rdg_class_test_pkg;
         if (expected[cls] > 0.0) deviation = deviation / expected[cls];
         else if (classes.seen_total[port][dest][cls] == 0) deviation = 0.0;
         else deviation = 1.0;
-        if (deviation > 0.02)
+        if (beyond_slack(classes.seen_total[port][dest][cls], expected[cls] * served))
           tb_error($sformatf("port %0d class %0d share %.4f, specified %.4f", port, cls, share, expected[cls]));
         if (deviation > worst_class) worst_class = deviation;
       end
@@ -195,8 +199,88 @@ package rdg_class_test_pkg;
       end
     endfunction
 
+    // Rows that offer traffic to a destination and class of a port
+    function bit offers(int row, int port, int dest, int cls);
+      if (dest == MC_AREA_INDEX)
+        return feed_mc_bitmap[row][port / NUM_OUTPUTS][port % NUM_OUTPUTS] === 1'b1 && feed_mc_depth[cls] > 0;
+      if (!feed_ports[row][port] || feed_depth[cls] == 0) return 0;
+      return env.cfg.subport_mode[port] ? feed_subports[dest] : dest == 0;
+    endfunction
+
+    // Row shares inside one destination and class over the measured slots,
+    // against the WRR weights of the rows that offer it
+    function void check_queue_shares(int port, int dest, int cls, bit print);
+      rdg_class_model classes = env.model.classes;
+      int served = 0;
+      int weight_sum = 0;
+      string line = "";
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        served += classes.row_seen[port][dest][cls][row];
+        if (offers(row, port, dest, cls)) weight_sum += env.cfg.weight[port][row];
+      end
+      if (weight_sum == 0) return;
+      if (served == 0) begin
+        tb_error($sformatf("port %0d destination %0d class %0d: no departure in the measured slots", port, dest, cls));
+        return;
+      end
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        real share, expected, deviation;
+        if (!offers(row, port, dest, cls)) begin
+          if (classes.row_seen[port][dest][cls][row] != 0)
+            tb_error($sformatf("port %0d destination %0d class %0d row %0d departed with no traffic offered", port,
+                               dest, cls, row));
+          continue;
+        end
+        share = real'(classes.row_seen[port][dest][cls][row]) / served;
+        expected = real'(env.cfg.weight[port][row]) / weight_sum;
+        deviation = (share > expected ? share - expected : expected - share) / expected;
+        line = {line, $sformatf(" %0d:%0d/%.4f", row, classes.row_seen[port][dest][cls][row], share)};
+        if (beyond_slack(classes.row_seen[port][dest][cls][row], expected * served))
+          tb_error($sformatf("port %0d destination %0d class %0d row %0d: %0d of %0d departures, share %.4f, programmed %.4f",
+                             port, dest, cls, row, classes.row_seen[port][dest][cls][row], served, share, expected));
+        if (deviation > worst_queue) worst_queue = deviation;
+        if (expected * served >= 50.0 && deviation > worst_queue_large) worst_queue_large = deviation;
+      end
+      if (print)
+        tb_info($sformatf("port %0d destination %0d class %0d: %0d departures, row:count/share%s", port, dest, cls,
+                          served, line));
+    endfunction
+
+    // A share is met within 2% or, where 2% is less than one cell, within
+    // one cell, because a window of any length can end inside a round of
+    // the round robin
+    function bit beyond_slack(int count, real expected_count);
+      real difference = count > expected_count ? count - expected_count : expected_count - count;
+      real slack = 0.02 * expected_count;
+      if (slack < 1.0) slack = 1.0;
+      return difference > slack;
+    endfunction
+
+    function void check_all_queue_shares(bit weighted_only);
+      worst_queue = 0.0;
+      worst_queue_large = 0.0;
+      for (int port = 0; port < NUM_PORTS; port++)
+        for (int dest = 0; dest < NUM_AREAS; dest++)
+          for (int cls = 0; cls < NUM_CLASSES; cls++)
+            if (!weighted_only || !env.model.classes.live_mode[port][cls]) check_queue_shares(port, dest, cls, port == 0);
+      tb_info($sformatf("largest row share deviation inside a destination and class over all ports: %.2f%%, %.2f%% where 50 or more departures are due (limit 2%% or one cell)",
+                        100.0 * worst_queue, 100.0 * worst_queue_large));
+    endfunction
+
+    // Longest wait of an eligible queue, in decisions of its destination and
+    // class, against the bound of the specification
+    function void report_bound();
+      rdg_class_model classes = env.model.classes;
+      if (!classes.bound_stated) begin
+        tb_error("the class model has no stated service bound, so the bound of every queue is not checked");
+        return;
+      end
+      tb_info($sformatf("longest wait of an eligible queue: %0d decisions of its destination and class (%s), bound there %0d; %0d waits over their bound",
+                        classes.passed_peak, classes.passed_peak_where, classes.passed_peak_bound, classes.bound_errors));
+    endfunction
+
     // Saturated run over the measured slots, then the checks of every port
-    task measured_run(bit rows_too);
+    task measured_run_plain();
       int start;
       env.wait_slots(400);
       start = env.slot + 2;
@@ -205,6 +289,10 @@ package rdg_class_test_pkg;
       env.model.busy_end = start + measure_slots;
       env.wait_slots(measure_slots + 4);
       feeding = 0;
+    endtask
+
+    task measured_run(bit rows_too);
+      measured_run_plain();
       worst_class = 0.0;
       worst_row = 0.0;
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -238,6 +326,8 @@ package rdg_class_test_pkg;
       feed_quads();
       feeding = 1;
       measured_run(0);
+      check_all_queue_shares(1);
+      report_bound();
       check_steps(1000, 3'b011);
     endtask
 
@@ -260,6 +350,8 @@ package rdg_class_test_pkg;
       feed_quads();
       feeding = 1;
       measured_run(1);
+      check_all_queue_shares(0);
+      report_bound();
       check_steps(1000, 3'b011);
     endtask
 
@@ -282,6 +374,108 @@ package rdg_class_test_pkg;
       measured_run(0);
       check_steps(1000, 3'b100);
     endtask
+
+    // Every output in sub-port mode with all four sub-ports and all eight
+    // classes of its four rows backlogged, equal weights. One cell per queue
+    // fills the sub-port area of 8 locations, and the egress areas drain an
+    // eighth of a cell per slot each, so that the input links are not the
+    // bottleneck.
+    task test_subport_equal();
+      set_modes("subport");
+      set_delays(2, 2);
+      for (int port = 0; port < NUM_PORTS; port++)
+        for (int area = 0; area < NUM_SUBPORTS; area++) begin
+          plan.eg_limit[port][area] = 4;
+          env.cfg.drain_ppm[port][area] = 125000;
+        end
+      class_mode = 8'b0000_0001;
+      class_min_bw = '{0, 32, 32, 24, 24, 16, 16, 8};
+      feed_depth = '{1, 1, 1, 1, 1, 1, 1, 1};
+      feed_subports = '1;
+      bring_up();
+      program_classes();
+      feed_quads();
+      feeding = 1;
+      measured_run(1);
+      check_all_queue_shares(0);
+      report_bound();
+    endtask
+
+    // Strict multicast class 0 floods every output of each group beside
+    // unicast strict class 0 and weighted class 5 of minimum 64 on sub-port
+    // 0. In port mode sub-port 0 gets half of the decisions, in sub-port mode
+    // with only sub-port 0 and multicast loaded a fifth, and class 5 a
+    // quarter of that share.
+    task test_mc_strict_flood();
+      int unicast_depth;
+      set_modes("half");
+      set_delays(2, 2);
+      for (int group = 0; group < NUM_GROUPS; group++)
+        for (int row = 0; row < NUM_INPUTS; row++) begin
+          plan.mc_area[group][row] = MC_AREA_MAX;
+          plan.mc_limit[group][row] = MC_AREA_MAX;
+        end
+      class_mode = 8'b1101_1111;
+      class_min_bw = '{0, 0, 0, 0, 0, 64, 0, 0};
+      feed_depth = '{2, 0, 0, 0, 0, 2, 0, 0};
+      feed_mc_depth = '{MC_AREA_MAX - 4, 0, 0, 0, 0, 0, 0, 0};
+      feed_subports = 4'b0001;
+      bring_up();
+      program_classes();
+      feed_quads();
+      for (int row = 0; row < NUM_INPUTS; row++) feed_mc_bitmap[row][row / NUM_OUTPUTS] = '1;
+      feeding = 1;
+      measured_run_plain();
+      worst_class = 0.0;
+      for (int port = 0; port < NUM_PORTS; port++) check_destination_shares(port, port == 0 || port == NUM_PORTS - 1);
+      tb_info($sformatf("largest destination or class share deviation over all ports: %.2f%% (limit 2%%)",
+                        100.0 * worst_class));
+      check_all_queue_shares(0);
+      report_bound();
+    endtask
+
+    // Shares of the multicast flood test: destination by the turn rule, and
+    // the classes of sub-port 0 by their minimum
+    function void check_destination_shares(int port, bit print);
+      rdg_class_model classes = env.model.classes;
+      int count[NUM_AREAS];
+      int served = 0;
+      real expected_unicast = env.cfg.subport_mode[port] ? 0.2 : 0.5;
+      real shares[3];
+      real expected[3];
+      string what[3] = '{"sub-port 0 of the output", "class 5 of sub-port 0", "class 0 of sub-port 0"};
+      for (int dest = 0; dest < NUM_AREAS; dest++) begin
+        count[dest] = 0;
+        for (int cls = 0; cls < NUM_CLASSES; cls++) count[dest] += classes.seen_total[port][dest][cls];
+        served += count[dest];
+      end
+      if (served == 0 || count[0] == 0) begin
+        tb_error($sformatf("port %0d: no unicast departure in the measured slots", port));
+        return;
+      end
+      shares[0] = real'(count[0]) / served;
+      expected[0] = expected_unicast;
+      shares[1] = real'(classes.seen_total[port][0][5]) / count[0];
+      expected[1] = class_min_bw[5] / 256.0;
+      shares[2] = real'(classes.seen_total[port][0][0]) / count[0];
+      expected[2] = 1.0 - expected[1];
+      for (int index = 0; index < 3; index++) begin
+        real deviation = (shares[index] > expected[index] ? shares[index] - expected[index]
+                                                           : expected[index] - shares[index]) / expected[index];
+        if (print)
+          tb_info($sformatf("port %0d (%s mode): %s share %.4f, specified %.4f", port,
+                            env.cfg.subport_mode[port] ? "sub-port" : "port", what[index], shares[index],
+                            expected[index]));
+        if (deviation > 0.02)
+          tb_error($sformatf("port %0d: %s share %.4f, specified %.4f", port, what[index], shares[index],
+                             expected[index]));
+        if (deviation > worst_class) worst_class = deviation;
+      end
+      if (print)
+        tb_info($sformatf("port %0d: %0d decisions, %0d to sub-port 0 (class 0 %0d, class 5 %0d), %0d multicast", port,
+                          served, count[0], classes.seen_total[port][0][0], classes.seen_total[port][0][5],
+                          count[MC_AREA_INDEX]));
+    endfunction
 
     // New class settings committed four times in mid-traffic, modes mixed
     task test_class_commit();

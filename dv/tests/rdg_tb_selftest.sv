@@ -147,6 +147,42 @@ module rdg_tb_selftest;
       if (picks != '{1, 0, 1, 1, 0, 1}) tb_error($sformatf("WRR order %p", picks));
     end
 
+    // Crosspoint contexts: start rows, equal weights in the tie order, and a
+    // parity error read back with the fallback pointer
+    begin
+      rdg_class_model classes = model.classes;
+      int weight[NUM_INPUTS];
+      int rows[$];
+      int picks[$];
+      int errors[$];
+      for (int row = 0; row < NUM_INPUTS; row++) weight[row] = 1;
+      if (NUM_INPUTS == 16) begin
+        expect_int("start row of SP1 class 2", classes.contexts[1][1][2].start_row, 4);
+        expect_int("start row of MC class 7", classes.contexts[1][4][7].start_row, 0);
+        expect_int("start row of SP3 class 5", classes.contexts[1][3][5].start_row, 11);
+        rows = '{0, 3, 4, 9};
+        repeat (8) begin
+          int row = classes.pick_row(1, 1, 2, rows, weight);
+          picks.push_back(row);
+          void'(classes.advance_rows(1, 1, 2, row, rows, weight));
+        end
+        if (picks != '{4, 9, 0, 3, 4, 9, 0, 3}) tb_error($sformatf("context order %p", picks));
+        picks.delete();
+        rows = '{0, 1, 2, 3};
+        classes.arm_injection(1, 5, 0, 2);
+        for (int decision = 0; decision < 12; decision++) begin
+          int row = classes.pick_row(1, 0, 0, rows, weight);
+          picks.push_back(row);
+          errors.push_back(classes.advance_rows(1, 0, 0, row, rows, weight));
+          if (decision == 3) classes.arm_injection(1, classes.context_word_bits() - 1, 0, 2);
+          if (decision == 7) classes.arm_injection(1, classes.context_word_bits(), 0, 2);
+        end
+        if (picks != '{0, 0, 0, 1, 2, 1, 0, 1, 2, 3, 0, 1} || errors != '{0, 1, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0})
+          tb_error($sformatf("context parity picks %p, errors %p", picks, errors));
+        expect_int("context word bits", classes.context_word_bits(), 212);
+      end
+    end
+
     if (error_count == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", error_count);
     $finish;
