@@ -79,8 +79,8 @@ class rdg_class_sched;
   endfunction
 endclass
 
-// Crosspoint round robin of one output, destination and class. A context
-// that is not valid reads as zeros; a corrupt one has a bad parity field.
+// Crosspoint round robin of one output, destination and class. A corrupt
+// context has a field with bad parity.
 class rdg_xp_context;
   int start_row;
   bit valid;
@@ -104,8 +104,10 @@ class rdg_xp_context;
     corrupt = 0;
   endfunction
 
+  // A context that is not valid, or whose read fails its parity, counts as
+  // zeros
   function int value_of(int row);
-    return valid ? current[row] : 0;
+    return valid && !corrupt ? current[row] : 0;
   endfunction
 
   function bit parity_read();
@@ -130,16 +132,12 @@ class rdg_xp_context;
   endfunction
 
   // Write back after the decision that served row; 1 when the read failed
-  // its parity
+  // its parity, whose winner came from the pointer and pays as any other
   function bit advance(int row, bit eligible[NUM_INPUTS], int weight[NUM_INPUTS]);
     int weight_sum = 0;
     int next[NUM_INPUTS];
-    if (parity_read()) begin
-      pointer = (row + 1) % NUM_INPUTS;
-      for (int index = 0; index < NUM_INPUTS; index++) current[index] = 0;
-      corrupt = 0;
-      return 1;
-    end
+    bit parity = parity_read();
+    if (parity) pointer = (row + 1) % NUM_INPUTS;
     for (int index = 0; index < NUM_INPUTS; index++) begin
       next[index] = value_of(index);
       if (!eligible[index]) continue;
@@ -153,7 +151,8 @@ class rdg_xp_context;
       current[index] = next[index];
     end
     valid = 1;
-    return 0;
+    corrupt = 0;
+    return parity;
   endfunction
 
   // The eligible set or a weight of it changed since the last decision
@@ -216,6 +215,13 @@ class rdg_class_model;
   string passed_peak_where = "";
   int bound_errors;
   bit bound_stated = 1;
+  // the same wait counted across changes of the eligible set, and how many
+  // decisions started the bound's count again
+  int waited[NUM_PORTS][NUM_AREAS][NUM_CLASSES][NUM_INPUTS];
+  int waited_peak;
+  string waited_peak_where = "";
+  int decisions_seen;
+  int decisions_restarted;
 
   function new();
     for (int port = 0; port < NUM_PORTS; port++)
@@ -246,7 +252,10 @@ class rdg_class_model;
       contexts[port][dest][cls].invalidate();
       contexts[port][dest][cls].last_rows.delete();
     end
-    foreach (passed_over[port, dest, cls, row]) passed_over[port][dest][cls][row] = 0;
+    foreach (passed_over[port, dest, cls, row]) begin
+      passed_over[port][dest][cls][row] = 0;
+      waited[port][dest][cls][row] = 0;
+    end
     for (int port = 0; port < NUM_PORTS; port++) begin
       output_mode[port] = 0;
       output_enabled[port] = 0;
@@ -419,6 +428,20 @@ class rdg_class_model;
     bit restart = contexts[port][dest][cls].set_changed(rows, weight) || parity;
     eligible_mask(rows, eligible);
     if (measuring()) row_seen[port][dest][cls][row]++;
+    decisions_seen++;
+    if (restart) decisions_restarted++;
+    for (int index = 0; index < NUM_INPUTS; index++) begin
+      if (!eligible[index] || index == row) begin
+        waited[port][dest][cls][index] = 0;
+        continue;
+      end
+      waited[port][dest][cls][index]++;
+      if (waited[port][dest][cls][index] > waited_peak) begin
+        waited_peak = waited[port][dest][cls][index];
+        waited_peak_where = $sformatf("port %0d destination %0d class %0d row %0d in slot %0d", port, dest, cls,
+                                      index, core_slot);
+      end
+    end
     for (int index = 0; index < NUM_INPUTS; index++) begin
       int bound;
       if (!eligible[index] || index == row || restart) passed_over[port][dest][cls][index] = 0;

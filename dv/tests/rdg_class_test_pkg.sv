@@ -278,6 +278,9 @@ package rdg_class_test_pkg;
       end
       tb_info($sformatf("longest wait of an eligible queue: %0d decisions of its destination and class (%s), bound there %0d; %0d waits over their bound",
                         classes.passed_peak, classes.passed_peak_where, classes.passed_peak_bound, classes.bound_errors));
+      tb_info($sformatf("counted across changes of the eligible set: %0d decisions (%s); %0d of %0d decisions started the count again",
+                        classes.waited_peak, classes.waited_peak_where, classes.decisions_restarted,
+                        classes.decisions_seen));
     endfunction
 
     // Saturated run over the measured slots, then the checks of every port
@@ -503,6 +506,7 @@ package rdg_class_test_pkg;
       feed_quads();
       feeding = 1;
       env.wait_slots(200);
+      inject_missing_output();
       for (int round = 0; round < 14; round++) begin
         int port = rng.below(NUM_PORTS);
         int group = port / NUM_OUTPUTS;
@@ -545,6 +549,18 @@ package rdg_class_test_pkg;
       end
       env.wait_slots(2);
       apb_check(group, REG_ERR_INJECT, 0, "ERR_INJECT after its write");
+    endtask
+
+    // An injection that names an output the instance does not have stays
+    // armed, with its value read back, until software clears it
+    task inject_missing_output();
+      logic [31:0] word = {8'h00, 8'd7, 8'(NUM_OUTPUTS + 1), 8'h09};
+      if (NUM_OUTPUTS + 1 > 15) return;
+      env.apb.write(1, REG_ERR_INJECT, word);
+      env.wait_slots(100);
+      apb_check(1, REG_ERR_INJECT, word, "ERR_INJECT naming a missing output");
+      env.apb.write(1, REG_ERR_INJECT, 32'h0);
+      apb_check(1, REG_ERR_INJECT, 0, "ERR_INJECT after its clear");
     endtask
 
     // With the interrupt enabled irq_o follows CONTEXT_PARITY, and a write of

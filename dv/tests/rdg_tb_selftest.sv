@@ -177,7 +177,7 @@ module rdg_tb_selftest;
           if (decision == 3) classes.arm_injection(1, classes.context_word_bits() - 1, 0, 2);
           if (decision == 7) classes.arm_injection(1, classes.context_word_bits(), 0, 2);
         end
-        if (picks != '{0, 0, 0, 1, 2, 1, 0, 1, 2, 3, 0, 1} || errors != '{0, 1, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0})
+        if (picks != '{0, 0, 1, 2, 3, 1, 0, 2, 3, 0, 1, 2} || errors != '{0, 1, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0})
           tb_error($sformatf("context parity picks %p, errors %p", picks, errors));
         expect_int("context word bits", classes.context_word_bits(), 212);
       end
