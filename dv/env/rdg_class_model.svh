@@ -98,10 +98,13 @@ class rdg_xp_context;
     invalidate();
   endfunction
 
+  // A clear also starts the count of the bound again
   function void invalidate();
     valid = 0;
     pointer = start_row;
     corrupt = 0;
+    last_rows.delete();
+    last_weights.delete();
   endfunction
 
   // A context that is not valid, or whose read fails its parity, counts as
@@ -155,9 +158,10 @@ class rdg_xp_context;
     return parity;
   endfunction
 
-  // The eligible set or a weight of it changed since the last decision
+  // The eligible set or a weight of it changed since the last decision, or
+  // the context was cleared since
   function bit set_changed(int rows[$], int weight[NUM_INPUTS]);
-    bit changed = rows.size() != last_rows.size();
+    bit changed = rows.size() != last_rows.size() || !valid;
     if (!changed)
       foreach (rows[position])
         if (rows[position] != last_rows[position] || weight[rows[position]] != last_weights[position]) changed = 1;
@@ -250,7 +254,6 @@ class rdg_class_model;
   function void reset_rows();
     foreach (contexts[port, dest, cls]) begin
       contexts[port][dest][cls].invalidate();
-      contexts[port][dest][cls].last_rows.delete();
     end
     foreach (passed_over[port, dest, cls, row]) begin
       passed_over[port][dest][cls][row] = 0;
@@ -421,8 +424,8 @@ class rdg_class_model;
 
   // The served row's wait ends, and every other eligible row waited one
   // more decision. A row that is not eligible has no wait. A new eligible
-  // set, a new weight in it or a parity error starts every count again, the
-  // decision itself counting as the first.
+  // set, a new weight in it, a clear of the context or a parity error
+  // starts every count again, the decision itself counting as the first.
   function void note_service(int port, int dest, int cls, int row, int rows[$], int weight[NUM_INPUTS], bit parity);
     bit eligible[NUM_INPUTS];
     bit restart = contexts[port][dest][cls].set_changed(rows, weight) || parity;
