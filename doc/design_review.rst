@@ -215,7 +215,7 @@ only the requirements and the specification.
      - Credit limits of enabled ports take no direct write. The resize case
        is not fixed (known issues).
      - csr_full (limit writes of enabled ports ignored); the resize case is
-       not covered
+       fixed by row 32 and covered by mc_resize_fence
    * - 20
      - Two inputs with frequent header CRC errors take turns in hardware
        resyncs forever, so no queued request ever starts and the resync of
@@ -275,8 +275,8 @@ only the requirements and the specification.
      - minor
      - The specification states the per-destination minimum and the worst
        destination share.
-     - class_strict_flood (same-destination flood); the multicast flood is
-       not covered
+     - class_strict_flood (same-destination flood), class_mc_strict_flood
+       (multicast flood)
    * - 28
      - A commit that sets a minimum to 0 leaves its class behind, so it
        still goes first.
@@ -291,3 +291,82 @@ only the requirements and the specification.
      - A decision counts only when phases 0 to 4 come in five consecutive
        clocks; otherwise nothing of it is written.
      - oarb_class_commit_realign_full, oarb_class_commit_realign_chiptest
+
+Fourth review
+-------------
+
+The change to one crosspoint round robin per destination and class, the
+grant after a reinit's release records and the two-slot multicast credit
+share was reviewed the same way, on the changed plan. The rule of the
+contexts was then worked through with concrete cases from the specification
+alone before its RTL was written (equal weights over 40 contexts, extreme
+weights, a strict rotation, commits, clears, parity and the wait bound), and
+the specification was sharpened where a case was unclear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 30
+     - All 64 rows saturated in every class at equal weights. If every
+       context starts at zero and steps through rows 0 to 63 in the same
+       order, the partial rounds of the 32 unicast contexts favour the same
+       rows in a 10,000-slot window (rows 56 to 63 get 128 decisions against
+       156, about 18% short).
+     - serious
+     - Each context has a start row of its own, which sets its tie order,
+       so the contexts' partial rounds fall on different rows.
+     - oarb_subport_saturated_full, oarb_subport_saturated_chiptest,
+       class_subport_equal
+   * - 31
+     - A stuck bit in one context word fails parity at every read. If the
+       word then read as zero and ties went to the first row, that row would
+       win every decision of the context.
+     - serious
+     - A word that fails parity is counted and raises an interrupt, its
+       values count as zero, the decision goes to the context's round-robin
+       pointer in flops, and the word is written back with zeros.
+     - oarb_context_stuck_full, oarb_context_stuck_chiptest,
+       oarb_context_inject_full, class_context_parity
+   * - 32
+     - A multicast resize over a fenced crosspoint. The reinit's release
+       records can go out after the row's grant, so the interface holds more
+       credits than the smaller new area and compliant cells are dropped as
+       violations.
+     - serious
+     - The row's grant set waits until no release record of the reinit is
+       pending, and the records also use the row's own immediate record, so
+       the wait is bounded.
+     - mc_resize_fence, drain_unit_* (records pending), mcam unit tests
+   * - 33
+     - A remote multicast row. Reading the context adds clocks before the
+       winner is known, the head address comes one read later, and the
+       last-copy release must cross the exchange in time for the egress
+       header of the next slot. For 48 of 64 rows it misses by a slot.
+     - serious
+     - The banks keep copies of the multicast heads in flops and hand over
+       the heads of the picked class in phase 1, so the last copy is known
+       when the decision is, and the release goes on the exchange in the
+       slot of the departure. The few releases that cannot be found early
+       (a crosspoint reinitialized or fenced in the clock before, a row
+       whose occupancy is looked up for a grant) are deferred and counted.
+     - mc_perm_rtt2, mc_perm_rtt16, perf_mc_perm (make perf)
+   * - 34
+     - Four unicast arrivals and a departure in one bank need five one-field
+       writes to a link word, and the macros have no write mask.
+     - rejected
+     - The register-file macros have a write mask, which the RAM wrapper
+       drives per field; the bank's schedule stands.
+     - none
+   * - 35
+     - A drain covering a fenced crosspoint waits for queues that the fence
+       keeps from being served.
+     - rejected
+     - Already in the design: the empty check counts a fenced crosspoint as
+       empty, and the reinit discards and counts its cells.
+     - drain_fence
