@@ -86,7 +86,9 @@ module rdg_mcam_last
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= '0;
-      same_q  <= '0;
+      for (int unsigned low = 0; low < NUM_OUTPUTS; low++) begin
+        same_q[low] <= '0;
+      end
     end else if (phase_i[2]) begin
       ready_q <= ready_d;
       same_q  <= same_d;
