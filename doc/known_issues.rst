@@ -40,18 +40,17 @@ Design limits found
 
    * - item
      - detail
-   * - Per-class crosspoint service
-     - The crosspoint values of the weighted round robin are shared by the
-       classes of a destination. When a strict class takes most decisions in
-       a fixed rotation, the picks of a lower class can keep falling on the
-       same phase of it and pass one row over for as long as the pattern
-       lasts: in ``class_strict_flood`` (class 0 strict, classes 1 to 3
-       weighted, four rows of equal weight per port) one row's class-3 queue
-       was not served in 10,000 slots on 11 of the 16 ports, while class 3 as
-       a whole got its share. Keeping the values per class would cost about
-       eight times the round-robin state (some 700,000 flops at full size),
-       so it waits for an architecture decision. No test checks the service
-       of one class of one crosspoint.
+   * - Crosspoint wait bound
+     - The bound on the decisions that an eligible row can lose (interface
+       specification, Departure path) holds while its context keeps the same
+       eligible set and weights, and its count starts again at every change
+       of them, at a clear of the context and at a parity error. Rows whose
+       queues run empty between cells change the set often, and then the
+       bound says nothing. The chip scoreboard checks it on every decision
+       and also reports the wait counted across such changes: in
+       ``class_mixed_saturated`` the longest wait was 14 decisions against a
+       bound of 105 there. The bound is loose (28 decisions for four rows of
+       weight 1, which the round robin serves in turn).
    * - Grant above the limit after a resize
      - A multicast resize that covers a fenced crosspoint reinitializes it,
        and the release records of its addresses can go out after the row's
@@ -84,8 +83,11 @@ Design limits found
        holds for a single changed domain, as the specification states.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
-       are tested in the exchange's own testbench. A strict multicast flood
-       against a unicast class's minimum is not tested at chip level. The
+       are tested in the exchange's own testbench. An injected context parity
+       error reaches bits 0 to 255 of a context word, so at full size only
+       rows 0 to 19 can be hit (the 212-bit word of the chip-test size is
+       covered whole), and a clear of a context between an injection and
+       its read is not tested at chip level. The
        chip-level model learns the slot of a fence from the store commands
        or from ``FENCE``, so the scheduling of a fenced crosspoint's output
        is not checked from the injection to the end of the test. A

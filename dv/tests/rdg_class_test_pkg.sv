@@ -520,6 +520,7 @@ package rdg_class_test_pkg;
                              data[IRQ_CONTEXT_PARITY], env.model.irq[group][IRQ_CONTEXT_PARITY]));
         if (round == 0) check_parity_irq(group);
       end
+      inject_then_clear(rng.below(NUM_PORTS));
       feeding = 0;
       tb_info($sformatf("context parity errors: %0d read back by the model, counters %0d %0d %0d %0d",
                         env.model.classes.parity_errors, env.model.counter[0][CNT_CONTEXT_PARITY],
@@ -549,6 +550,62 @@ package rdg_class_test_pkg;
       end
       env.wait_slots(2);
       apb_check(group, REG_ERR_INJECT, 0, "ERR_INJECT after its write");
+    endtask
+
+    // An injected context of an idle output whose mode changes before the
+    // context is read again: the drain's apply clears it, so its next read
+    // finds it not valid and no parity error follows
+    task inject_then_clear(int port);
+      int group = port / NUM_OUTPUTS;
+      int errors_before = env.model.classes.parity_errors;
+      int row = -1;
+      int start = env.slot;
+      logic [31:0] word = {8'h00, 8'd20, 8'(port % NUM_OUTPUTS), 8'h09};
+      logic [31:0] data;
+      bit error;
+      int access_slot;
+      bit busy;
+      for (int index = 0; index < NUM_INPUTS; index++) begin
+        if (feed_ports[index][port] && row < 0) row = index;
+        feed_ports[index][port] = 1'b0;
+      end
+      do begin
+        env.wait_slots(10);
+        busy = env.model.port_queued[port] != 0;
+        for (int index = 0; index < NUM_INPUTS; index++)
+          for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+            retire(outstanding[index][port][0][cls]);
+            if (outstanding[index][port][0][cls].size() > 0) busy = 1;
+          end
+      end while (busy && env.slot - start < 1000);
+      if (busy) begin
+        tb_error($sformatf("port %0d still has traffic 1,000 slots after its sources stopped", port));
+        return;
+      end
+
+      env.timed_access(1, group, REG_ERR_INJECT, word, data, error, access_slot);
+      env.model.classes.arm_injection(port, 20, access_slot, 2);
+      env.ingress[row].enqueue(env.ingress[row].make_unicast(port, 0, 1));
+      start = env.slot;
+      while (env.model.classes.inject_armed[port] && env.slot - start < 100) env.wait_slots(1);
+      if (env.model.classes.inject_armed[port]) begin
+        tb_error($sformatf("port %0d: the cell sent after the injection made no decision", port));
+        return;
+      end
+      env.wait_slots(2);
+      apb_check(group, REG_ERR_INJECT, 0, "ERR_INJECT after its write");
+
+      env.drain_request(group, DRAIN_MODE, port, 1);
+      env.wait_drains_idle(3000);
+      if (!env.cfg.subport_mode[port]) tb_error($sformatf("port %0d: the mode change was not applied", port));
+      for (int index = 0; index < NUM_INPUTS; index++) feed_ports[index][port] = index / 4 == port / 4;
+      env.wait_slots(300);
+      if (env.model.classes.parity_errors != errors_before)
+        tb_error($sformatf("port %0d: %0d parity errors read after the clear", port,
+                           env.model.classes.parity_errors - errors_before));
+      apb_check(group, REG_COUNTERS + 4 * CNT_CONTEXT_PARITY, env.model.counter[group][CNT_CONTEXT_PARITY],
+                "CNT_CONTEXT_PARITY after the clear");
+      tb_info($sformatf("port %0d: the injected context was cleared by the mode change before its read", port));
     endtask
 
     // An injection that names an output the instance does not have stays
