@@ -26,6 +26,7 @@ package rdg_class_test_pkg;
     int window_slots = 1000;
     real worst_class;
     real worst_row;
+    real worst_row_large;
     real worst_queue;
     real worst_queue_large;
 
@@ -51,6 +52,7 @@ package rdg_class_test_pkg;
         "class_subport_equal": test_subport_equal();
         "class_mc_strict_flood": test_mc_strict_flood();
         "class_context_parity": test_context_parity();
+        "class_extreme_weights": test_extreme_weights();
         default: $fatal(1, "unknown test %s", name);
       endcase
       finish();
@@ -194,10 +196,19 @@ package rdg_class_test_pkg;
         if (print)
           tb_info($sformatf("port %0d row %0d weight %0d: share %.4f, programmed %.4f", port, row,
                             plan.weight[port][row], share, expected));
-        if (deviation > 0.02)
+        if (beyond_slack(env.model.window_departures[port][row], expected * served, contexts_of(row, port)))
           tb_error($sformatf("port %0d row %0d share %.4f, programmed %.4f", port, row, share, expected));
         if (deviation > worst_row) worst_row = deviation;
+        if (expected * served >= 50.0 && deviation > worst_row_large) worst_row_large = deviation;
       end
+    endfunction
+
+    // Destinations and classes in which a row offers traffic to a port
+    function int contexts_of(int row, int port);
+      int count = 0;
+      for (int dest = 0; dest < NUM_AREAS; dest++)
+        for (int cls = 0; cls < NUM_CLASSES; cls++) count += offers(row, port, dest, cls);
+      return count;
     endfunction
 
     // Rows that offer traffic to a destination and class of a port
@@ -245,12 +256,12 @@ package rdg_class_test_pkg;
     endfunction
 
     // A share is met within 2% or, where 2% is less than one cell, within
-    // one cell, because a window of any length can end inside a round of
-    // the round robin
-    function bit beyond_slack(int count, real expected_count);
+    // one cell for each round robin that serves the count, because a window
+    // of any length can end inside a round of each of them
+    function bit beyond_slack(int count, real expected_count, int rounds = 1);
       real difference = count > expected_count ? count - expected_count : expected_count - count;
       real slack = 0.02 * expected_count;
-      if (slack < 1.0) slack = 1.0;
+      if (slack < 1.0) slack = rounds;
       return difference > slack;
     endfunction
 
@@ -299,6 +310,7 @@ package rdg_class_test_pkg;
       measured_run_plain();
       worst_class = 0.0;
       worst_row = 0.0;
+      worst_row_large = 0.0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         check_class_shares(port, 0, port == 0);
         check_windows(port, 0, port == 0);
@@ -307,8 +319,8 @@ package rdg_class_test_pkg;
       tb_info($sformatf("largest class share deviation over all ports: %.2f%% of the specified share (limit 2%%)",
                         100.0 * worst_class));
       if (rows_too)
-        tb_info($sformatf("largest crosspoint share deviation over all ports: %.2f%% of the programmed share (limit 2%%)",
-                          100.0 * worst_row));
+        tb_info($sformatf("largest crosspoint share deviation over all ports: %.2f%% of the programmed share, %.2f%% where 50 or more departures are due (limit 2%%, or one cell per destination and class where 2%% is less than a cell)",
+                          100.0 * worst_row, 100.0 * worst_row_large));
     endtask
 
     // Tests
@@ -333,6 +345,30 @@ package rdg_class_test_pkg;
       check_all_queue_shares(1);
       report_bound();
       check_steps(1000, 3'b011);
+    endtask
+
+    // The strict flood with crosspoint weights 1, 2, 254 and 255 on the four
+    // rows of each port: the rows' shares inside every class follow the
+    // weights, and the weight-1 row waits long but within its bound
+    task test_extreme_weights();
+      int weights[4] = '{1, 2, 254, 255};
+      set_modes("port");
+      set_delays(2, 2);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        plan.eg_limit[port][0] = 4;
+        env.cfg.drain_ppm[port][0] = 500000;
+        for (int row = 0; row < NUM_INPUTS; row++) plan.weight[port][row] = weights[(row + port) % 4];
+      end
+      class_mode = 8'b1111_0001;
+      class_min_bw = '{0, 26, 51, 13, 0, 0, 0, 0};
+      feed_depth = '{3, 3, 3, 3, 0, 0, 0, 0};
+      bring_up();
+      program_classes();
+      feed_quads();
+      feeding = 1;
+      measured_run(1);
+      check_all_queue_shares(0);
+      report_bound();
     endtask
 
     // All eight classes, strict and weighted, every class of every
