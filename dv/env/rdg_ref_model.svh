@@ -135,6 +135,7 @@ class rdg_ref_model;
   bit immediate_used[NUM_GROUPS][NUM_INPUTS];
   int reinit_cleared[NUM_GROUPS][NUM_INPUTS][XP_DEPTH];
   int deferred_count;
+  int late_records_sent;
 
   // crosspoints that a double error may fence in a slot not seen outside
   bit fence_risk[NUM_XP];
@@ -1266,6 +1267,7 @@ class rdg_ref_model;
   function void push_release(int group, int row, int exchange_slot, int core_slot);
     record_t entry = '{exchange_slot, row, MC_DOMAIN_BASE + group, 1, -1};
     mc_records.push_back(entry);
+    late_records_sent++;
     if (release_from[group][row].size() == 0 && release_reinit_slot[group][row] >= 0) begin
       tb_info($sformatf("instance %0d row %0d: the last release record of the reinit in slot %0d goes out in slot %0d",
                         group, row, release_reinit_slot[group][row], exchange_slot));

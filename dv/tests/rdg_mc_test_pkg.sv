@@ -43,6 +43,7 @@ package rdg_mc_test_pkg;
         "mc_perm_rtt16": test_permutation_mc(MC_AREA_MAX);
         "mc_resize_fence": test_resize_fence();
         "mc_fence_resync": test_fence_resync();
+        "mc_resync_deferred": test_resync_deferred();
         "mc_err_free_list": test_unicast_double(0);
         "mc_err_pointer": test_unicast_double(1);
         "mc_err_egress_overflow": test_egress_overflow();
@@ -88,6 +89,8 @@ package rdg_mc_test_pkg;
     function void measure();
       rdg_ref_model model = env.model;
       super.measure();
+      tb_info($sformatf("multicast releases deferred %0d, records of reinits and deferred releases sent %0d",
+                        model.deferred_count, model.late_records_sent));
       if (mc_share_target == 0) return;
       if (model.mc_share_count == 0) begin
         tb_error("core share of the multicast credit loop not measured");
@@ -279,7 +282,20 @@ package rdg_mc_test_pkg;
       env.drain_request(group, DRAIN_RESIZE, row, new_area);
       while (!env.model.drains[group].idle() && env.model.drains[group].step != STEP_GRANT &&
              env.model.drains[group].step != STEP_HOLD) env.wait_slots(1);
-      env.wait_slots(1);
+      // every output of the instance decides a multicast cell while the
+      // row's grants wait for the records
+      begin
+        int busy = 0;
+        int slots = 0;
+        while (env.model.drains[group].step == STEP_HOLD) begin
+          env.wait_slots(1);
+          slots++;
+          if (env.model.mc_lanes_taken[group] == '1) busy++;
+        end
+        tb_info($sformatf("every output of instance %0d decided a multicast cell in %0d of the %0d slots of the hold", group,
+                          busy, slots));
+        if (busy * 10 < slots * 9) tb_error("the outputs were not kept busy with multicast cells during the hold");
+      end
       lost_range(group, lost_before);
       tb_info($sformatf("resize applied in slot %0d with %0d release records of the reinit still to go",
                         env.model.drains[group].hold_base, env.model.reinit_records_pending(group, row)));
@@ -333,6 +349,54 @@ package rdg_mc_test_pkg;
       env.wait_slots(300);
       stop_feeding();
       env.wait_drained(drain_timeout);
+      expect_no_violation();
+    endtask
+
+    // Resyncs of a row in an instance that does not own its port cover the
+    // row alone, and need no empty queues: the row's multicast copies keep
+    // departing while its grants go out, and the release of each one that
+    // departs in a slot of those grants is deferred
+    task test_resync_deferred();
+      int group = 2;
+      int row = 1;
+      set_modes("port");
+      set_delays(2, 6);
+      multicast_plan(group, row, MC_AREA_MAX);
+      for (int other = 0; other < NUM_GROUPS; other++) plan.drain_time[other] = 60;
+      for (int output_number = 0; output_number < NUM_OUTPUTS; output_number++)
+        for (int area = 0; area < NUM_SUBPORTS; area++) plan.eg_limit[group * NUM_OUTPUTS + output_number][area] = 4;
+      bring_up();
+      for (int other = 0; other < NUM_INPUTS; other++) begin
+        feed_group[other] = group;
+        feed_bitmap[other] = '0;
+        feed_bitmap[other][NUM_OUTPUTS-1:0] = other == row ? 4'b0011 : 4'b1100;
+        feeding[other] = other == row || other % 3 == 0;
+      end
+      // unicast beside them keeps the outputs' turns shared
+      for (int other = 4; other < NUM_INPUTS; other += 4) begin
+        env.ingress[other].source = SOURCE_UNIFORM;
+        env.ingress[other].load_ppm = 300000;
+        env.ingress[other].dest_mask = '0;
+        env.ingress[other].dest_mask[group * NUM_OUTPUTS +: NUM_OUTPUTS] = '1;
+      end
+      env.sources_on = 1;
+      env.wait_slots(200);
+      for (int round = 0; round < 6; round++) begin
+        // slow egress areas keep the row's copies queued through the drain time
+        for (int output_number = 0; output_number < 2; output_number++)
+          env.cfg.drain_ppm[group * NUM_OUTPUTS + output_number][MC_AREA_INDEX] = 150000;
+        env.wait_slots(40);
+        env.drain_request(group, DRAIN_RESYNC, row, 0);
+        env.wait_slots(plan.drain_time[group] - 10 + 2 * round);
+        for (int output_number = 0; output_number < 2; output_number++)
+          env.cfg.drain_ppm[group * NUM_OUTPUTS + output_number][MC_AREA_INDEX] = 1000000;
+        env.wait_drains_idle(drain_wait);
+        env.wait_slots(50);
+      end
+      env.sources_on = 0;
+      stop_feeding();
+      env.wait_slots(200);
+      if (env.model.deferred_count == 0) tb_error("no multicast release was deferred by a grant of its row");
       expect_no_violation();
     endtask
 
