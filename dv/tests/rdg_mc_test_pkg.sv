@@ -39,8 +39,10 @@ package rdg_mc_test_pkg;
         feed();
       join_none
       case (name)
-        "mc_perm_rtt2": test_permutation_mc(2);
-        "mc_perm_rtt16": test_permutation_mc(MC_AREA_MAX);
+        "mc_perm_rtt2": test_permutation_mc(2, 2);
+        "mc_perm_rtt16": test_permutation_mc(MC_AREA_MAX, MC_AREA_MAX);
+        "mc_perm_mixed": test_permutation_mc(2, MC_AREA_MAX);
+        "mc_limit1_rtt64": test_limit1_mc();
         "mc_resize_fence": test_resize_fence();
         "mc_fence_resync": test_fence_resync();
         "mc_resync_deferred": test_resync_deferred();
@@ -55,14 +57,15 @@ package rdg_mc_test_pkg;
 
     // Multicast permutation: each input sends one-bit fan-outs to its own
     // output at full rate, with the multicast limit equal to the round trip
-    task test_permutation_mc(int round_trip);
+    task test_permutation_mc(int round_trip_low, int round_trip_high);
       int remote = 0;
       set_modes("random");
-      set_delays(round_trip, round_trip);
+      set_delays(round_trip_low, round_trip_high);
       set_permutation();
       for (int row = 0; row < NUM_INPUTS; row++) begin
         int port = env.ingress[row].dest_port;
         int group = port / NUM_OUTPUTS;
+        int round_trip = env.cfg.round_trip(row);
         plan.mc_area[group][row] = rng.range(round_trip, MC_AREA_MAX);
         plan.mc_limit[group][row] = round_trip;
         for (int area = 0; area < NUM_AREAS; area++) plan.eg_limit[port][area] = 255;
@@ -102,6 +105,27 @@ package rdg_mc_test_pkg;
         tb_error($sformatf("core share of the multicast credit loop %0d to %0d slots, specified %0d", model.mc_share_min,
                            model.mc_share_max, mc_share_target));
     endfunction
+
+    // Multicast limit 1 over a round trip of 64, with unicast at limit 1
+    // beside it: slow, never stuck
+    task test_limit1_mc();
+      set_modes("random");
+      set_delays(64, 64);
+      for (int group = 0; group < NUM_GROUPS; group++)
+        for (int row = 0; row < NUM_INPUTS; row++) begin
+          plan.mc_area[group][row] = rng.range(1, MC_AREA_MAX);
+          plan.mc_limit[group][row] = 1;
+        end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        plan.uc_limit[port] = 1;
+        for (int area = 0; area < NUM_AREAS; area++) plan.eg_limit[port][area] = 1;
+      end
+      drain_timeout = 12000;
+      bring_up();
+      set_sources(SOURCE_UNIFORM, 300000, 0, 3);
+      set_multicast_load(600000, 300000);
+      traffic(3000);
+    endtask
 
     // Egress reports beyond the limit on an idle unicast area and an idle
     // multicast area, in two instances; the interrupt reaches irq_o and the
