@@ -1178,14 +1178,16 @@ class rdg_ref_model;
     bit after_reinit = reinit_cleared[group][row][addr] == core_slot - 1;
     reinit_cleared[group][row][addr] = -1;
     if (lookup == 0 && enable_grant_waits(group, row)) lookup = -1;
-    if (lookup < 0) begin
-      // a grant whose row is not known here: the total follows what is seen
-      loose_until[row][MC_DOMAIN_BASE + group] = core_slot + 2 * NUM_DOMAINS + 64;
-    end else if (lookup > 0 || after_reinit) begin
+    if (lookup > 0 || after_reinit) begin
       release_from[group][row].push_back(core_slot + 1);
       deferred_count++;
+      if (deferred_count <= 20)
+        tb_info($sformatf("instance %0d row %0d: release of address %0d in slot %0d deferred (%s)", group, row, addr,
+                          core_slot, after_reinit ? "bits cleared by the reinit before" : "grant of the row"));
       return;
     end
+    // a grant whose row is not known here: the total follows what is seen
+    if (lookup < 0) loose_until[row][MC_DOMAIN_BASE + group] = core_slot + 2 * NUM_DOMAINS + 64;
     mc_records.push_back('{mc_release_land(core_slot), row, MC_DOMAIN_BASE + group, 0, header_slot});
   endfunction
 

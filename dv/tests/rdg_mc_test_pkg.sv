@@ -44,8 +44,10 @@ package rdg_mc_test_pkg;
         "mc_perm_mixed": test_permutation_mc(2, MC_AREA_MAX);
         "mc_limit1_rtt64": test_limit1_mc();
         "mc_resize_fence": test_resize_fence();
-        "mc_fence_resync": test_fence_resync();
+        "mc_fence_resync": test_fence_resync(0);
+        "mc_fence_resync_early": test_fence_resync(1);
         "mc_resync_deferred": test_resync_deferred();
+        "mc_reinit_deferred": test_reinit_deferred();
         "mc_err_free_list": test_unicast_double(0);
         "mc_err_pointer": test_unicast_double(1);
         "mc_err_egress_overflow": test_egress_overflow();
@@ -347,8 +349,11 @@ package rdg_mc_test_pkg;
 
     // A multicast crosspoint fenced by a link double error and recovered by
     // a resync of its output: the queued copies are lost, the addresses
-    // that only they held are released by the reinit
-    task test_fence_resync();
+    // that only they held are released by the reinit. An early resync with
+    // a short drain time meets copies of the fenced row's addresses still
+    // queued elsewhere, whose last departure right after the reinit is
+    // deferred.
+    task test_fence_resync(bit early);
       int group = 2;
       int row = 3;
       int output_number = 1;
@@ -357,6 +362,8 @@ package rdg_mc_test_pkg;
       set_modes("random");
       set_delays(2, 8);
       multicast_plan(group, row, 12);
+      // W + R - 3 for the 17 domains of an input in one instance
+      if (early) for (int other = 0; other < NUM_GROUPS; other++) plan.drain_time[other] = 45;
       bring_up();
       for (int other = 0; other < NUM_GROUPS; other++) env.apb.write(other, REG_SCRUB_CTRL, 32'h0);
       broadcast_load(group, row);
@@ -365,7 +372,7 @@ package rdg_mc_test_pkg;
       env.wait_slots(200);
       inject_link_double(group, row, output_number, 6);
       wait_fence(group, row, output_number, 0);
-      env.wait_slots(100);
+      if (!early) env.wait_slots(100);
       lost_before = env.model.counter[group][CNT_CELLS_LOST];
       env.drain_request(group, DRAIN_RESYNC, port, 0);
       env.wait_drains_idle(drain_wait);
@@ -421,6 +428,68 @@ package rdg_mc_test_pkg;
       stop_feeding();
       env.wait_slots(200);
       if (env.model.deferred_count == 0) tb_error("no multicast release was deferred by a grant of its row");
+      expect_no_violation();
+    endtask
+
+    // A row's copies wait at a stopped egress area while another crosspoint
+    // of the row is fenced under them. A resync of the fenced output
+    // reinitializes that crosspoint in slot A, and the stopped area takes
+    // one copy in slot A + 1, whose release is deferred. The row's
+    // multicast domain is not revoked, so the deferred record shows in its
+    // totals.
+    task test_reinit_deferred();
+      int group = 2;
+      int row = 3;
+      int fenced_output = 1;
+      int fenced_port = group * NUM_OUTPUTS + fenced_output;
+      int stopped_port = group * NUM_OUTPUTS + 3;
+      int lost_before;
+      int deferred_before;
+      int apply_slot;
+      set_modes("port");
+      set_delays(2, 6);
+      env.cfg.credit_delay[stopped_port] += env.cfg.header_delay[stopped_port];
+      env.cfg.header_delay[stopped_port] = 0;
+      multicast_plan(group, row, 12);
+      plan.eg_limit[stopped_port][MC_AREA_INDEX] = 4;
+      bring_up();
+      for (int other = 0; other < NUM_GROUPS; other++) env.apb.write(other, REG_SCRUB_CTRL, 32'h0);
+      feed_group[row] = group;
+      feed_bitmap[row] = '0;
+      feed_bitmap[row][fenced_output] = 1'b1;
+      feed_bitmap[row][stopped_port % NUM_OUTPUTS] = 1'b1;
+      feeding[row] = 1;
+      env.cfg.drain_ppm[fenced_port][MC_AREA_INDEX] = 400000;
+      env.wait_slots(100);
+      inject_link_double(group, row, fenced_output, 5);
+      env.cfg.drain_ppm[stopped_port][MC_AREA_INDEX] = 0;
+      wait_fence(group, row, fenced_output, 0);
+      env.wait_slots(20);
+
+      lost_before = env.model.counter[group][CNT_CELLS_LOST];
+      deferred_before = env.model.deferred_count;
+      begin
+        int started_before = env.model.drains[group].started;
+        env.drain_request(group, DRAIN_RESYNC, fenced_port, 0);
+        wait_running(group, started_before);
+      end
+      // one egress location frees in slot A, so one copy departs in A + 1
+      apply_slot = env.model.drains[group].check_start;
+      wait_until(apply_slot);
+      env.cfg.drain_ppm[stopped_port][MC_AREA_INDEX] = 1000000;
+      wait_until(apply_slot + 1);
+      env.cfg.drain_ppm[stopped_port][MC_AREA_INDEX] = 0;
+      env.wait_drains_idle(drain_wait);
+      lost_range(group, lost_before);
+      tb_info($sformatf("resync of port %0d applied in slot %0d, %0d multicast releases deferred since", fenced_port,
+                        apply_slot, env.model.deferred_count - deferred_before));
+      if (env.model.deferred_count == deferred_before)
+        tb_error("no multicast release was deferred after the reinit");
+      env.wait_slots(100);
+      env.cfg.drain_ppm[stopped_port][MC_AREA_INDEX] = 1000000;
+      env.wait_slots(200);
+      stop_feeding();
+      env.wait_drained(drain_timeout);
       expect_no_violation();
     endtask
 
