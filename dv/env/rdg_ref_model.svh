@@ -138,8 +138,10 @@ class rdg_ref_model;
   int deferred_count;
   int late_records_sent;
 
-  // crosspoints that a double error may fence in a slot not seen outside
+  // crosspoints that a double error may fence in a slot not seen outside,
+  // and fences seen in this slot's store commands
   bit fence_risk[NUM_XP];
+  int fence_seen[$];
 
   // drain sequencers: flush, fences, egress reload, revokes and grants
   bit flush_on[NUM_PORTS];
@@ -789,6 +791,7 @@ class rdg_ref_model;
 
     for (int port = 0; port < NUM_PORTS; port++)
       if (flush_pick[port] != null) drains[port / NUM_OUTPUTS].apply_discard(port, flush_pick[port], core_slot);
+    apply_fences_seen();
     releases_out(core_slot, departing);
 
     // Apply arrivals
@@ -1143,6 +1146,7 @@ class rdg_ref_model;
       end
     end
     for (int xp = 0; xp < NUM_XP; xp++) fence_risk[xp] = 0;
+    fence_seen.delete();
   endfunction
 
   // The last copy of an address departs (or is discarded) in slot u. Its
@@ -1293,10 +1297,21 @@ class rdg_ref_model;
     end
   endfunction
 
+  // A fence that an arrival of slot u meets can come from a read at phase 1
+  // of u, after the arbiter's sample at phase 0, so the decision of u may
+  // still depart from the crosspoint. It counts for the arbiter from u + 1.
   function void note_fence(int xp);
     fence_risk[xp] = 0;
-    if (fenced[xp]) return;
-    fenced[xp] = 1;
-    fenced_count[xp / NUM_INPUTS]++;
+    fence_seen.push_back(xp);
+  endfunction
+
+  function void apply_fences_seen();
+    foreach (fence_seen[position]) begin
+      int xp = fence_seen[position];
+      if (fenced[xp]) continue;
+      fenced[xp] = 1;
+      fenced_count[xp / NUM_INPUTS]++;
+    end
+    fence_seen.delete();
   endfunction
 endclass
