@@ -91,7 +91,11 @@ Design limits found
        is not checked from the injection to the end of the test. A
        multicast release deferred by a grant of an output's set or of an
        enable is followed loosely, because those grants go out in a free
-       order.
+       order. The model does not defer a release whose crosspoint is fenced
+       between the arbiter's sample and the head pick (only a scrub or
+       prefetch error in the phase-0 clock can do it), and no chip test
+       makes one. No chip test sends a multicast whose whole fan-out is
+       fenced, or one that meets two fenced crosspoints.
 
 Tests that fail
 ---------------
