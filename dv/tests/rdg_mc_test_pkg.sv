@@ -39,10 +39,15 @@ package rdg_mc_test_pkg;
         feed();
       join_none
       case (name)
-        "mc_perm_rtt2": test_permutation_mc(2);
-        "mc_perm_rtt16": test_permutation_mc(MC_AREA_MAX);
+        "mc_perm_rtt2": test_permutation_mc(2, 2);
+        "mc_perm_rtt16": test_permutation_mc(MC_AREA_MAX, MC_AREA_MAX);
+        "mc_perm_mixed": test_permutation_mc(2, MC_AREA_MAX);
+        "mc_limit1_rtt64": test_limit1_mc();
         "mc_resize_fence": test_resize_fence();
-        "mc_fence_resync": test_fence_resync();
+        "mc_fence_resync": test_fence_resync(0);
+        "mc_fence_resync_early": test_fence_resync(1);
+        "mc_resync_deferred": test_resync_deferred();
+        "mc_reinit_deferred": test_reinit_deferred();
         "mc_err_free_list": test_unicast_double(0);
         "mc_err_pointer": test_unicast_double(1);
         "mc_err_egress_overflow": test_egress_overflow();
@@ -54,14 +59,15 @@ package rdg_mc_test_pkg;
 
     // Multicast permutation: each input sends one-bit fan-outs to its own
     // output at full rate, with the multicast limit equal to the round trip
-    task test_permutation_mc(int round_trip);
+    task test_permutation_mc(int round_trip_low, int round_trip_high);
       int remote = 0;
       set_modes("random");
-      set_delays(round_trip, round_trip);
+      set_delays(round_trip_low, round_trip_high);
       set_permutation();
       for (int row = 0; row < NUM_INPUTS; row++) begin
         int port = env.ingress[row].dest_port;
         int group = port / NUM_OUTPUTS;
+        int round_trip = env.cfg.round_trip(row);
         plan.mc_area[group][row] = rng.range(round_trip, MC_AREA_MAX);
         plan.mc_limit[group][row] = round_trip;
         for (int area = 0; area < NUM_AREAS; area++) plan.eg_limit[port][area] = 255;
@@ -88,6 +94,8 @@ package rdg_mc_test_pkg;
     function void measure();
       rdg_ref_model model = env.model;
       super.measure();
+      tb_info($sformatf("multicast releases deferred %0d, records of reinits and deferred releases sent %0d",
+                        model.deferred_count, model.late_records_sent));
       if (mc_share_target == 0) return;
       if (model.mc_share_count == 0) begin
         tb_error("core share of the multicast credit loop not measured");
@@ -99,6 +107,27 @@ package rdg_mc_test_pkg;
         tb_error($sformatf("core share of the multicast credit loop %0d to %0d slots, specified %0d", model.mc_share_min,
                            model.mc_share_max, mc_share_target));
     endfunction
+
+    // Multicast limit 1 over a round trip of 64, with unicast at limit 1
+    // beside it: slow, never stuck
+    task test_limit1_mc();
+      set_modes("random");
+      set_delays(64, 64);
+      for (int group = 0; group < NUM_GROUPS; group++)
+        for (int row = 0; row < NUM_INPUTS; row++) begin
+          plan.mc_area[group][row] = rng.range(1, MC_AREA_MAX);
+          plan.mc_limit[group][row] = 1;
+        end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        plan.uc_limit[port] = 1;
+        for (int area = 0; area < NUM_AREAS; area++) plan.eg_limit[port][area] = 1;
+      end
+      drain_timeout = 12000;
+      bring_up();
+      set_sources(SOURCE_UNIFORM, 300000, 0, 3);
+      set_multicast_load(600000, 300000);
+      traffic(3000);
+    endtask
 
     // Egress reports beyond the limit on an idle unicast area and an idle
     // multicast area, in two instances; the interrupt reaches irq_o and the
@@ -279,7 +308,20 @@ package rdg_mc_test_pkg;
       env.drain_request(group, DRAIN_RESIZE, row, new_area);
       while (!env.model.drains[group].idle() && env.model.drains[group].step != STEP_GRANT &&
              env.model.drains[group].step != STEP_HOLD) env.wait_slots(1);
-      env.wait_slots(1);
+      // every output of the instance decides a multicast cell while the
+      // row's grants wait for the records
+      begin
+        int busy = 0;
+        int slots = 0;
+        while (env.model.drains[group].step == STEP_HOLD) begin
+          env.wait_slots(1);
+          slots++;
+          if (env.model.mc_lanes_taken[group] == '1) busy++;
+        end
+        tb_info($sformatf("every output of instance %0d decided a multicast cell in %0d of the %0d slots of the hold", group,
+                          busy, slots));
+        if (busy * 10 < slots * 9) tb_error("the outputs were not kept busy with multicast cells during the hold");
+      end
       lost_range(group, lost_before);
       tb_info($sformatf("resize applied in slot %0d with %0d release records of the reinit still to go",
                         env.model.drains[group].hold_base, env.model.reinit_records_pending(group, row)));
@@ -307,8 +349,11 @@ package rdg_mc_test_pkg;
 
     // A multicast crosspoint fenced by a link double error and recovered by
     // a resync of its output: the queued copies are lost, the addresses
-    // that only they held are released by the reinit
-    task test_fence_resync();
+    // that only they held are released by the reinit. An early resync with
+    // a short drain time meets copies of the fenced row's addresses still
+    // queued elsewhere, whose last departure right after the reinit is
+    // deferred.
+    task test_fence_resync(bit early);
       int group = 2;
       int row = 3;
       int output_number = 1;
@@ -317,6 +362,8 @@ package rdg_mc_test_pkg;
       set_modes("random");
       set_delays(2, 8);
       multicast_plan(group, row, 12);
+      // W + R - 3 for the 17 domains of an input in one instance
+      if (early) for (int other = 0; other < NUM_GROUPS; other++) plan.drain_time[other] = 45;
       bring_up();
       for (int other = 0; other < NUM_GROUPS; other++) env.apb.write(other, REG_SCRUB_CTRL, 32'h0);
       broadcast_load(group, row);
@@ -325,12 +372,122 @@ package rdg_mc_test_pkg;
       env.wait_slots(200);
       inject_link_double(group, row, output_number, 6);
       wait_fence(group, row, output_number, 0);
-      env.wait_slots(100);
+      if (!early) env.wait_slots(100);
       lost_before = env.model.counter[group][CNT_CELLS_LOST];
       env.drain_request(group, DRAIN_RESYNC, port, 0);
       env.wait_drains_idle(drain_wait);
       lost_range(group, lost_before);
       env.wait_slots(300);
+      stop_feeding();
+      env.wait_drained(drain_timeout);
+      expect_no_violation();
+    endtask
+
+    // Resyncs of a row in an instance that does not own its port cover the
+    // row alone, and need no empty queues: the row's multicast copies keep
+    // departing while its grants go out, and the release of each one that
+    // departs in a slot of those grants is deferred
+    task test_resync_deferred();
+      int group = 2;
+      int row = 1;
+      set_modes("port");
+      set_delays(2, 6);
+      multicast_plan(group, row, MC_AREA_MAX);
+      for (int other = 0; other < NUM_GROUPS; other++) plan.drain_time[other] = 60;
+      for (int output_number = 0; output_number < NUM_OUTPUTS; output_number++)
+        for (int area = 0; area < NUM_SUBPORTS; area++) plan.eg_limit[group * NUM_OUTPUTS + output_number][area] = 4;
+      bring_up();
+      for (int other = 0; other < NUM_INPUTS; other++) begin
+        feed_group[other] = group;
+        feed_bitmap[other] = '0;
+        feed_bitmap[other][NUM_OUTPUTS-1:0] = other == row ? 4'b0011 : 4'b1100;
+        feeding[other] = other == row || other % 3 == 0;
+      end
+      // unicast beside them keeps the outputs' turns shared
+      for (int other = 4; other < NUM_INPUTS; other += 4) begin
+        env.ingress[other].source = SOURCE_UNIFORM;
+        env.ingress[other].load_ppm = 300000;
+        env.ingress[other].dest_mask = '0;
+        env.ingress[other].dest_mask[group * NUM_OUTPUTS +: NUM_OUTPUTS] = '1;
+      end
+      env.sources_on = 1;
+      env.wait_slots(200);
+      for (int round = 0; round < 6; round++) begin
+        // slow egress areas keep the row's copies queued through the drain time
+        for (int output_number = 0; output_number < 2; output_number++)
+          env.cfg.drain_ppm[group * NUM_OUTPUTS + output_number][MC_AREA_INDEX] = 150000;
+        env.wait_slots(40);
+        env.drain_request(group, DRAIN_RESYNC, row, 0);
+        env.wait_slots(plan.drain_time[group] - 10 + 2 * round);
+        for (int output_number = 0; output_number < 2; output_number++)
+          env.cfg.drain_ppm[group * NUM_OUTPUTS + output_number][MC_AREA_INDEX] = 1000000;
+        env.wait_drains_idle(drain_wait);
+        env.wait_slots(50);
+      end
+      env.sources_on = 0;
+      stop_feeding();
+      env.wait_slots(200);
+      if (env.model.deferred_count == 0) tb_error("no multicast release was deferred by a grant of its row");
+      expect_no_violation();
+    endtask
+
+    // A row's copies wait at a stopped egress area while another crosspoint
+    // of the row is fenced under them. A resync of the fenced output
+    // reinitializes that crosspoint in slot A, and the stopped area takes
+    // one copy in slot A + 1, whose release is deferred. The row's
+    // multicast domain is not revoked, so the deferred record shows in its
+    // totals.
+    task test_reinit_deferred();
+      int group = 2;
+      int row = 3;
+      int fenced_output = 1;
+      int fenced_port = group * NUM_OUTPUTS + fenced_output;
+      int stopped_port = group * NUM_OUTPUTS + 3;
+      int lost_before;
+      int deferred_before;
+      int apply_slot;
+      set_modes("port");
+      set_delays(2, 6);
+      env.cfg.credit_delay[stopped_port] += env.cfg.header_delay[stopped_port];
+      env.cfg.header_delay[stopped_port] = 0;
+      multicast_plan(group, row, 12);
+      plan.eg_limit[stopped_port][MC_AREA_INDEX] = 4;
+      bring_up();
+      for (int other = 0; other < NUM_GROUPS; other++) env.apb.write(other, REG_SCRUB_CTRL, 32'h0);
+      feed_group[row] = group;
+      feed_bitmap[row] = '0;
+      feed_bitmap[row][fenced_output] = 1'b1;
+      feed_bitmap[row][stopped_port % NUM_OUTPUTS] = 1'b1;
+      feeding[row] = 1;
+      env.cfg.drain_ppm[fenced_port][MC_AREA_INDEX] = 400000;
+      env.wait_slots(100);
+      inject_link_double(group, row, fenced_output, 5);
+      env.cfg.drain_ppm[stopped_port][MC_AREA_INDEX] = 0;
+      wait_fence(group, row, fenced_output, 0);
+      env.wait_slots(20);
+
+      lost_before = env.model.counter[group][CNT_CELLS_LOST];
+      deferred_before = env.model.deferred_count;
+      begin
+        int started_before = env.model.drains[group].started;
+        env.drain_request(group, DRAIN_RESYNC, fenced_port, 0);
+        wait_running(group, started_before);
+      end
+      // one egress location frees in slot A, so one copy departs in A + 1
+      apply_slot = env.model.drains[group].check_start;
+      wait_until(apply_slot);
+      env.cfg.drain_ppm[stopped_port][MC_AREA_INDEX] = 1000000;
+      wait_until(apply_slot + 1);
+      env.cfg.drain_ppm[stopped_port][MC_AREA_INDEX] = 0;
+      env.wait_drains_idle(drain_wait);
+      lost_range(group, lost_before);
+      tb_info($sformatf("resync of port %0d applied in slot %0d, %0d multicast releases deferred since", fenced_port,
+                        apply_slot, env.model.deferred_count - deferred_before));
+      if (env.model.deferred_count == deferred_before)
+        tb_error("no multicast release was deferred after the reinit");
+      env.wait_slots(100);
+      env.cfg.drain_ppm[stopped_port][MC_AREA_INDEX] = 1000000;
+      env.wait_slots(200);
       stop_feeding();
       env.wait_drained(drain_timeout);
       expect_no_violation();
