@@ -285,6 +285,11 @@ memory                       full instance     organization
 link memory                  256 x 128 x 48    one fakeregfile_128x64 per bank
 pointer memory               256 x 40 x 80     two fakeregfile_64x64 per bank
 non-empty and last-cell      81,920 flops      read by the column's arbiter every slot
+multicast head copies        49,152 flops      256 x 4 rows x 8 classes x 6 bits, read for
+                                               the picked class at phase 1
+last-copy lookup             12,800 flops      4,096 address flags, 7,680 equal-head pairs
+                                               and 1,024 candidates in the multicast address
+                                               manager
 free lists, fresh pointers,  about 50,000      in the unicast address managers
 area counters                flops
 coalescer                    16 x 260 domains  total, frozen, revoke repeats, changed

@@ -509,7 +509,10 @@ module rdg_qm_bank
   // multicast release, so the heads of the multicast queues are kept here as well. They
   // change at phase 7, with the new head of a departure or the address of an arrival to an
   // empty queue, and at phase 1 the picked class of each row goes out, registered.
-  logic [BANK_ROWS-1:0][MC_QUEUES-1:0][ADDR_W-1:0] mc_head_q;
+  // Multicast addresses lie below MC_AREA_MAX, so the copies drop the upper address bits
+  localparam int unsigned McAddrWidth = (MC_AREA_MAX > 1) ? $clog2(MC_AREA_MAX) : 1;
+
+  logic [BANK_ROWS-1:0][MC_QUEUES-1:0][McAddrWidth-1:0] mc_head_q;
   mc_head_t [BANK_ROWS-1:0]                         mc_head_out_q;
   logic                                             head_pick;
 
@@ -518,11 +521,11 @@ module rdg_qm_bank
       mc_head_q <= '0;
     end else begin
       if (deq_rewrite && dec_type_q == CELL_MULTICAST) begin
-        mc_head_q[dec_row_q][dec_cls_q] <= deq_next;
+        mc_head_q[dec_row_q][dec_cls_q] <= McAddrWidth'(deq_next);
       end
       for (int row = 0; row < BANK_ROWS; row++) begin
         if (mc_grant[row] && !flag_of(nonempty_q[row], arrival_mc_queue[row])) begin
-          mc_head_q[row][arrival_i[row].cls] <= mc_alloc_i[row].addr;
+          mc_head_q[row][arrival_i[row].cls] <= McAddrWidth'(mc_alloc_i[row].addr);
         end
       end
     end
@@ -537,7 +540,7 @@ module rdg_qm_bank
       for (int row = 0; row < BANK_ROWS; row++) begin
         mc_head_out_q[row].valid <= head_pick && !fence_q[row]
             && flag_of(nonempty_q[row], mc_queue(pick_i.cls));
-        mc_head_out_q[row].addr <= mc_head_q[row][pick_i.cls];
+        mc_head_out_q[row].addr <= ADDR_W'(mc_head_q[row][pick_i.cls]);
       end
     end
   end
@@ -706,7 +709,7 @@ module rdg_qm_bank
   // The copy of a multicast head matches the pointer memory wherever both are good
   `RDG_ASSERT(a_mc_head_copy,
               deq_ptr_data && dec_valid_q && dec_type_q == CELL_MULTICAST && !ptr_double[dec_row_q]
-              && !fence_q[dec_row_q] |-> ptr_head[dec_row_q] == mc_head_q[dec_row_q][dec_cls_q],
+              && !fence_q[dec_row_q] |-> ptr_head[dec_row_q] == ADDR_W'(mc_head_q[dec_row_q][dec_cls_q]),
               clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_dequeue_known, dequeue_q, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_flags_known, {nonempty_q, last_q, fence_q}, clk_i, rst_ni)
