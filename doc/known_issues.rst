@@ -99,14 +99,15 @@ Design limits found
        (seen in ``chip_uc_bursty`` and ``make perf``). The two-slot share
        holds for a single changed domain, as the specification states.
    * - Chip-level gaps
-     - Egress overflow is tested in the unit testbenches only. Memory
-       double-bit errors reach the chip's pins in ``drain_fence`` only, with
-       one injection into the link memory, and multicast cells in a fenced
-       crosspoint and the spread release records of a reinit are followed
-       only loosely by the chip-level model. Exchange SEC-DED errors cannot
-       be reached from the chip's pins and are tested in the exchange's own
-       testbench. A strict multicast flood against a unicast class's
-       minimum is not tested at chip level.
+     - Exchange SEC-DED errors cannot be reached from the chip's pins and
+       are tested in the exchange's own testbench. A strict multicast flood
+       against a unicast class's minimum is not tested at chip level. The
+       chip-level model learns the slot of a fence from the store commands
+       or from ``FENCE``, so the scheduling of a fenced crosspoint's output
+       is not checked from the injection to the end of the test. A
+       multicast release deferred by a grant of an output's set or of an
+       enable is followed loosely, because those grants go out in a free
+       order.
 
 Tests that fail
 ---------------

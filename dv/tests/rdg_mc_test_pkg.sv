@@ -43,7 +43,8 @@ package rdg_mc_test_pkg;
         "mc_perm_rtt16": test_permutation_mc(MC_AREA_MAX);
         "mc_resize_fence": test_resize_fence();
         "mc_fence_resync": test_fence_resync();
-        "mc_err_free_list": test_free_list();
+        "mc_err_free_list": test_unicast_double(0);
+        "mc_err_pointer": test_unicast_double(1);
         "mc_err_egress_overflow": test_egress_overflow();
         default: $fatal(1, "unknown test %s", name);
       endcase
@@ -77,7 +78,27 @@ package rdg_mc_test_pkg;
       env.model.busy_end = env.slot + traffic_slots;
       env.wait_slots(traffic_slots + 2);
       stop_feeding();
+      mc_share_target = 2;
     endtask
+
+    // Core share of the multicast credit loop: two slots, or three when a
+    // refresh turn holds the credit back
+    int mc_share_target;
+
+    function void measure();
+      rdg_ref_model model = env.model;
+      super.measure();
+      if (mc_share_target == 0) return;
+      if (model.mc_share_count == 0) begin
+        tb_error("core share of the multicast credit loop not measured");
+        return;
+      end
+      tb_info($sformatf("core share of the multicast credit loop: min %0d, max %0d slots over %0d credits (specified %0d)",
+                        model.mc_share_min, model.mc_share_max, model.mc_share_count, mc_share_target));
+      if (model.mc_share_min != mc_share_target || model.mc_share_max > mc_share_target + 1)
+        tb_error($sformatf("core share of the multicast credit loop %0d to %0d slots, specified %0d", model.mc_share_min,
+                           model.mc_share_max, mc_share_target));
+    endfunction
 
     // Egress reports beyond the limit on an idle unicast area and an idle
     // multicast area, in two instances; the interrupt reaches irq_o and the
@@ -256,10 +277,12 @@ package rdg_mc_test_pkg;
 
       lost_before = env.model.counter[group][CNT_CELLS_LOST];
       env.drain_request(group, DRAIN_RESIZE, row, new_area);
-      while (!env.model.drains[group].idle() && env.model.drains[group].step != STEP_GRANT) env.wait_slots(1);
+      while (!env.model.drains[group].idle() && env.model.drains[group].step != STEP_GRANT &&
+             env.model.drains[group].step != STEP_HOLD) env.wait_slots(1);
+      env.wait_slots(1);
       lost_range(group, lost_before);
       tb_info($sformatf("resize applied in slot %0d with %0d release records of the reinit still to go",
-                        env.model.drains[group].apply_slot, env.model.reinit_records_pending(group, row)));
+                        env.model.drains[group].hold_base, env.model.reinit_records_pending(group, row)));
       env.wait_slots(200);
       if (env.model.reinit_records_pending(group, row) == 0)
         tb_info("every release record of the reinit went out under full multicast load");
@@ -274,7 +297,12 @@ package rdg_mc_test_pkg;
         tb_error($sformatf("input %0d holds %0d multicast credits of instance %0d after the resize to %0d", row,
                            env.ingress[row].credit[domain], group, new_area));
       expect_no_violation();
-      env.model.sched_loose[group * NUM_OUTPUTS + output_number] = 0;
+      begin
+        logic [31:0] data;
+        env.apb.read(group, REG_COUNTERS + 4 * CNT_CELLS_LOST, data);
+        tb_info($sformatf("instance %0d CNT_CELLS_LOST reads %0d, the model %0d to %0d", group, data,
+                          env.model.counter_min[group][CNT_CELLS_LOST], env.model.counter_max[group][CNT_CELLS_LOST]));
+      end
     endtask
 
     // A multicast crosspoint fenced by a link double error and recovered by
@@ -308,12 +336,13 @@ package rdg_mc_test_pkg;
       expect_no_violation();
     endtask
 
-    // A double error written by a free-list push: the scrubber is off and
-    // the bank's only traffic is one row's unicast cells, held while the
-    // injection is armed, so the first write after it is the push of the
-    // first departure. The pop that later reaches the word fences the
-    // crosspoint.
-    task test_free_list();
+    // A double error written by the first departure after the injection is
+    // armed: the scrubber is off and the bank's only traffic is one row's
+    // unicast cells, held while it is armed. In the link memory that write
+    // is the departure's free-list push, and the pop that later reaches the
+    // word fences the crosspoint. In the pointer memory it is the new head,
+    // and the next dequeue fences it.
+    task test_unicast_double(bit pointer_memory);
       int group = 3;
       int row = 5;
       int output_number = 0;
@@ -339,13 +368,14 @@ package rdg_mc_test_pkg;
       env.model.fence_risk[env.model.xp_index(port, row)] = 1;
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[row][port * NUM_SUBPORTS + subport] = 1 << 30;
       request[0] = 1'b1;
+      request[1] = pointer_memory;
       request[2] = 1'b1;
       request[15:8] = 8'((row / BANK_ROWS) * NUM_OUTPUTS + output_number);
       request[23:16] = 8'd1;
       env.apb.write(group, REG_ERR_INJECT, request);
       env.cfg.drain_ppm[port][0] = 1000000;
       env.ingress[row].enqueue_unicast(port, 0, 2, 3 * XP_DEPTH);
-      wait_fence(group, row, output_number, 0);
+      wait_fence(group, row, output_number, pointer_memory);
       env.wait_slots(50);
 
       lost_before = env.model.counter[group][CNT_CELLS_LOST];
@@ -356,6 +386,18 @@ package rdg_mc_test_pkg;
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[row][port * NUM_SUBPORTS + subport] = -1;
       env.ingress[row].enqueue_unicast(port, 0, 2, 2 * XP_DEPTH);
       env.wait_slots(2 * XP_DEPTH + 100);
+
+      // With the egress stopped the output sends its area's credit
+      env.cfg.drain_ppm[port][0] = 0;
+      env.ingress[row].enqueue_unicast(port, 0, 2, env.cfg.eg_limit[port][0] + 4);
+      env.wait_slots(60);
+      tb_info($sformatf("port %0d sends %0d cells into its stopped egress area of limit %0d after the recovery", port,
+                        env.egress[port].buffer[0].size(), env.cfg.eg_limit[port][0]));
+      if (env.egress[port].buffer[0].size() != env.cfg.eg_limit[port][0])
+        tb_error($sformatf("port %0d sent %0d cells into a stopped egress area of limit %0d", port,
+                           env.egress[port].buffer[0].size(), env.cfg.eg_limit[port][0]));
+      env.cfg.drain_ppm[port][0] = 1000000;
+      env.wait_slots(60);
     endtask
   endclass
 endpackage
