@@ -1254,9 +1254,10 @@ rdg_drain           rdg_ecrd             reload [NUM_OUTPUTS]    0 (slot A)    u
 rdg_ecrd            rdg_drain            uc_idle [NUM_OUTPUTS]   every clock   every unicast area at its
                                                                                limit
 rdg_qm              rdg_drain            nonempty, fence         every clock   as to rdg_oarb
-rdg_mcam            rdg_drain            records_pending         every clock   release records of a
-                                         [NUM_INPUTS]                          reinit of the row not
-                                                                               yet on the exchange
+rdg_mcam            rdg_drain            records_pending         7             reinit and deferred
+                                         [NUM_INPUTS]                          release records of the
+                                                                               row not yet on the
+                                                                               exchange
 rdg_icrd            rdg_qm, rdg_mcam     occ_query_t             0             crosspoint to look up
 rdg_qm              rdg_icrd             occupancy [4]           3             unicast area counts of the
                                                                                crosspoint

@@ -304,16 +304,20 @@ module rdg_mcam
 
   assign reinit_release_o = reinit_immediate;
 
-  // Rows with reinit records still to send, from the reinit's phase 7 on
-  logic [NUM_INPUTS-1:0] reinit_row_q;
+  // Rows with reinit or deferred records still to send, from the reinit's phase 7 on. The
+  // drain sequencer reads them at phase 7. The popcount of the reinit's clears would make
+  // this an output path from the fan-out bits, so during phase 4 every row shows pending
+  // instead.
+  logic [NUM_INPUTS-1:0] reinit_row;
 
   always_comb begin
     for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-      reinit_row_q[row] = 1'b0;
+      reinit_row[row] = 1'b0;
       for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
-        reinit_row_q[row] = reinit_row_q[row] | reinit_q[o][row];
+        reinit_row[row] = reinit_row[row] | reinit_q[o][row];
       end
-      records_pending_o[row] = reinit_row_q[row] || released[row] != '0 || pending[row] != '0;
+      records_pending_o[row] = reinit_row[row] || reinit_done_q || pending[row] != '0
+                            || (emptied_valid_q && emptied_q[row] != sent_early[row]);
     end
   end
 
