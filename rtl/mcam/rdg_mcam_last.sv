@@ -73,11 +73,10 @@ module rdg_mcam_last
 
   // Only pairs with the lower output first are kept
   always_comb begin
-    same_d = '0;
     for (int unsigned low = 0; low < NUM_OUTPUTS; low++) begin
-      for (int unsigned high = low + 1; high < NUM_OUTPUTS; high++) begin
+      for (int unsigned high = 0; high < NUM_OUTPUTS; high++) begin
         for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-          same_d[low][high][row] = head_valid[low][row] && head_valid[high][row]
+          same_d[low][high][row] = low < high && head_valid[low][row] && head_valid[high][row]
                                 && head_addr[low][row] == head_addr[high][row];
         end
       end
@@ -87,7 +86,9 @@ module rdg_mcam_last
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= '0;
-      same_q  <= '0;
+      for (int unsigned low = 0; low < NUM_OUTPUTS; low++) begin
+        same_q[low] <= '0;
+      end
     end else if (phase_i[2]) begin
       ready_q <= ready_d;
       same_q  <= same_d;
