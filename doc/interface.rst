@@ -391,8 +391,9 @@ sweep), and the order of the grants is free. This wait, ``DRAIN_TIME`` and
 ``DRAIN_TIMEOUT`` count aligned slots only, so slots that pass before the
 first slot strobe do not count. A revoke of the drain sequencer holds the
 domains it covers away from the enable grants until the drain hands over its
-grant set for them, or until they stop being live, so a drain that starts
-while enable grants are still waiting never leaves a domain granted twice. A port enable takes effect for
+grant set for them, also when they were not live at the revoke, so a drain
+that starts while enable grants are still waiting, or that meets an enable of
+its port, never leaves a domain granted twice. A port enable takes effect for
 the arrival path at its grants: headers from the input are dropped until its
 domain has been granted.
 

@@ -63,8 +63,10 @@ module rdg_icrd_grant
 
   // Drain state
   // A revoke holds the domains of its scope away from the enable walk until the grant set
-  // of that scope comes, or the port stops being live, so that a running enable wait never
-  // grants a domain in the middle of a drain.
+  // of that scope comes, so that a running enable wait never grants a domain in the middle
+  // of a drain. The hold stays also when the port was disabled at the revoke, because an
+  // enable during the drain would otherwise let the walk grant what the grant set grants
+  // again. Every drain hands over a grant set for each scope it revoked.
   logic                    slot_start;
   logic                    mark;
   drain_scope_t            revoke_q;
@@ -195,16 +197,14 @@ module rdg_icrd_grant
       if (revoke_q.valid && phase_i[3] && revoke_q.scope == SCOPE_INPUT) begin
         hold_row_valid_q <= 1'b1;
         hold_row_q       <= revoke_q.row;
-      end else if ((mark && grant_set_q.scope == SCOPE_INPUT && grant_set_q.row == hold_row_q) ||
-                   !input_live_q[hold_row_q]) begin
+      end else if (mark && grant_set_q.scope == SCOPE_INPUT && grant_set_q.row == hold_row_q) begin
         hold_row_valid_q <= 1'b0;
       end
       if (revoke_q.valid && phase_i[3] && revoke_q.scope == SCOPE_OUTPUT) begin
         hold_output_valid_q <= 1'b1;
         hold_output_q       <= revoke_q.output_index;
-      end else if ((mark && grant_set_q.scope == SCOPE_OUTPUT &&
-                    grant_set_q.output_index == hold_output_q) ||
-                   !output_live_q[hold_output_q]) begin
+      end else if (mark && grant_set_q.scope == SCOPE_OUTPUT &&
+                   grant_set_q.output_index == hold_output_q) begin
         hold_output_valid_q <= 1'b0;
       end
     end

@@ -609,8 +609,6 @@ module tb_rdg_icrd;
       if (grant_now.scope == SCOPE_INPUT && hold_row_valid && grant_now.row == hold_row) hold_row_valid = 0;
       if (grant_now.scope == SCOPE_OUTPUT && hold_output_valid && grant_now.output_index == hold_output) hold_output_valid = 0;
     end
-    if (hold_row_valid && !(init_done && input_enable[hold_row])) hold_row_valid = 0;
-    if (hold_output_valid && !(init_done && output_enable[hold_output])) hold_output_valid = 0;
     foreach (own_granted[i, d]) begin
       if (!own_live(i, d)) begin
         own_granted[i][d] = 0;
@@ -1474,6 +1472,51 @@ module tb_rdg_icrd;
         for (int unsigned d = 0; d < RowDomains; d++) begin
           if (own_live(pick, d) && !own_granted[pick][d]) fail($sformatf("row %0d index %0d not granted after its hold", pick, d));
         end
+      end
+    end
+
+    // A drain that revokes a disabled port, and the port is enabled with a shorter wait
+    // before the drain's grant set: the walk leaves the row's domains to the grant set, and
+    // each is granted once
+    begin
+      int pick;
+      int unsigned saved_time;
+      drain_scope_t row_set;
+      int unsigned slots;
+      pick = -1;
+      for (int unsigned i = 0; i < NI; i++) if (!is_local_row(i) && !input_enable[i] && pick < 0) pick = i;
+      if (pick < 0) fail("no disabled row left for the enable in a drain");
+      else begin
+        saved_time = drain_time;
+        drain_time = DRAIN_TIME_W'(400);
+        run_slot();
+        row_set = '0;
+        row_set.valid = 1;
+        row_set.scope = SCOPE_INPUT;
+        row_set.row = INPUT_W'(pick);
+        revoke_drive = row_set;
+        run_slot();
+        repeat (4) run_slot();
+        drain_time = DRAIN_TIME_W'(6);
+        input_enable[pick] = 1'b1;
+        note_event();
+        repeat (drain_time + 10) run_slot();
+        for (int unsigned d = 0; d < RowDomains; d++) begin
+          if (own_live(pick, d) && own_granted[pick][d]) begin
+            fail($sformatf("row %0d index %0d granted by the walk during its drain", pick, d));
+          end
+        end
+        grant_drive = row_set;
+        run_slot();
+        slots = 0;
+        while ((any_regrant() || slots < 3) && slots < 2000) begin
+          run_slot();
+          slots++;
+        end
+        for (int unsigned d = 0; d < RowDomains; d++) begin
+          if (own_live(pick, d) && !own_granted[pick][d]) fail($sformatf("row %0d index %0d not granted after its drain", pick, d));
+        end
+        drain_time = DRAIN_TIME_W'(saved_time);
       end
     end
 
