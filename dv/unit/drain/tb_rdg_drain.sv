@@ -1097,6 +1097,15 @@ module tb_rdg_drain;
       write_request(op, port, value);
       repeat ($urandom_range(3 * SLOT_CYCLES, 0)) clock();
       while (busy_list.size() > 64) busy_list.pop_front();
+      // CRC errors in every slot on the last input and on input 0, so the round robin of
+      // pending resyncs wraps from the last input to the first
+      if (k == requests / 2) begin
+        crc_every_slot[NI-1] = 1'b1;
+        crc_every_slot[0] = 1'b1;
+        wait_slots(8 * (cfg_time + 8));
+        crc_every_slot = '0;
+        wait_idle();
+      end
     end
     wait_idle();
   endtask
