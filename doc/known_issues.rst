@@ -51,31 +51,17 @@ Design limits found
        ``class_mixed_saturated`` the longest wait was 14 decisions against a
        bound of 105 there. The bound is loose (28 decisions for four rows of
        weight 1, which the round robin serves in turn).
-   * - Grant above the limit after a resize
-     - A multicast resize that covers a fenced crosspoint reinitializes it,
-       and the release records of its addresses can go out after the row's
-       grant, which counts them as occupied. If the new area is smaller than
-       those addresses, the grant is clamped at 0 and the late records give
-       the interface more credits than the new area holds, so compliant
-       cells can be dropped as violations. Lowering a credit limit under
-       queued cells, the other way to reach this, is prevented: limits of
-       enabled ports take no write.
-   * - Multicast credit share
-     - A multicast location's credit leaves in slot u + 2 for a last copy
-       departing in slot u, one slot later than unicast, because the release
-       is found only after the pointer memory read. Multicast domains
-       therefore need a limit one above their round trip to run at full
-       rate.
    * - Refresh bound
      - At ``REFRESH_PERIOD`` 1,024 and 260 domains, a lost update is healed
        within 266,240 slots (about 4 ms) in the worst case.
    * - Reinit release records
-     - The records of multicast addresses emptied by a reinit use only the
-       exchange lanes of outputs that departed no multicast cell in the
-       previous slot. While every output departs a multicast cell in every
-       slot they wait, and the occupancy lookup counts their addresses as
-       occupied until they go, so the row's next grant is smaller by that
-       many credits, which come back later as records.
+     - The release records of multicast addresses emptied by a reinit go out
+       one a slot on the row's own immediate record, and more on the
+       exchange lanes of outputs that decide no multicast cell in the slot.
+       The row's grant set waits until none is pending, so with N records a
+       resize or disable over a fenced crosspoint grants up to N + 2 slots
+       after its apply slot (17 slots for 15 records in
+       ``mc_resize_fence``).
    * - Core share under load
      - With several changed domains on one input, one update per slot means
        a credit can wait up to about ten slots in the coalescer under load
