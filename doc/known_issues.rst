@@ -118,16 +118,17 @@ Mutants that survive
 
 Thirty-five mutants (deliberate one-line test bugs in copies of the RTL,
 listed in ``dv/mutants.tsv``) run in CI; two earlier rows left the table
-because their lines were rewritten. Four survive and are listed in
+because their lines were rewritten. Three survive and are listed in
 ``dv/known_failures.txt``. Two (m007, m023) are proven equivalent by
-``make mutant-proofs``. Two are waived without a proof:
+``make mutant-proofs``. One is waived without a proof:
 
 * m030: the register it changes is loaded in phase 5 together with the valid
   flag that gates its only use in phase 7.
-* m024: the grant walker's register it changes is rewritten at every phase
-  7 before its use in phase 3, so its reset value shows only when slot
-  strobes keep the phase counter from phase 7 after a reset while
-  ``DRAIN_TIME`` is 0 and a port is enabled, which the specified strobe
-  pattern never does. The grant walker was rebuilt for run-time grant sets,
-  and its earlier proof no longer applies. A proof under specified strobes
-  did not finish within 20 minutes, and no test kills the mutant.
+
+m024, the reset value of the grant walker's domain valid flag, used to be
+waived. Its reset value shows when no phase 7 comes between a reset and the
+end of the init sweep, which slot strobes out of phase (every six clocks,
+say) bring about. The mutant then grants a live domain in the slot in which
+the init sweep ends, although the enable wait counts from the first slot
+after it. Part 4 of the ingress credit manager's testbench drives that
+pattern and kills it.

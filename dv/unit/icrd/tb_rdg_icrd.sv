@@ -102,8 +102,12 @@ module tb_rdg_icrd;
     end
   endtask
 
+  // A slot strobe out of phase realigns the counter, so the next clock is phase 1
+  logic phase_strobe = 1'b0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) phase <= 8'd1;
+    else if (phase_strobe) phase <= 8'd2;
     else phase <= {phase[SLOT_CYCLES-2:0], phase[SLOT_CYCLES-1]};
   end
 
@@ -1517,6 +1521,68 @@ module tb_rdg_icrd;
         fail($sformatf("control record %p in clock %0d after a reset with nothing enabled",
                        records_out.ctrl, cycle));
       end
+    end
+
+    // Part 4: slot strobes every six clocks from a reset, so no phase 7 comes, with input
+    // 0 and output 0 enabled and a drain time of 0. The init sweep ends in the first clock
+    // of a slot. The wait counts from the first slot after the enable, so the slot in which
+    // the sweep ends carries no grant. Once the strobes are back in phase, the one live
+    // domain gets exactly one grant of its limit.
+    begin
+      int unsigned grants;
+      bit sweep_slot;
+      @(negedge clk);
+      rst_n = 1'b0;
+      init_done = 1'b0;
+      aligned = 1'b0;
+      input_enable = '0;
+      input_enable[0] = 1'b1;
+      output_enable = '0;
+      output_enable[0] = 1'b1;
+      subport_mode = '0;
+      mc_area = '0;
+      uc_limit = '1;
+      uc_limit[0] = LIMIT_W'(5);
+      drain_time = '0;
+      revoke_req = '0;
+      grant_req = '0;
+      uc_occupancy = '0;
+      mc_occupancy = '0;
+      decision = '0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      aligned = 1'b1;
+      grants = 0;
+      sweep_slot = 0;
+      for (int unsigned cycle = 0; cycle < 16 * SLOT_CYCLES; cycle++) begin
+        // Strobe in phase 6, so the counter goes from phase 6 back to phase 1
+        phase_strobe = phase[6];
+        if (phase[1]) begin
+          sweep_slot = !init_done && cycle >= 8 * SLOT_CYCLES;
+          if (sweep_slot) init_done = 1'b1;
+        end
+        if (cycle > 0 && (phase[7] || phase[0])) fail("part 4: the phase counter reached phase 7 or 0");
+        if (records_out.ctrl.kind == CTRL_GRANT) begin
+          if (sweep_slot) fail("part 4: grant in the slot in which the enable took effect");
+          grants++;
+        end
+        @(negedge clk);
+      end
+      if (!init_done) fail("the init sweep never ended in part 4");
+      phase_strobe = 1'b0;
+      for (int unsigned cycle = 0; cycle < 8 * SLOT_CYCLES; cycle++) begin
+        @(negedge clk);
+        if (records_out.ctrl.kind == CTRL_GRANT) begin
+          grants++;
+          if (records_out.ctrl.scope != SCOPE_DOMAIN || records_out.ctrl.mc ||
+              records_out.ctrl.row != '0 || records_out.ctrl.output_index != '0 ||
+              records_out.ctrl.subport != '0 || records_out.ctrl.amount != LIMIT_W'(5)) begin
+            fail($sformatf("part 4: grant %p, expected row 0, output 0, sub-port 0, amount 5",
+                           records_out.ctrl));
+          end
+        end
+      end
+      if (grants != 1) fail($sformatf("part 4: %0d grants of the one live domain", grants));
     end
 
     report_result();
