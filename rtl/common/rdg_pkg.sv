@@ -10,6 +10,10 @@ package rdg_pkg;
   localparam int unsigned NUM_INPUTS = 16;
   localparam int unsigned NUM_OUTPUTS = 16;
   localparam int unsigned XP_DEPTH = 32;
+`elsif RDG_SIZE_FORMAL
+  localparam int unsigned NUM_INPUTS = 4;
+  localparam int unsigned NUM_OUTPUTS = 2;
+  localparam int unsigned XP_DEPTH = 8;
 `else
   localparam int unsigned NUM_INPUTS = 64;
   localparam int unsigned NUM_OUTPUTS = 16;
