@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include formal/formal.mk
 
 SHELL := bash
 .SHELLFLAGS := -o pipefail -c
@@ -168,4 +169,4 @@ check-tools:
 	exit $$status
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,ci test lint elab model perf mutant mutants)
+	rm -rf $(addprefix $(BUILD_DIR)/,ci test lint elab model perf mutant mutants formal)

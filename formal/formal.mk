@@ -1,0 +1,12 @@
+# Proofs: make formal runs every task of FORMAL_TASKS, each as one check of the runner
+
+# UNIT/TASK: formal/UNIT/UNIT.sby, task TASK
+FORMAL_TASKS ?= qm_bank/bmc mcam/bmc mcam/cover
+
+FORMAL_CHECKS = $(foreach proof,$(FORMAL_TASKS),--check formal/$(subst /,_,$(proof)) \
+  'bash formal/run.sh $(subst /, ,$(proof))')
+
+.PHONY: formal
+
+formal:
+	@$(RUNNER) --show-last-line $(FORMAL_CHECKS)

@@ -1,0 +1,36 @@
+[tasks]
+bmc
+prove
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 60
+prove: mode prove
+cover: mode cover
+cover: depth 60
+vcd_sim on
+
+[engines]
+bmc: abc bmc3
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+prove: read_slang -D FORMAL_POOL_ONLY -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_release.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
+~prove: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_release.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
+prep -top formal_mcam
+
+[files]
+../../rtl/common/rdg_assert.svh
+../../rtl/common/rdg_pkg.sv
+../../rtl/common/rdg_find_first.sv
+../../rtl/common/rdg_popcount.sv
+../../rtl/mcam/rdg_mcam_pkg.sv
+../../rtl/mcam/rdg_mcam_row.sv
+../../rtl/mcam/rdg_mcam_release.sv
+../../rtl/mcam/rdg_mcam_reinit.sv
+../../rtl/mcam/rdg_mcam_occupancy.sv
+../../rtl/mcam/rdg_mcam.sv
+../../dv/unit/mcam/rdg_mcam_props.sv
+harness.sv

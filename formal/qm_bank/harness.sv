@@ -1,0 +1,165 @@
+// Proof harness of one queue bank: free arrivals and decisions under the rules that the
+// header receiver, the multicast address manager and the arbiter keep
+
+module formal_qm_bank
+  import rdg_pkg::*;
+(
+    input logic                           clk_i,
+    input arrival_t   [    BANK_ROWS-1:0] arrival_i,
+    input mc_alloc_t  [    BANK_ROWS-1:0] mc_alloc_i,
+    input decision_t                      decision_i,
+    input logic       [    BANK_ROWS-1:0] reinit_i,
+    input logic                           track_pick_i
+);
+
+  localparam int unsigned LastPhase = SLOT_CYCLES - 1;
+
+  // Reset in the first clock only, then phases in order from phase 1, as after the first
+  // slot strobe
+  logic first_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+  assign rst_n = !first_q;
+
+  logic [PHASE_W-1:0] phase_count_q;
+  logic [SLOT_CYCLES-1:0] phase;
+
+  always_ff @(posedge clk_i) phase_count_q <= first_q ? PHASE_W'(1) : phase_count_q + PHASE_W'(1);
+  assign phase = SLOT_CYCLES'(1) << phase_count_q;
+
+  // Settings held for the whole run: flops with a free start value and no reset
+  port_mode_e mode;
+  logic [BANK_ROWS-1:0][COUNT_W-1:0] mc_area;
+  logic scrub_enable;
+  logic [BANK_ROW_W-1:0] track_row;
+  logic [ADDR_W-1:0] track_addr;
+  logic [QUEUE_W-1:0] track_queue;
+
+  always_ff @(posedge clk_i) begin
+    mode <= mode;
+    mc_area <= mc_area;
+    scrub_enable <= scrub_enable;
+    track_row <= track_row;
+    track_addr <= track_addr;
+    track_queue <= track_queue;
+  end
+
+  logic init_done;
+  logic [BANK_ROWS-1:0][XP_QUEUES-1:0] nonempty;
+  logic [BANK_ROWS-1:0] fence;
+  logic [BANK_ROWS-1:0] enqueue;
+  logic [BANK_ROWS-1:0][ADDR_W-1:0] enqueue_addr;
+  dequeue_t dequeue;
+
+  rdg_qm_bank #(
+      .BANK_GROUP  (0),
+      .OUTPUT_INDEX(0)
+  ) u_bank (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .phase_i         (phase),
+      .aligned_i       (1'b1),
+      .arrival_i       (arrival_i),
+      .mc_alloc_i      (mc_alloc_i),
+      .subport_mode_i  (mode),
+      .mc_area_i       (mc_area),
+      .decision_i      (decision_i),
+      .reinit_i        (reinit_i),
+      .scrub_enable_i  (scrub_enable),
+      .inject_i        ('0),
+      .inject_done_o   (),
+      .init_done_o     (init_done),
+      .nonempty_o      (nonempty),
+      .fence_o         (fence),
+      .enqueue_o       (enqueue),
+      .enqueue_addr_o  (enqueue_addr),
+      .violation_o     (),
+      .violation_area_o(),
+      .fence_drop_o    (),
+      .dequeue_o       (dequeue),
+      .area_count_o    (),
+      .ram_single_o    (),
+      .ram_double_o    (),
+      .cells_lost_o    ()
+  );
+
+  rdg_qm_bank_props #(
+      .BANK_GROUP  (0),
+      .OUTPUT_INDEX(0)
+  ) u_props (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .phase_i       (phase),
+      .subport_mode_i(mode),
+      .arrival_i     (arrival_i),
+      .decision_i    (decision_i),
+      .reinit_i      (reinit_i),
+      .fence_i       (fence),
+      .enqueue_i     (enqueue),
+      .enqueue_addr_i(enqueue_addr),
+      .dequeue_i     (dequeue),
+      .active_i      (init_done),
+      .track_row_i   (track_row),
+      .track_addr_i  (track_addr),
+      .track_queue_i (track_queue),
+      .track_pick_i  (track_pick_i)
+  );
+
+  // Multicast addresses live in this column, as the multicast address manager sees them
+  logic [BANK_ROWS-1:0][XP_DEPTH-1:0] mc_live_q;
+
+  always_ff @(posedge clk_i) begin
+    if (first_q) begin
+      mc_live_q <= '0;
+    end else begin
+      for (int row = 0; row < BANK_ROWS; row++) begin
+        if (phase[LastPhase] && dequeue.valid && dequeue.cell_type == CELL_MULTICAST
+            && BANK_ROW_W'(dequeue.row) == BANK_ROW_W'(row)) begin
+          mc_live_q[row][dequeue.addr] <= 1'b0;
+        end
+        if (enqueue[row] && arrival_i[row].cell_type == CELL_MULTICAST) begin
+          mc_live_q[row][mc_alloc_i[row].addr] <= 1'b1;
+        end
+        if (reinit_i[row]) begin
+          mc_live_q[row] <= '0;
+        end
+      end
+    end
+  end
+
+  // Environment
+  logic [BANK_ROWS-1:0] mc_ok;
+  logic [QUEUE_W-1:0] decided_queue;
+  logic decision_ok;
+  logic [BANK_ROWS-1:0] reinit_ok;
+
+  for (genvar row = 0; row < BANK_ROWS; row++) begin : g_env
+    assign mc_ok[row] = !(mc_alloc_i[row].valid
+                          && (COUNT_W'(mc_alloc_i[row].addr) >= mc_area[row]
+                              || mc_live_q[row][mc_alloc_i[row].addr]));
+    // A crosspoint is reinitialized at phase 7 once its queues are empty
+    assign reinit_ok[row] = !reinit_i[row] || (phase[LastPhase] && nonempty[row] == '0);
+  end
+
+  assign decided_queue = (decision_i.cell_type == CELL_MULTICAST)
+                       ? mc_queue(decision_i.cls)
+                       : uc_queue((mode == MODE_SUBPORT) ? decision_i.subport : '0, decision_i.cls);
+  assign decision_ok = !(phase[4] && decision_i.valid
+                         && !nonempty[BANK_ROW_W'(decision_i.row)][decided_queue]);
+
+  // To keep the unrolling short, cells use classes 0 and 1 and sub-ports 0 and 1, so each
+  // row has four unicast and two multicast queues in use.
+  always_comb begin
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      assume (arrival_i[row].cls < CLASS_W'(2) && arrival_i[row].subport < SUBPORT_W'(2));
+    end
+    assume (mc_ok == '1);
+    assume (decision_ok);
+    assume (reinit_ok == '1);
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      assume (COUNT_W'(mc_area[row]) <= COUNT_W'(MC_AREA_MAX));
+    end
+  end
+
+endmodule
