@@ -1063,4 +1063,30 @@ module tb_rdg_drain;
     $finish;
   end
 
+  // Proof properties as concurrent assertions. The walker model here may take one grant
+  // per domain of a row and of an output, after an enable wait of up to four slots.
+  localparam int unsigned PropGrantSlots = NO * NUM_SUBPORTS + 1 + NI * NUM_SUBPORTS + 8;
+
+  rdg_drain_props u_props (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .phase_i        (phase),
+      .aligned_i      (aligned),
+      .drain_time_i   (drain_time),
+      .drain_timeout_i(drain_timeout),
+      .grant_slots_i  (26'(PropGrantSlots)),
+      .busy_i         (busy),
+      .done_i         (done),
+      .work_i         (queued != '0 || resync_pending),
+      .op_i           (dut.u_seq.op_q),
+      .row_i          (dut.u_seq.row_q),
+      .column_i       (dut.u_seq.column_q),
+      .cover_row_i    (dut.u_seq.cover_row_q),
+      .cover_column_i (dut.u_seq.cover_column_q),
+      .revoke_i       (revoke),
+      .grant_i        (grant),
+      .flush_i        (flush),
+      .reinit_i       (reinit)
+  );
+
 endmodule

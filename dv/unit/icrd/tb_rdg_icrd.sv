@@ -1589,4 +1589,24 @@ module tb_rdg_icrd;
     $finish;
   end
 
+  // Proof property as a concurrent assertion: the credit invariant of every domain of the
+  // first and the last local input, against the coalescer's own totals, in the flow part
+  for (genvar l = 0; l < NO; l += (NO > 1 ? NO - 1 : 1)) begin : g_props_input
+    for (genvar d = 0; d < ND; d++) begin : g_props_domain
+      rdg_icrd_credit_props #(
+          .COUNT_BITS(16)
+      ) u_props (
+          .clk_i     (clk),
+          .rst_ni    (rst_n),
+          .check_i   (phase[3] && flow_on && aligned),
+          .settled_i (settled[l][d]),
+          .credits_i (16'(if_credit[l][d])),
+          .occupied_i(16'(queued[l][d])),
+          .total_i   (dut.g_local[l].u_input.g_domain[d].total_q),
+          .last_i    (TOTAL_W'(if_last[l][d])),
+          .limit_i   (16'(limit_of[l][d]))
+      );
+    end
+  end
+
 endmodule

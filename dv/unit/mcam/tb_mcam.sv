@@ -1034,4 +1034,23 @@ module tb_mcam;
     $finish;
   end
 
+  // Proof properties as concurrent assertions, one copy per row
+  for (genvar row = 0; row < NI; row++) begin : g_props
+    rdg_mcam_props u_props (
+        .clk_i       (clk),
+        .rst_ni      (rst_n),
+        .phase_i     (phase),
+        .aligned_i   (aligned),
+        .arrival_i   (arrival),
+        .fence_i     (fence),
+        .mc_area_i   (mc_area),
+        .dequeue_i   (dequeue),
+        .reinit_i    (reinit),
+        .mc_alloc_i  (mc_alloc),
+        .violation_i (violation),
+        .mc_release_i(mc_release),
+        .track_row_i (INPUT_W'(row))
+    );
+  end
+
 endmodule

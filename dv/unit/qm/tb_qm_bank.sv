@@ -824,4 +824,36 @@ module tb_qm_bank;
     $finish;
   end
 
+  // Proof properties as concurrent assertions: every location of every row, and each
+  // queue of each row followed through a randomly picked cell
+  logic track_pick;
+
+  always @(posedge clk) track_pick <= $urandom_range(0, 3) == 0;
+
+  for (genvar row = 0; row < BANK_ROWS; row++) begin : g_props_row
+    for (genvar addr = 0; addr < XP_DEPTH; addr++) begin : g_props_addr
+      rdg_qm_bank_props #(
+          .BANK_GROUP  (GROUP),
+          .OUTPUT_INDEX(COLUMN)
+      ) u_props (
+          .clk_i         (clk),
+          .rst_ni        (rst_n),
+          .phase_i       (phase),
+          .subport_mode_i(mode),
+          .arrival_i     (arrival),
+          .decision_i    (decision),
+          .reinit_i      (reinit),
+          .fence_i       (fence),
+          .enqueue_i     (enqueue),
+          .enqueue_addr_i(enqueue_addr),
+          .dequeue_i     (dequeue),
+          .active_i      (init_done && aligned),
+          .track_row_i   (BANK_ROW_W'(row)),
+          .track_addr_i  (ADDR_W'(addr)),
+          .track_queue_i (QUEUE_W'((row * XP_DEPTH + addr) % XP_QUEUES)),
+          .track_pick_i  (track_pick)
+      );
+    end
+  end
+
 endmodule
