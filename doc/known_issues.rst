@@ -15,12 +15,18 @@ Features not yet built
 
    * - item
      - effect
-   * - Coverage, formal, make pnr
-     - Line and branch coverage, the formal proofs and the layout flow
-       (``make pnr``, the equivalence check of a routed netlist, the
-       gate-level test and hold at the fast corner) have no make target yet.
-       The chip-level testbench builds and runs in Verilator, which will
-       measure coverage.
+   * - Coverage, make pnr
+     - Line and branch coverage and the layout flow (``make pnr``, the
+       equivalence check of a routed netlist, the gate-level test and hold at
+       the fast corner) have no make target yet. The chip-level testbench
+       builds and runs in Verilator, which will measure coverage.
+   * - Proof of the output arbiter
+     - ``make formal`` has no proof yet of the arbiter's service bound.
+   * - Unbounded proofs
+     - The queue bank, the credit invariant, the release records of the
+       multicast pool and the drain time bound are proven only to the depths
+       in ``formal/README.rst``. The queue bank reaches its first free-list
+       pop at clock 40.
 
 Targets not met
 ---------------
@@ -111,7 +117,17 @@ Design limits found
 Tests that fail
 ---------------
 
-No test of the list fails at present.
+No test of the list fails at present. One proof task fails and is listed in
+``dv/known_failures.txt``:
+
+* ``formal/icrd_bmc_any_revoke``: a drain whose revoke meets a port that is
+  not live (a resync of a disabled port) keeps no hold on the enable walk. If
+  the port is then enabled and the enable walk runs ahead of the drain's grant
+  set, which a lower ``DRAIN_TIME`` written during the resync allows, every
+  live domain of the port is granted twice and the interface holds up to twice
+  its limit, so compliant cells can later be dropped as credit violations.
+  Without a change of ``DRAIN_TIME`` the grant set comes first and the proof
+  passes (``formal/icrd_bmc``).
 
 Mutants that survive
 --------------------

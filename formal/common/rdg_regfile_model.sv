@@ -33,6 +33,7 @@ module rdg_regfile_model #(
     end
   end
 
+`ifdef FORMAL
   a_no_collision : assert property (@(posedge rclk) !(ren_in && wen_in && raddr_in == waddr_in));
 
 endmodule

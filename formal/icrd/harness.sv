@@ -265,9 +265,21 @@ module formal_icrd
   );
 
   // Environment
+  // A drain's revoke holds the domains it covers from the enable walk only while its port
+  // is live. The default tasks therefore revoke live ports only; the task without that rule
+  // shows the double grant of a resync that met a disabled port.
+  logic revoke_live;
+
+  assign revoke_live = init_done_q
+      && ((revoke_scope_i.scope == SCOPE_INPUT && input_enable[revoke_scope_i.row])
+          || (revoke_scope_i.scope == SCOPE_OUTPUT && output_enable[revoke_scope_i.output_index]));
+
   always_comb begin
     assume (input_enable[0] && output_enable[0]);
     assume (revoke_scope_i.scope inside {SCOPE_INPUT, SCOPE_OUTPUT});
+`ifndef FORMAL_ANY_REVOKE
+    assume (!(phase[0] && !draining_q && revoke_go_i) || revoke_live);
+`endif
     assume (!(departs && occupied_q == '0));
     assume (drain_time <= DRAIN_TIME_W'(2));
     assume (refresh_period != '0);
@@ -278,12 +290,11 @@ module formal_icrd
     for (int unsigned o = 0; o < NUM_OUTPUTS; o++) assume (uc_limit[o] != '0);
   end
 
-  // Reachability
-  c_debug_issue : cover property (@(posedge clk_i) rst_n && records_out.ctrl.kind == CTRL_GRANT);
-  c_debug_land : cover property (@(posedge clk_i) rst_n && grant_lands);
-  c_debug_credit : cover property (@(posedge clk_i) rst_n && credits_q != '0);
-  c_settled_credit : cover property (@(posedge clk_i) rst_n && !frozen_q && occupied_q != '0
-                                                      && credits_q != '0);
-  c_regrant : cover property (@(posedge clk_i) rst_n && grant_lands && revoke_seen_q && occupied_q != '0);
+  // Reachability: credits spent and cells queued while settled, and a grant after a revoke
+  // that the interface has taken
+  c_settled_credit : cover property (@(posedge clk_i) rst_n && phase[3] && !frozen_q
+                                                      && occupied_q != '0 && credits_q != '0);
+  c_regrant : cover property (@(posedge clk_i) rst_n && grant_lands && occupied_q != '0
+                                               && last_q != '0);
 
 endmodule

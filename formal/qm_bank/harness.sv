@@ -149,10 +149,14 @@ module formal_qm_bank
                          && !nonempty[BANK_ROW_W'(decision_i.row)][decided_queue]);
 
   // To keep the unrolling short, cells use classes 0 and 1 and sub-ports 0 and 1, so each
-  // row has four unicast and two multicast queues in use.
+  // row has four unicast and two multicast queues in use. The deeper task also keeps the
+  // rows other than the tracked one idle.
   always_comb begin
     for (int row = 0; row < BANK_ROWS; row++) begin
       assume (arrival_i[row].cls < CLASS_W'(2) && arrival_i[row].subport < SUBPORT_W'(2));
+`ifdef FORMAL_ONE_ROW
+      assume (BANK_ROW_W'(row) == track_row || !arrival_i[row].valid);
+`endif
     end
     assume (mc_ok == '1);
     assume (decision_ok);
@@ -161,5 +165,12 @@ module formal_qm_bank
       assume (COUNT_W'(mc_area[row]) <= COUNT_W'(MC_AREA_MAX));
     end
   end
+
+  // Reachability: a pop from the free list, the tracked cell leaving behind another, and an
+  // enqueue and a dequeue of one queue in one slot
+  c_pop : cover property (@(posedge clk_i) rst_n && u_bank.u_ucam.pop[track_row]);
+  c_leaves_second : cover property (@(posedge clk_i) rst_n && u_props.cell_leaves
+                                                     && u_props.length_q >= 2);
+  c_meet : cover property (@(posedge clk_i) rst_n && u_bank.enqueue_meets_dequeue);
 
 endmodule
