@@ -35,5 +35,6 @@ module rdg_regfile_model #(
 
 `ifdef FORMAL
   a_no_collision : assert property (@(posedge rclk) !(ren_in && wen_in && raddr_in == waddr_in));
+`endif
 
 endmodule
