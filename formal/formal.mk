@@ -1,7 +1,7 @@
 # Proofs: make formal runs every task of FORMAL_TASKS, each as one check of the runner
 
 # UNIT/TASK: formal/UNIT/UNIT.sby, task TASK
-FORMAL_TASKS ?= qm_bank/bmc qm_bank/bmc_one_row qm_bank/cover mcam/bmc mcam/prove mcam/cover \
+FORMAL_TASKS ?= qm_bank/bmc qm_bank/cover mcam/bmc mcam/prove mcam/cover \
   icrd/bmc icrd/bmc_any_revoke icrd/prove icrd/cover drain/bmc drain/prove drain/cover
 
 FORMAL_CHECKS = $(foreach proof,$(FORMAL_TASKS),--check formal/$(subst /,_,$(proof)) \

@@ -5,7 +5,9 @@ set -uo pipefail
 unit=${1:?usage: formal/run.sh UNIT TASK}
 task=${2:?usage: formal/run.sh UNIT TASK}
 sby_file=formal/$unit/$unit.sby
-work=${BUILD_DIR:-build}/formal/${unit}_$task
+build=${BUILD_DIR:-build}
+case "$build" in /*) ;; *) build=$(pwd)/$build ;; esac
+work=$build/formal/${unit}_$task
 
 command -v sby >/dev/null || { echo "error: sby is not on PATH"; exit 1; }
 [ -f "$sby_file" ] || { echo "error: $sby_file is missing"; exit 1; }
@@ -20,7 +22,8 @@ export TMPDIR=/tmp
 start=$(date +%s)
 rm -rf "$work"
 mkdir -p "$(dirname "$work")"
-sby -f -d "$work" "$sby_file" "$task" >"$work.log" 2>&1
+# The sby file names its sources relative to its own folder
+(cd "formal/$unit" && sby -f -d "$work" "$unit.sby" "$task") >"$work.log" 2>&1
 status=$?
 seconds=$(( $(date +%s) - start ))
 result=$(cat "$work/status" 2>/dev/null | awk '{ print $1 }')

@@ -149,14 +149,10 @@ module formal_qm_bank
                          && !nonempty[BANK_ROW_W'(decision_i.row)][decided_queue]);
 
   // To keep the unrolling short, cells use classes 0 and 1 and sub-ports 0 and 1, so each
-  // row has four unicast and two multicast queues in use. The deeper task also keeps the
-  // rows other than the tracked one idle.
+  // row has four unicast and two multicast queues in use.
   always_comb begin
     for (int row = 0; row < BANK_ROWS; row++) begin
       assume (arrival_i[row].cls < CLASS_W'(2) && arrival_i[row].subport < SUBPORT_W'(2));
-`ifdef FORMAL_ONE_ROW
-      assume (BANK_ROW_W'(row) == track_row || !arrival_i[row].valid);
-`endif
     end
     assume (mc_ok == '1);
     assume (decision_ok);

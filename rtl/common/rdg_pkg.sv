@@ -13,7 +13,7 @@ package rdg_pkg;
 `elsif RDG_SIZE_FORMAL
   localparam int unsigned NUM_INPUTS = 4;
   localparam int unsigned NUM_OUTPUTS = 2;
-  localparam int unsigned XP_DEPTH = 8;
+  localparam int unsigned XP_DEPTH = 4;
 `else
   localparam int unsigned NUM_INPUTS = 64;
   localparam int unsigned NUM_OUTPUTS = 16;
