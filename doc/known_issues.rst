@@ -25,8 +25,8 @@ Features not yet built
    * - Unbounded proofs
      - The queue bank, the credit invariant, the release records of the
        multicast pool and the drain time bound are proven only to the depths
-       in ``formal/README.rst``. The queue bank reaches its first free-list
-       pop at clock 40.
+       in ``formal/README.rst`` (the queue bank to 5 slots, in which its
+       first free-list pops come).
 
 Targets not met
 ---------------
@@ -136,10 +136,12 @@ Thirty-five mutants (deliberate one-line test bugs in copies of the RTL,
 listed in ``dv/mutants.tsv``) run in CI; two earlier rows left the table
 because their lines were rewritten. Three survive and are listed in
 ``dv/known_failures.txt``. Two (m007, m023) are proven equivalent by
-``make mutant-proofs``. One is waived without a proof:
-
-* m030: the register it changes is loaded in phase 5 together with the valid
-  flag that gates its only use in phase 7.
+``make mutant-proofs``. The third, m030, changes a register that is loaded in
+phase 5 together with the valid flag that gates its only use in phase 7.
+``make mutant-proofs`` proves the partition that holds it (the one of
+``ram_single_o``) equivalent, but the equivalence checker has not finished
+the bank's other partitions, which the mutant does not touch, within its 20
+minutes on a loaded machine (475 proven and none failed when it stopped).
 
 m024, the reset value of the grant walker's domain valid flag, used to be
 waived. Its reset value shows when no phase 7 comes between a reset and the

@@ -23,12 +23,12 @@ start=$(date +%s)
 rm -rf "$work"
 mkdir -p "$(dirname "$work")"
 # The sby file names its sources relative to its own folder
-(cd "formal/$unit" && sby -f -d "$work" "$unit.sby" "$task") >"$work.log" 2>&1
+(cd "formal/$unit" && sby -f -d "$work" "$unit.sby" "$task") >"$work.sby.log" 2>&1
 status=$?
 seconds=$(( $(date +%s) - start ))
 result=$(cat "$work/status" 2>/dev/null | awk '{ print $1 }')
 
-grep -E "summary: .*(failed assertion|counterexample|returned)" "$work.log" | sed 's/^SBY [0-9:]* \[[^]]*\] //'
+grep -E "summary: .*(failed assertion|counterexample|returned)" "$work.sby.log" | sed 's/^SBY [0-9:]* \[[^]]*\] //'
 case "$mode" in
   bmc) what="bounded, depth $depth" ;;
   prove) what="proven for every depth" ;;
@@ -39,5 +39,5 @@ if [ "$status" -eq 0 ] && [ "$result" = PASS ]; then
   echo "proof $unit $task: PASS, $what, $seconds s"
   exit 0
 fi
-echo "proof $unit $task: FAIL (${result:-no status}, sby exit $status), $seconds s, log $work.log"
+echo "proof $unit $task: FAIL (${result:-no status}, sby exit $status), $seconds s, log $work.sby.log"
 exit 1

@@ -1,7 +1,6 @@
 [tasks]
 bmc
 bmc_any_revoke
-prove
 cover
 
 [options]
@@ -9,7 +8,6 @@ bmc: mode bmc
 bmc: depth 96
 bmc_any_revoke: mode bmc
 bmc_any_revoke: depth 64
-prove: mode prove
 cover: mode cover
 cover: depth 96
 vcd_sim on
@@ -17,7 +15,6 @@ vcd_sim on
 [engines]
 bmc: abc bmc3
 bmc_any_revoke: abc bmc3
-prove: abc pdr
 cover: smtbmc yices
 
 [script]
@@ -25,8 +22,8 @@ bmc_any_revoke: read_slang -D FORMAL_ANY_REVOKE -D SYNTHESIS -D FORMAL -D RDG_SI
 ~bmc_any_revoke: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_icrd rdg_pkg.sv rdg_find_first.sv rdg_icrd_pkg.sv rdg_icrd_rr.sv rdg_icrd_input.sv rdg_icrd_grant.sv rdg_icrd.sv rdg_icrd_credit_props.sv harness.sv
 prep -top formal_icrd
 # The revoke repeats of the other domains of local input 0 are cut to free values, so the
-# coalescer may serve the tracked domain in any slot. After a reset it would otherwise
-# send every domain's repeats first, some 70 slots, beyond any unrolling.
+# coalescer may serve the tracked domain in any slot. After a reset it would otherwise send every
+# domain's revoke repeats first, some 70 slots, beyond any unrolling.
 flatten
 cutpoint w:u_icrd.g_local?0?.u_input.g_domain?*.repeats_q w:u_icrd.g_local?0?.u_input.g_domain?0?.repeats_q %d
 

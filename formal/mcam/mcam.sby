@@ -5,7 +5,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 60
+bmc: depth 64
 prove: mode prove
 cover: mode cover
 cover: depth 60
