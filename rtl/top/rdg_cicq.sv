@@ -72,6 +72,8 @@ module rdg_cicq
   mc_alloc_t [NUM_INPUTS-1:0] mc_alloc;
   violation_t [NUM_INPUTS-1:0] mc_violation;
   logic [NUM_INPUTS-1:0] fence_release;
+  logic [NUM_INPUTS-1:0] reinit_release;
+  logic [NUM_INPUTS-1:0] records_pending;
   logic [NUM_INPUTS-1:0] mc_fence_drop;
   mc_record_t [NUM_OUTPUTS-1:0] mc_release;
 
@@ -92,7 +94,11 @@ module rdg_cicq
   logic [NUM_SUBPORTS-1:0][COUNT_W-1:0] uc_occupancy;
 
   // Departure path and credits
+  pick_t [NUM_OUTPUTS-1:0] pick;
+  mc_head_t [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] mc_head;
   decision_t [NUM_OUTPUTS-1:0] decision;
+  logic [NUM_OUTPUTS-1:0] context_parity;
+  logic [NUM_OUTPUTS-1:0] context_inject_done;
   logic [NUM_OUTPUTS-1:0][NUM_AREAS-1:0] area_credit;
   logic [NUM_OUTPUTS-1:0] egress_overflow;
   logic [NUM_OUTPUTS-1:0] departure;
@@ -121,6 +127,7 @@ module rdg_cicq
   logic [NUM_OUTPUTS-1:0] ecrd_reload;
   logic [NUM_OUTPUTS-1:0] uc_idle;
   logic [NUM_OUTPUTS-1:0] flush;
+  logic [NUM_OUTPUTS-1:0] context_clear;
   logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit;
 
   rdg_slot_timer u_slot_timer (
@@ -168,7 +175,8 @@ module rdg_cicq
     .cells_lost_i      (cells_lost),
     .drain_done_i      (drain_done),
     .drain_abort_i     (drain_abort),
-    .err_inject_done_i (inject_done),
+    .err_inject_done_i (inject_done || |context_inject_done),
+    .context_parity_i  (context_parity),
     .drain_req_o       (drain_req),
     .drain_apply_i     (drain_apply),
     .drain_busy_i      (drain_busy),
@@ -235,12 +243,18 @@ module rdg_cicq
     .arrival_i       (arrival),
     .fence_i         (fence),
     .mc_area_i       (mc_area),
+    .pick_i          (pick),
+    .mc_head_i       (mc_head),
+    .decision_i      (decision),
     .dequeue_i       (dequeue),
     .reinit_i        (reinit),
     .occ_query_i     (occ_query),
+    .immediate_i     (rx_immediate),
     .mc_alloc_o      (mc_alloc),
     .violation_o     (mc_violation),
     .fence_release_o (fence_release),
+    .reinit_release_o(reinit_release),
+    .records_pending_o(records_pending),
     .fence_drop_o    (mc_fence_drop),
     .mc_release_o    (mc_release),
     .mc_occupancy_o  (mc_occupancy)
@@ -256,6 +270,7 @@ module rdg_cicq
     .subport_mode_i(port_mode),
     .mc_area_i     (mc_area),
     .decision_i    (decision),
+    .pick_i        (pick),
     .reinit_i      (reinit),
     .scrub_enable_i(scrub_enable),
     .occ_query_i   (occ_query),
@@ -266,6 +281,7 @@ module rdg_cicq
     .fence_o       (fence),
     .store_o       (store),
     .dequeue_o     (dequeue),
+    .mc_head_o     (mc_head),
     .accepted_o    (accepted),
     .violation_o   (uc_violation),
     .fence_drop_o  (uc_fence_drop),
@@ -283,7 +299,9 @@ module rdg_cicq
   end
 
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : gen_output
-    rdg_oarb u_oarb (
+    rdg_oarb #(
+      .OUTPUT_INDEX(o)
+    ) u_oarb (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .phase_i        (phase),
@@ -297,6 +315,11 @@ module rdg_cicq
       .class_mode_i   (class_mode[o]),
       .class_min_bw_i (class_min_bw[o]),
       .flush_i        (flush[o]),
+      .clear_i        (context_clear[o]),
+      .inject_i       (err_inject),
+      .inject_done_o  (context_inject_done[o]),
+      .context_parity_o(context_parity[o]),
+      .pick_o         (pick[o]),
       .decision_o     (decision[o])
     );
 
@@ -314,6 +337,7 @@ module rdg_cicq
     .limit_i        (eg_limit),
     .report_i       (egress_report),
     .decision_i     (decision),
+    .dequeue_i      (dequeue),
     .reload_i       (ecrd_reload),
     .area_credit_o  (area_credit),
     .uc_idle_o      (uc_idle),
@@ -338,10 +362,12 @@ module rdg_cicq
     .fence_i         (fence),
     .uc_idle_i       (uc_idle),
     .grant_busy_i    (grant_busy),
+    .records_pending_i(records_pending),
     .revoke_o        (revoke),
     .grant_o         (regrant),
     .apply_o         (drain_apply),
     .reload_o        (ecrd_reload),
+    .clear_o         (context_clear),
     .flush_o         (flush),
     .reinit_o        (reinit),
     .done_o          (drain_done),
@@ -381,7 +407,7 @@ module rdg_cicq
     .refresh_period_i(refresh_period),
     .decision_i      (decision),
     .mc_release_i    (mc_release),
-    .immediate_i     (rx_immediate | fence_release),
+    .immediate_i     (rx_immediate | fence_release | reinit_release),
     .revoke_i        (revoke),
     .grant_i         (regrant),
     .occ_query_o     (occ_query),
