@@ -94,17 +94,7 @@ Design limits found
 Tests that fail
 ---------------
 
-No test of the list fails at present. One proof task fails and is listed in
-``dv/known_failures.txt``:
-
-* ``formal/icrd_bmc_any_revoke``: a drain whose revoke meets a port that is
-  not live (a resync of a disabled port) keeps no hold on the enable walk. If
-  the port is then enabled and the enable walk runs ahead of the drain's grant
-  set, which a lower ``DRAIN_TIME`` written during the resync allows, every
-  live domain of the port is granted twice and the interface holds up to twice
-  its limit, so compliant cells can later be dropped as credit violations.
-  Without a change of ``DRAIN_TIME`` the grant set comes first and the proof
-  passes (``formal/icrd_bmc``).
+No test of the list fails at present.
 
 Mutants that survive
 --------------------

@@ -1,6 +1,6 @@
 // Proof harness of the drain sequencer: free requests, CRC errors and queue flags, the
-// live settings as the registers apply them, and an ingress credit manager that is busy
-// for at most GrantSlots slots after a grant set
+// live settings as the registers apply them, an ingress credit manager that is busy for at
+// most GrantSlots slots after a grant set, and no reinit release records pending
 
 module formal_drain
   import rdg_pkg::*;
@@ -109,6 +109,7 @@ module formal_drain
       .fence_i         (fence_i),
       .uc_idle_i       (uc_idle_i),
       .grant_busy_i    (grant_busy),
+      .records_pending_i('0),
       .revoke_o        (revoke),
       .grant_o         (grant_set),
       .apply_o         (apply),

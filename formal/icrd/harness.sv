@@ -265,9 +265,8 @@ module formal_icrd
   );
 
   // Environment
-  // A drain's revoke holds the domains it covers from the enable walk only while its port
-  // is live. The default tasks therefore revoke live ports only; the task without that rule
-  // shows the double grant of a resync that met a disabled port.
+  // The default tasks revoke live ports only. The task without that rule also lets a drain
+  // revoke a disabled port and the enable walk run ahead of its grant set.
   logic revoke_live;
 
   assign revoke_live = init_done_q

@@ -1,5 +1,7 @@
-// Proof harness of the multicast address manager: free arrivals, fences and reinits, and
-// departures of live copies only
+// Proof harness of the multicast address manager: free arrivals, fences and reinits. No
+// copy departs: the departures now reach the pool through the arbiter's pick, the queue
+// bank's head copies and the decision, which this harness does not model yet, so only
+// reinits empty addresses here.
 
 module formal_mcam
   import rdg_pkg::*;
@@ -7,7 +9,6 @@ module formal_mcam
     input logic                                     clk_i,
     input arrival_t   [ NUM_INPUTS-1:0]             arrival_i,
     input logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] fence_i,
-    input dequeue_t   [NUM_OUTPUTS-1:0]             dequeue_i,
     input logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_i
 );
 
@@ -47,12 +48,18 @@ module formal_mcam
       .arrival_i      (arrival_i),
       .fence_i        (fence_i),
       .mc_area_i      (mc_area),
-      .dequeue_i      (dequeue_i),
+      .pick_i         ('0),
+      .mc_head_i      ('0),
+      .decision_i     ('0),
+      .dequeue_i      ('0),
       .reinit_i       (reinit_i),
       .occ_query_i    ('0),
+      .immediate_i    ('0),
       .mc_alloc_o     (mc_alloc),
       .violation_o    (violation),
       .fence_release_o(),
+      .reinit_release_o(),
+      .records_pending_o(),
       .fence_drop_o   (),
       .mc_release_o   (mc_release),
       .mc_occupancy_o ()
@@ -66,7 +73,7 @@ module formal_mcam
       .arrival_i   (arrival_i),
       .fence_i     (fence_i),
       .mc_area_i   (mc_area),
-      .dequeue_i   (dequeue_i),
+      .dequeue_i   ('0),
       .reinit_i    (reinit_i),
       .mc_alloc_i  (mc_alloc),
       .violation_i (violation),
@@ -74,60 +81,16 @@ module formal_mcam
       .track_row_i (track_row)
   );
 
-  // Queued copies of every row, as the queue manager holds them
-  logic [NUM_INPUTS-1:0][MC_AREA_MAX-1:0][NUM_OUTPUTS-1:0] queued_q;
-
-  always_ff @(posedge clk_i) begin
-    if (first_q) begin
-      queued_q <= '0;
-    end else if (phase[LastPhase]) begin
-      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
-        if (dequeue_i[o].valid && dequeue_i[o].cell_type == CELL_MULTICAST) begin
-          queued_q[dequeue_i[o].row][dequeue_i[o].addr[$clog2(MC_AREA_MAX)-1:0]][o] <= 1'b0;
-        end
-      end
-      for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
-        for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
-          if (reinit_i[o][row]) begin
-            for (int unsigned addr = 0; addr < MC_AREA_MAX; addr++) queued_q[row][addr][o] <= 1'b0;
-          end
-        end
-        if (mc_alloc[row].valid) begin
-          for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
-            queued_q[row][mc_alloc[row].addr[$clog2(MC_AREA_MAX)-1:0]][o] <=
-                arrival_i[row].fanout[o] && !fence_i[o][row] && !reinit_i[o][row];
-          end
-        end
-      end
-    end
-  end
-
-  // Environment
-  logic [NUM_OUTPUTS-1:0] departure_ok;
-
-  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_departure
-    assign departure_ok[o] = !(phase[LastPhase] && dequeue_i[o].valid
-                               && dequeue_i[o].cell_type == CELL_MULTICAST
-                               && (32'(dequeue_i[o].addr) >= MC_AREA_MAX
-                                   || !queued_q[dequeue_i[o].row]
-                                                [dequeue_i[o].addr[$clog2(MC_AREA_MAX)-1:0]][o]));
-  end
-
-  // Reachability: a full pool, more allocations than addresses, and a release record that
-  // only a reinit can have caused
+  // Reachability: a full pool, more allocations than addresses, and a release record of a
+  // reinit
   logic [3:0] allocations_q;
-  logic departed_q;
   logic record_here;
 
   always_ff @(posedge clk_i) begin
     if (first_q) begin
       allocations_q <= '0;
-      departed_q <= 1'b0;
     end else begin
       if (mc_alloc[track_row].valid && allocations_q != '1) allocations_q <= allocations_q + 4'd1;
-      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
-        if (dequeue_i[o].valid && dequeue_i[o].cell_type == CELL_MULTICAST) departed_q <= 1'b1;
-      end
     end
   end
 
@@ -138,10 +101,9 @@ module formal_mcam
                                 rst_n && violation[track_row].valid && mc_area[track_row] != '0);
   c_reuse : cover property (@(posedge clk_i) rst_n && 32'(allocations_q) > 32'(mc_area[track_row])
                                              && mc_area[track_row] > 1);
-  c_reinit_record : cover property (@(posedge clk_i) rst_n && !departed_q && record_here);
+  c_reinit_record : cover property (@(posedge clk_i) rst_n && record_here);
 
   always_comb begin
-    assume (departure_ok == '1);
     assume (phase[LastPhase] || reinit_i == '0);
     for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
       assume (mc_area[row] <= COUNT_W'(MC_AREA_MAX));

@@ -17,8 +17,8 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D FORMAL_POOL_ONLY -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_release.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
-~prove: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_release.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
+prove: read_slang -D FORMAL_POOL_ONLY -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
+~prove: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
 prep -top formal_mcam
 
 [files]
@@ -28,7 +28,7 @@ prep -top formal_mcam
 ../../rtl/common/rdg_popcount.sv
 ../../rtl/mcam/rdg_mcam_pkg.sv
 ../../rtl/mcam/rdg_mcam_row.sv
-../../rtl/mcam/rdg_mcam_release.sv
+../../rtl/mcam/rdg_mcam_last.sv
 ../../rtl/mcam/rdg_mcam_reinit.sv
 ../../rtl/mcam/rdg_mcam_occupancy.sv
 ../../rtl/mcam/rdg_mcam.sv

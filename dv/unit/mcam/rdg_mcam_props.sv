@@ -75,9 +75,13 @@ module rdg_mcam_props
     else bits_q <= bits_d;
   end
 
-  // Release records owed to the row: addresses emptied, less records seen
+  // Release records owed to the row: addresses emptied, less records seen. A departure's
+  // record can come at phase 4 of its own slot, before the bits clear, so the count is
+  // judged at the end of phase 7 of a slot whose phases 4 to 7 ran in order.
   logic [RecordW-1:0] records;
-  logic [OwedW-1:0] owed_q;
+  logic signed [OwedW:0] owed_q;
+  logic signed [OwedW:0] owed_next;
+  logic [2:0] in_order_q;
 
   always_comb begin
     records = '0;
@@ -86,9 +90,16 @@ module rdg_mcam_props
     end
   end
 
+  assign owed_next = owed_q + (OwedW + 1)'(emptied) - (OwedW + 1)'(records);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) owed_q <= '0;
-    else owed_q <= owed_q + emptied - OwedW'(records);
+    if (!rst_ni) begin
+      owed_q <= '0;
+      in_order_q <= '0;
+    end else begin
+      owed_q <= owed_next;
+      in_order_q <= {in_order_q[1:0], phase_i[4]} & {phase_i[6], phase_i[5], 1'b1};
+    end
   end
 
   // Pool full at the allocation, for the violation one clock later
@@ -108,7 +119,7 @@ module rdg_mcam_props
                         && (COUNT_W'(mc_alloc_i[track_row_i].addr) >= mc_area_i[track_row_i]
                             || live_before[mc_alloc_i[track_row_i].addr[$clog2(MC_AREA_MAX)-1:0]]));
   assign violation_full = !(violation_i[track_row_i].valid && !full_q);
-  assign record_owed = OwedW'(records) <= owed_q;
+  assign record_owed = !(step && in_order_q[2] && owed_next < 0);
 
 `ifdef FORMAL
   a_alloc_free : assert property (@(posedge clk_i) !rst_ni || alloc_free);
@@ -128,8 +139,8 @@ module rdg_mcam_props
   else $error("row %0d: pool empty while an address of the area was free", track_row_i);
   a_record_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   records != '0 |-> OwedW'(records) <= owed_q)
-  else $error("row %0d: release record with no emptied address", track_row_i);
+                   step && in_order_q[2] |-> owed_next >= 0)
+  else $error("row %0d: more release records than emptied addresses", track_row_i);
 `endif
 
 endmodule
