@@ -22,12 +22,6 @@ Features not yet built
        builds and runs in Verilator, which will measure coverage.
    * - Proof of the output arbiter
      - ``make formal`` has no proof yet of the arbiter's service bound.
-   * - Departures in the multicast pool proof
-     - The multicast pool's proof harness sends no departure, because
-       departures now reach the pool through the pick, the queue bank's head
-       copies and the decision, which it does not model yet. Its proofs cover
-       allocation, violations and reinit releases; the testbench's copy of the
-       properties checks them with departures.
    * - Unbounded proofs
      - The queue bank, the credit invariant, the release records of the
        multicast pool and the drain time bound are proven only to the depths
