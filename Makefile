@@ -93,7 +93,8 @@ ELAB_CHECKS = $(foreach build,$(BUILDS),--check elab/$(build) '$(call elab_cmd,$
 ci:
 	@rm -rf $(BUILD_DIR)/mutants/base
 	@$(RUNNER) --results $(BUILD_DIR)/ci/results.json \
-	  $(LINT_CHECKS) $(TEST_ARGS) $(ELAB_CHECKS) $(call mutant_checks,$(CI_MUTANT_UNITS))
+	  $(LINT_CHECKS) $(TEST_ARGS) $(ELAB_CHECKS) $(FORMAL_CHECKS) \
+	  $(call mutant_checks,$(CI_MUTANT_UNITS))
 
 lint:
 	@$(RUNNER) $(LINT_CHECKS)
@@ -161,7 +162,7 @@ mutant-draw:
 
 check-tools:
 	@status=0; \
-	for program in $(TOOL_PROGRAMS) verilator slang $(PYTHON) shuf flock; do \
+	for program in $(TOOL_PROGRAMS) verilator slang sby yosys yosys-abc yosys-smtbmc yices-smt2 $(PYTHON) shuf flock; do \
 	  command -v $$program >/dev/null || { echo "error: $$program is not on PATH"; status=1; }; \
 	done; \
 	verilator --version 2>/dev/null | grep -Eq '^Verilator ([5-9]|[1-9][0-9])\.' \
