@@ -85,6 +85,7 @@ timeout --kill-after=30 $(or $(syn.$(1).timeout),$(SYNTH_UNIT_TIMEOUT)) \
   sdc=$(SYNTH_SDC) \
   out=$$run \
   threads=$(SYNTH_THREADS) \
+  $(syn.$(1).options) \
   >$$run/synth.log 2>&1; \
 status=$$?; echo $$status >$$run/exit_code; \
 [ $$status -eq 124 ] && echo "error: synthesis of $(1) timed out after $(or $(syn.$(1).timeout),$(SYNTH_UNIT_TIMEOUT)) s" >>$$run/synth.log; \

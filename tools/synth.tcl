@@ -6,7 +6,7 @@ proc fail {text} {
 }
 
 # Arguments
-array set option {defines {} macro_libs {} dont_use {} resets {} threads 1}
+array set option {defines {} macro_libs {} dont_use {} resets {} threads 1 stages {} same_polarity 0}
 foreach word $argv {
     if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
         fail "expected key=value, got '$word'"
@@ -75,6 +75,12 @@ if {[llength $option(dont_use)] > 0} {
 }
 set_thread_count $option(threads)
 
+# Netlists that are laid out and proved keep every register in its own
+# polarity, which the rule must know before the design is linked.
+if {$option(same_polarity)} {
+    set_design_rules -same_polarity
+}
+
 # Sources
 # Every macro stays a black box with the pins of its Liberty view, even where
 # a file list brings in its simulation model.
@@ -102,7 +108,12 @@ foreach reset $option(resets) {
     set_false_path -from [get_ports $reset]
 }
 
-synthesize
+# Inner stages for the equivalence checker
+if {$option(stages) ne ""} {
+    synthesize -stages $option(stages)
+} else {
+    synthesize
+}
 
 # Results
 file mkdir $option(out)
