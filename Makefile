@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 SHELL := bash
 .SHELLFLAGS := -o pipefail -c

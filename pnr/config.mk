@@ -1,0 +1,42 @@
+# Layout of rdg_cicq and its units on ASAP7, for the stock flow
+# The make target gives DESIGN_NAME, DESIGN_NICKNAME and the synthesized
+# netlist (SYNTH_NETLIST_FILES). The netlist comes from our own synthesis run,
+# so the flow's synthesis step only copies it in.
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= rdg_cicq
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))rdg_cicq.sdc
+
+# Register-file macros of the platform
+PNR_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+# Repair and sign-off at the slow (WC) and fast (BC) corners. The macros
+# have one Liberty view, which serves both.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON ?= 0.10
+export MACRO_PLACE_HALO = 2 2
+
+# Timing repair
+# Repair every failing endpoint, and leave a little margin so that the
+# slack stays positive after extraction of the routed wires.
+export TNS_END_PERCENT = 100
+export SETUP_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN ?= 10
+
+# Figures per corner, unrouted nets and the routed check of every net
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_figures.tcl
