@@ -17,21 +17,26 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Runs at the layout size
 # cicq_layout is the whole instance. The units are synthesized again at the
 # layout size under names of their own, so a full-size run is never laid out.
-PNR_UNITS ?= oarb ecrd hdr_rx dsc ehb icrd fcx csr mcam drain qm
+# The queue manager is laid out as one bank and its occupancy lookup; the
+# whole of it (qm) runs only by name.
+PNR_UNITS ?= oarb ecrd hdr_rx dsc ehb icrd fcx csr mcam drain qm_bank qm
 
 $(foreach unit,$(PNR_UNITS), \
   $(eval syn.$(unit)_layout.top := $(syn.$(unit).top)) \
   $(eval syn.$(unit)_layout.files := $(syn.$(unit).files)) \
   $(eval syn.$(unit)_layout.defines := RDG_SIZE_LAYOUT))
 
-# The slot timer has no synthesis run of its own at full size.
+# Parts without a synthesis run of their own at full size
 syn.slot_timer_layout.top := rdg_slot_timer
 syn.slot_timer_layout.files := $(SYNTH_UNIT_PREFIX) -f rtl/arrival_units.f
 syn.slot_timer_layout.defines := RDG_SIZE_LAYOUT
+syn.qm_occupancy_layout.top := rdg_qm_occupancy
+syn.qm_occupancy_layout.files := $(SYNTH_UNIT_PREFIX) -f rtl/qm.f
+syn.qm_occupancy_layout.defines := RDG_SIZE_LAYOUT
 
 # Netlists that are laid out or simulated keep the polarity of every
 # register and leave the stages that guide the equivalence checker.
-PNR_SYNTH_RUNS := cicq_layout cicq_chiptest $(addsuffix _layout,$(PNR_UNITS) slot_timer)
+PNR_SYNTH_RUNS := cicq_layout cicq_chiptest $(addsuffix _layout,$(PNR_UNITS) qm_occupancy slot_timer)
 $(foreach run,$(PNR_SYNTH_RUNS), \
   $(eval syn.$(run).options = same_polarity=1 stages=$(SYNTH_DIR)/$(run)/stages))
 
@@ -60,6 +65,7 @@ test -f "$(FLOW_HOME)/Makefile" || { echo "error: FLOW_HOME does not hold OpenRO
 endef
 
 pnr.cicq_layout.timeout := $(PNR_TIMEOUT)
+pnr.qm_layout.timeout := $(PNR_TIMEOUT)
 
 # Equivalence of the routed netlist with its RTL
 # The checker refuses inputs in its working folder and paths through links,
@@ -115,7 +121,7 @@ pnr:
 	  --run cicq_layout:$(PNR_DIR)/cicq_layout --equiv cicq_layout:$(PNR_DIR)/cicq_layout/equiv
 
 # The same, unit by unit
-PNR_LAYOUT_UNITS ?= $(PNR_UNITS) slot_timer
+PNR_LAYOUT_UNITS ?= $(filter-out qm,$(PNR_UNITS)) qm_occupancy slot_timer
 
 pnr_units:
 	@$(pnr_check_tools); $(synth_check_tools)
@@ -127,7 +133,7 @@ pnr_units:
 	  $(foreach unit,$(PNR_LAYOUT_UNITS),--equiv $(unit)_layout:$(PNR_DIR)/$(unit)_layout/equiv)
 
 pnr_unit:
-	@$(if $(filter $(UNIT),$(PNR_LAYOUT_UNITS)),,echo "error: UNIT must be one of: $(PNR_LAYOUT_UNITS)"; exit 1)
+	@$(if $(filter $(UNIT),$(PNR_LAYOUT_UNITS) qm),,echo "error: UNIT must be one of: $(PNR_LAYOUT_UNITS) qm"; exit 1)
 	@$(pnr_check_tools); $(synth_check_tools)
 	@$(if $(filter 1,$(PNR_SYNTH)),$(call synth_run,$(UNIT)_layout))
 	@$(call pnr_run,$(UNIT)_layout); $(call pnr_equiv,$(UNIT)_layout)
