@@ -31,6 +31,16 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 export MACRO_PLACE_HALO = 2 2
 
+# Pins on every track of the pin layers, because some units have over two
+# thousand ports on a small core
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# The drain sequencer alone has 11,086 ports and few cells, so its core is
+# sized by the edge that its pins need, not by its cells.
+ifeq ($(DESIGN_NICKNAME),drain_layout)
+export CORE_UTILIZATION = 4
+endif
+
 # Timing repair
 # Repair every failing endpoint, and leave a little margin so that the
 # slack stays positive after extraction of the routed wires.
