@@ -35,10 +35,14 @@ export MACRO_PLACE_HALO = 2 2
 # thousand ports on a small core
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# The drain sequencer alone has 11,086 ports and few cells, so its core is
-# sized by the edge that its pins need, not by its cells.
+# The drain sequencer (11,086 ports) and the occupancy lookup of the queue
+# manager (6,184) have few cells for their ports when laid out alone, so
+# their cores are sized by the edge that the pins need.
 ifeq ($(DESIGN_NICKNAME),drain_layout)
 export CORE_UTILIZATION = 4
+endif
+ifeq ($(DESIGN_NICKNAME),qm_occupancy_layout)
+export CORE_UTILIZATION = 12
 endif
 
 # Timing repair
