@@ -108,7 +108,7 @@ else \
 fi
 endef
 
-.PHONY: pnr pnr_units pnr_unit pnr_synth pnr_equiv
+.PHONY: pnr pnr_units pnr_unit pnr_synth pnr_equiv pnr_figures
 
 # Synthesis at the layout size, then the layout, its figures and equivalence
 PNR_SYNTH ?= 1
@@ -139,6 +139,12 @@ pnr_unit:
 	@$(call pnr_run,$(UNIT)_layout); $(call pnr_equiv,$(UNIT)_layout)
 	@$(PYTHON) scripts/pnr_figures.py --run $(UNIT)_layout:$(PNR_DIR)/$(UNIT)_layout \
 	  --equiv $(UNIT)_layout:$(PNR_DIR)/$(UNIT)_layout/equiv
+
+# Figures of the unit runs laid out before, without running them again
+pnr_figures:
+	@$(PYTHON) scripts/pnr_figures.py --table $(PNR_DIR)/units.tsv \
+	  $(foreach unit,$(PNR_LAYOUT_UNITS),--run $(unit)_layout:$(PNR_DIR)/$(unit)_layout) \
+	  $(foreach unit,$(PNR_LAYOUT_UNITS),--equiv $(unit)_layout:$(PNR_DIR)/$(unit)_layout/equiv)
 
 # Equivalence alone, of a run laid out before
 pnr_equiv:
