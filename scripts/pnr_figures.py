@@ -9,7 +9,7 @@ import sys
 
 CORNERS = ("WC", "BC")
 COLUMNS = ("run", "cells", "macros", "area_um2", "utilization", "setup_WC_ps", "hold_WC_ps",
-           "setup_BC_ps", "hold_BC_ps", "unrouted", "drc", "equivalence")
+           "setup_BC_ps", "hold_BC_ps", "unrouted", "drc", "equivalence", "minutes", "peak_GB")
 
 
 class ReportError(Exception):
@@ -60,6 +60,25 @@ def count_drc(path):
     return count
 
 
+def read_time(path):
+    # Wall time and the largest resident set of any one process of the run
+    wall = peak = None
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("Elapsed (wall clock) time"):
+                parts = [float(part) for part in line.rsplit(" ", 1)[1].split(":")]
+                seconds = 0.0
+                for part in parts:
+                    seconds = seconds * 60 + part
+                wall = seconds / 60
+            elif line.startswith("Maximum resident set size (kbytes):"):
+                peak = int(line.rsplit(" ", 1)[1]) / 1024 / 1024
+    if wall is None or peak is None:
+        raise ReportError(f"{path}: no wall time or no peak memory")
+    return round(wall, 1), round(peak, 2)
+
+
 def run_figures(name, run_dir):
     exit_path = os.path.join(run_dir, "exit_code")
     if not os.path.isfile(exit_path):
@@ -80,6 +99,7 @@ def run_figures(name, run_dir):
         "unrouted": int(values["unrouted_nets"]),
         "drc": drc,
     }
+    row["minutes"], row["peak_GB"] = read_time(os.path.join(run_dir, "time.txt"))
     for corner in CORNERS:
         row[f"setup_{corner}_ps"] = round(values[f"setup_slack_{corner}"], 1)
         row[f"hold_{corner}_ps"] = round(values[f"hold_slack_{corner}"], 1)
