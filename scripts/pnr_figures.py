@@ -60,23 +60,28 @@ def count_drc(path):
     return count
 
 
-def read_time(path):
-    # Wall time and the largest resident set of any one process of the run
-    wall = peak = None
-    with open(path) as handle:
-        for line in handle:
-            line = line.strip()
-            if line.startswith("Elapsed (wall clock) time"):
-                parts = [float(part) for part in line.rsplit(" ", 1)[1].split(":")]
-                seconds = 0.0
-                for part in parts:
-                    seconds = seconds * 60 + part
-                wall = seconds / 60
-            elif line.startswith("Maximum resident set size (kbytes):"):
-                peak = int(line.rsplit(" ", 1)[1]) / 1024 / 1024
-    if wall is None or peak is None:
-        raise ReportError(f"{path}: no wall time or no peak memory")
-    return round(wall, 1), round(peak, 2)
+def read_time(run_dir):
+    # Wall time summed over the flow's steps and the peak memory of the
+    # largest step, from the line that the flow's timer adds to each step log
+    pattern = re.compile(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
+    logs = glob.glob(os.path.join(run_dir, "logs", "*", "*", "*", "*.log"))
+    seconds = 0.0
+    peak = 0
+    steps = 0
+    for path in logs:
+        with open(path) as handle:
+            for line in handle:
+                match = pattern.search(line)
+                if match:
+                    steps += 1
+                    value = 0.0
+                    for part in match.group(1).split(":"):
+                        value = value * 60 + float(part)
+                    seconds += value
+                    peak = max(peak, int(match.group(2)))
+    if steps == 0:
+        raise ReportError(f"{run_dir}: no step log with its time and memory")
+    return round(seconds / 60, 1), round(peak / 1024 / 1024, 2)
 
 
 def run_figures(name, run_dir):
@@ -99,7 +104,7 @@ def run_figures(name, run_dir):
         "unrouted": int(values["unrouted_nets"]),
         "drc": drc,
     }
-    row["minutes"], row["peak_GB"] = read_time(os.path.join(run_dir, "time.txt"))
+    row["minutes"], row["peak_GB"] = read_time(run_dir)
     for corner in CORNERS:
         row[f"setup_{corner}_ps"] = round(values[f"setup_slack_{corner}"], 1)
         row[f"hold_{corner}_ps"] = round(values[f"hold_slack_{corner}"], 1)
