@@ -103,17 +103,17 @@ allocation, queueing, flags set     slot t (phase 7)
 store command                       slot t + 1, phase 1
 departure decision                  slot t + 1 (phases 0 to 3)
 retrieve command, egress header     slot t + 2, phase 3
-unicast credit in an egress header  slot t + 2, phase 3 (local input or
-                                    through the exchange)
-multicast credit (last copy)        slot t + 3, phase 3
+credit in an egress header          slot t + 2, phase 3 (unicast, or the
+                                    last copy of a multicast; local input
+                                    or through the exchange)
 =================================== ===================================
 
 A departure decided in slot u always gives its retrieve command and egress
-header in slot u + 1, and the credit of a unicast location it frees leaves in
-the egress header of slot u + 1, whether the input's coalescer is local or in
-another instance. A multicast location is freed when its last copy departs,
-and its credit leaves one slot later (slot u + 2), because the release is
-found only after the pointer memory gives the copy's address.
+header in slot u + 1, and the credit of the location it frees leaves in the
+egress header of slot u + 1, whether the input's coalescer is local or in
+another instance. A multicast location is freed when its last copy departs.
+Its credit leaves in the same slot as a unicast one, except for the deferred
+releases described under Departures and records, which take a later slot.
 
 The round trip
 ~~~~~~~~~~~~~~
@@ -122,13 +122,13 @@ The round trip of a domain counts from the slot in which the ingress
 interface sends a cell to the slot in which it can spend that cell's credit
 again, when the cell departs at once (as in section 4.3 of the reference
 paper on the 4-Tb/s CICQ switch). The core's share is two slots on every
-unicast path: the header of slot t departs in slot t + 1 and its credit
-leaves in slot t + 2. The header and credit delay lines outside the core add
+path, unicast or multicast: the header of slot t departs in slot t + 1 and
+its credit leaves in slot t + 2. The header and credit delay lines outside the core add
 the rest, so a round trip of R slots is two delay lines of total length
 R - 2. A round trip of 2 is two delay lines of zero. With a credit limit
-equal to the round trip a single unicast flow keeps its output busy in every
-slot except that a refresh turn (one slot in ``REFRESH_PERIOD``) can hold its
-credit back by one slot. Multicast domains have a core share of three slots.
+equal to the round trip a single flow keeps its output busy in every slot
+except that a refresh turn (one slot in ``REFRESH_PERIOD``) can hold its
+credit back by one slot.
 
 Formats
 -------
@@ -281,10 +281,14 @@ local output)                                     unicast cell of this input row
                                                   (sender's port of o, sub-port)
 mc[o] (one per   valid, row                       a multicast address of this row
 local output)                                     was released through output o's
-                                                  departure in the previous slot
+                                                  departure in this slot, or one
+                                                  deferred or reinit release of
+                                                  the row
 immediate        one bit per input row, in        a good multicast header of this
                  chunks of 16 bits                row with an empty filtered fan-out
-                                                  arrived in the previous slot
+                                                  arrived in the previous slot, or
+                                                  else one release of the row by a
+                                                  reinit
 ctrl (one)       kind (none, revoke, grant),      revoke or grant of the sender's
                  scope (domain, output, input),   domains of one input row
                  mc, row, output, sub-port,
@@ -310,9 +314,27 @@ its location at once, and its record names (row, sub-port) on the lane of
 its output. A multicast location is freed when its last copy departs, and
 its record names its row on the lane of the output whose departure cleared
 the last fan-out bit (the lowest numbered one when several clear in one
-slot). A multicast header whose filtered fan-out is empty frees nothing, but
-it counts as one immediate release of its row, because the interface spent a
+slot). Both records go on the exchange in the slot of the departure. A
+multicast header whose filtered fan-out is empty frees nothing, but it
+counts as one immediate release of its row, because the interface spent a
 credit on it.
+
+Three cases defer a multicast release to a later slot:
+
+* the grant walker looks up the row's occupancy in the slot of the
+  departure, which it does for a grant of any domain of the row;
+* some of the address's fan-out bits at the start of the slot belonged to
+  crosspoints reinitialized at phase 7 of the slot before;
+* the departing crosspoint was fenced at phase 1, after the arbiter's sample
+  at phase 0 had found it eligible.
+
+A deferred release goes out like the release records of a reinit (Drain and
+resync, Steps): on the lane of an output that decides no multicast cell in
+that slot, or on the row's immediate record when no immediate release needs
+it, from the slot after the departure on. For example, when outputs 2 and 5
+take the last two copies of address 7 of row 9 in slot u, lane 2 carries the
+record of row 9 in slot u, unless the grant walker looked up row 9 in slot
+u.
 
 Coalescer
 ~~~~~~~~~
@@ -453,10 +475,9 @@ alone in port mode) and multicast. Turns rotate over SP0, MC, SP1, MC, SP2,
 MC, SP3, MC (SP0, MC in port mode), and a turn whose destination has nothing
 eligible passes to the next destination in that order that has, so an output
 idles only when nothing is eligible. The turn pointer advances past the
-destination served. After reset the turn pointer is at SP0 and every current
-value is zero. One eight-turn pointer serves both modes, and in port mode its
-parity selects SP0 or MC, so a mode change keeps the pointer and the current
-values.
+destination served. After reset the turn pointer is at SP0. One eight-turn
+pointer serves both modes, and in port mode its parity selects SP0 or MC, so
+a mode change keeps the pointer.
 
 The class of the chosen destination comes from the multi-layer scheduler.
 Class c of output o has a minimum m, byte c of ``CLASS_MIN_BW[o]`` (0 to
@@ -538,53 +559,170 @@ behind at the first pick under the new settings. A class set to minimum 0
 or made strict therefore never goes first through step 1 on service owed
 under its old settings. The M of a class whose settings stay the same is
 kept, and so is an M at or below 0. A sub-port mode change keeps every M and
-V, as it keeps the turn pointer and the crosspoint values (in port mode
-sub-ports 1 to 3 are never decided, so their values wait unchanged). A reset
-sets every M and V to zero.
+V, as it keeps the turn pointer (in port mode sub-ports 1 to 3 are never
+decided, so their values wait unchanged). A reset sets every M and V to
+zero.
 
 A decision is sampled in a phase 0 clock and is taken only when the next
 four clocks are phases 1, 2, 3 and 4. A slot strobe out of phase that
 restarts the counter at phase 0 or 1 right after phase 0, 1, 2 or 3 of the
 decision loses it whole: no decision is given, and the turn pointer, M, V
-and the crosspoint values stay as they were. A slot that begins at phase 1
+and the crosspoint contexts stay as they were. A slot that begins at phase 1
 has no sample and decides nothing. A strobe in phase 4 or later comes after
 the decision of its slot is taken and leaves it as it is.
 
 While ``flush`` of an output is high, its arbiter treats every egress area
 of the output as having credit and sets ``discard`` in its decisions (the
 output is still enabled during a flush). A discarded decision updates the
-turn pointer, M, V and the crosspoint values as any other decision does.
+turn pointer, M, V and the crosspoint context as any other decision does.
 
-The crosspoint is picked among the eligible crosspoints of that destination
-and class by a smooth weighted round robin over ``WRR_WEIGHT`` (1 to 255),
-with signed current values kept per output and destination (zero after
-reset). Every eligible crosspoint adds its weight to its current value, the
-largest current value wins (lowest row on a tie), and the winner subtracts W,
-the sum of the eligible weights. The current value of every eligible
-crosspoint is then limited to the range -W to W. The others keep their
-values, so no value ever leaves plus or minus ``NUM_INPUTS * 255``. The
-weights are those of the phase 0 sample.
+The crosspoint is picked among the eligible crosspoints of the chosen
+destination and class by a smooth weighted round robin over ``WRR_WEIGHT``
+(1 to 255), with the weights of the phase 0 sample. Each output keeps the
+round-robin state in 40 contexts, one per destination and class. Context
+k = 8 d + c belongs to destination d (sub-ports 0 to 3 as d = 0 to 3,
+multicast as d = 4) and class c. It holds a signed current value for every
+row, a valid bit and a fallback pointer, which is a row number. Each context
+also has a fixed start row
 
-With a constant eligible set and constant weights the limit leaves the
-shares as they were. It stops a crosspoint from waiting on a value left by
-old weights or by a larger eligible set. For
-example, with row 0 at weight 1 among 63 saturated rows at 255, row 0 holds
-about -15,800 after a pick. When the other rows but row 1 become ineligible,
-the first decision brings row 0 to -256 and row 1 to at most 256, and row 0
-is picked again within 386 decisions. After a warm-up, the shares of
-saturated crosspoints over a window follow their weights when the crosspoints
-are eligible in the same decisions, that is when they carry the same mix of
-classes. When rows carry different classes, the class layer sets their
-shares: with row X holding only weighted class 5 (m = 64) and row Y only
-strict class 0, both saturated and of equal weight, X gets one decision in
-four and Y three. The current values are shared by the classes of a
-destination. The service of one class of one crosspoint is not bounded: when a
-strict class takes most decisions in a fixed rotation, a lower class's picks
-can keep falling on the same phase of it and pass one row over for as long
-as the pattern lasts.
+    r = floor(NUM_INPUTS * (4 c + d) / 32) mod NUM_INPUTS,
+
+which is 8 c + 2 d (mod 64) at full size and 2 c + floor(d / 2) (mod 16)
+at the chip-test and layout sizes.
+
+A decision of a context, with E its eligible rows, w the weight of a row
+and W the sum of the weights of E, runs as follows:
+
+1. The current value v of each row is the stored one when the context is
+   valid and 0 for every row when it is not.
+2. Every row of E gets the key v + w.
+3. The row with the largest key wins. Among tied rows the first in the order
+   r, r + 1, ..., NUM_INPUTS - 1, 0, ..., r - 1 wins.
+4. The winner subtracts W from its key. The value of every row of E becomes
+   its key limited to the range -W to W, and every other row keeps its current
+   value v (so a context that was not valid is written with 0 there).
+5. The context is written back with these values and is valid from then on.
+
+The other 39 contexts of the output do not change, so the service of one
+class does not move the order in which another class serves its rows. A
+stored value never leaves plus or minus ``NUM_INPUTS * 255``.
+
+The start rows matter when many contexts are busy at once. With equal
+weights a context serves its rows one per decision in the tie order, so
+context SP1, class 2 (r = 18 at full size) serves rows 18 to 63, then 0 to
+17, and again from 18. If every context started at row 0, the partial round
+that each context has under way at the end of a window would favour the low
+rows in all of them. With all 64 rows saturated in the 32 unicast classes of
+a sub-port output at equal weights, rows 56 to 63 would get 128 of the first
+10,000 decisions and the other rows 160. With the start rows spread as
+above, every row gets 156 or 157.
+
+The limit stops a crosspoint from waiting on a value left by old weights or
+by a larger eligible set. For example, with row 0 at weight 1 among 63
+saturated rows at 255 in one class, row 0 holds about -15,800 after a pick.
+When the other rows but row 1 become ineligible, the next decision of that
+context brings row 0 to -256 and row 1 to at most 256, and row 0 is picked
+again within 386 decisions. After a warm-up, the shares of the saturated
+crosspoints of one destination and class over a window follow their
+weights. Between classes the class layer sets the shares: with row X
+holding only weighted class 5 (m = 64) and row Y only strict class 0, both
+saturated and of equal weight, X gets one decision in four and Y three.
+
+An eligible row is never passed over for long while its context keeps the
+same eligible set and weights. Take row x of weight w_x in a context with n
+eligible rows of weight sum W. Counting from the first decision of the
+context under that set and those weights, x can lose at most
+
+    B = ceil(W / w_x) + floor(2 (n - 1) W / w_x)
+
+decisions of the context in a row. A change of the eligible set or of a
+weight starts the count again. So do a mode or enable change that makes the
+context not valid, because it takes back what x had gained, and a decision
+with a context parity error (see below), which counts as the first decision
+of the new count. The reason is as follows. The first decision limits every
+eligible value to -W to W. While x loses, its value grows by w_x per
+decision, so after at most ceil(W / w_x) - 1 more decisions its key is at
+least 0. From then on every winner has a key of at least 0, so no limit
+raises a value, and a row y that wins its j-th time within the next m
+decisions needs (j - 1) W <= W + m w_y. Summed over the n - 1 other rows
+this gives m <= 2 (n - 1) + m (W - w_x) / W, that is
+m <= 2 (n - 1) W / w_x. For four saturated rows of weight 1 in one class,
+B = 4 + 24 = 28 decisions of that class. For a row of weight 1 beside 63
+rows of weight 255, B = 16,066 + 2,024,316. The bound is loose, but it
+rules out a row being passed over for as long as a traffic pattern lasts,
+which one set of values shared by the classes of a destination allowed.
+
+Context parity
+~~~~~~~~~~~~~~
+
+Each context is stored as one context word of ``NUM_INPUTS / 4`` fields.
+Field g holds the values of rows 4 g to 4 g + 3 in two's complement, b bits
+each (b = 15 at full size and 13 at the smaller sizes), followed by one
+parity bit that makes the number of ones in the field even. With f = 4 b + 1, row
+4 g + j sits at bits g f + j b to g f + j b + b - 1 and the parity bit at
+g f + 4 b, so a word has 976 bits at full size and 212 at the smaller
+sizes. When a decision reads the word of a valid context and a field fails
+its parity, the decision differs from steps 1 to 5 in two points:
+
+* Every current value v is taken as 0, as for a context that is not valid.
+* The winner of step 3 is the first eligible row in the order P, P + 1, ...,
+  NUM_INPUTS - 1, 0, ..., P - 1, where P is the fallback pointer of the
+  context, and P moves to the row after the winner (modulo ``NUM_INPUTS``).
+
+Steps 4 and 5 then run as usual, so the winner pays W and the next decision
+goes to another row. ``CNT_CONTEXT_PARITY`` counts one and
+``IRQ_STATUS.CONTEXT_PARITY`` is set. The pointer moves on these decisions
+only. A stuck bit that fails every read turns the context into a plain round
+robin over its eligible rows, so no row can win every decision. A context
+that is not valid has no parity to check.
+
+A decision writes its context in phase 5 of its slot. When
+``ERR_INJECT[3]`` is armed, the first context write of output
+``ERR_INJECT[11:8]`` in a phase 5 after the clock of the ``ERR_INJECT``
+write has bit ``ERR_INJECT[23:16]`` of its word flipped, and the injection
+is done. A bit number beyond the word flips nothing, and the injection is
+done all the same. Bit numbers reach 255, so at full size only fields 0 to 4
+(rows 0 to 19) can be hit. An injection that names an output the instance
+does not have is never done and stays armed until software clears it.
+
+Contexts and settings
+~~~~~~~~~~~~~~~~~~~~~
+
+=========================================== ===========================================
+event                                       contexts of the output
+=========================================== ===========================================
+reset                                       not valid, every pointer at its start row
+commit of ``WRR_WEIGHT``                    kept; each context limits its values at its
+                                            next decision
+commit of class settings                    kept, also for a class that changes between
+                                            strict and weighted
+sub-port mode change or enable change of    not valid, every pointer at its start row,
+the output through ``DRAIN_REQ``            from phase 0 of the slot in which it
+                                            applies
+the same change aborted                     kept
+direct write of ``SUBPORT_MODE`` or         kept (see below)
+``PORT_EN``
+multicast resize, resync                    kept
+flush                                       a discarded decision updates its context
+                                            as any other decision
+decision lost to a slot strobe out of phase nothing written and nothing counted
+=========================================== ===========================================
+
+A mode or enable change applies in slot A of its drain, or in the slot in
+which it starts when it needs no drain, so the decision of that slot already
+finds every context of the output not valid. A direct write changes only a
+disabled output. Its contexts are already not valid then, because the drain
+that disabled it cleared them (or a reset did) and a disabled output makes
+no decisions.
+
+Egress credit
+~~~~~~~~~~~~~
 
 Each decision sends one cell to the egress area of its destination and so
-uses one egress credit. An area has credit while the cells sent minus the
+uses one egress credit. A decision whose dequeue is refused, because the
+pointer memory word of its queue has a double error, sends no cell, and the
+tracker takes its count back at the end of phase 7 of the slot, ahead of
+that clock's egress report. An area has credit while the cells sent minus the
 freed total last reported stays below its limit. When an output becomes
 enabled, or after reset, its areas have no credit until the egress interface
 has reported every area of that output empty; the totals of those reports
@@ -683,7 +821,9 @@ that a reference model can follow them.
    passed (A = S1 for a resync). At phase 0 of slot A the new setting goes
    to its register (``SUBPORT_MODE``, ``MC_AREA`` or ``PORT_EN``), a mode
    change makes the unicast egress areas of output o wait again for an empty
-   report as after an enable, and the flush ends. At phase 7 of slot A the
+   report as after an enable, a mode or enable change of output o makes its
+   crosspoint contexts not valid (Departure path), and the flush ends. At
+   phase 7 of slot A the
    covered crosspoints are reinitialized: for a resize and a disable every
    covered crosspoint, and for a mode change and a resync the fenced ones
    only. A reinitialized crosspoint has empty queues, its fence cleared, its
@@ -702,6 +842,32 @@ that a reference model can follow them.
    completes in the slot of its last grant, or in slot A when there is none:
    ``IRQ_STATUS.DRAIN_DONE`` is set, and the next request can start in the
    following slot.
+
+Reinit release records hold the grants of the row. Those of row p that go on
+the exchange after the row's grant would give the interface credits for
+addresses that the grant already counted as free, more than a smaller new
+area holds. The grant set of row p is therefore held when, at the end of the
+slot before it is due (A - 1, or the slot before an abort), a release record
+of a reinit of row p is still to go on the exchange, or the request applies
+and a crosspoint of row p is fenced. A held set is handed over at phase 0 of
+the first slot G from A + 2 (after a fenced crosspoint) or from the due slot
+plus 1 (otherwise) that follows a slot at whose end no record of row p is
+pending. The grants of the row follow from slot G + 1 and the output's set,
+for a request that covers both, in slot G + 1. A disable that applies is
+never held, because nothing is live after it.
+
+A row's reinit records go on the exchange lanes of outputs that decide no
+multicast cell in the slot, and in every slot in which the row's
+immediate record carries no immediate release, one goes on it. An input that
+sends nothing, as one being drained, therefore loses at least one record per
+slot from slot A + 2 on. With N records of row p pending at the end of slot
+A + 1 (N is at most the old ``MC_AREA[p]`` plus the records left from earlier
+reinits), the held set is handed over in slot A + N + 2 at the latest, and
+after an abort in slot X the same holds with X in place of A. For
+example, a resize of a row whose fenced crosspoint holds 10 multicast cells
+grants the row from slot A + 13 at the latest, and from slot A + 3 when no
+cell was there. A record counts as pending from the reinit until the end of
+the slot before the one in which it goes on the exchange.
 
 A drain whose check has not passed in slots S1 to S1 + ``DRAIN_TIMEOUT`` - 1
 is aborted in slot S1 + ``DRAIN_TIMEOUT`` (in S1 when ``DRAIN_TIMEOUT`` is 0): the flush ends, the old setting stays, no crosspoint
@@ -775,12 +941,14 @@ reinit and departure of one crosspoint    The departure leaves as usual and its 
 in a slot                                 lost. The crosspoint is emptied after it.
 reinit and release of one multicast       An address left with no bit by the departures of
 address in slot A                         slot A alone is released by them (record in slot
-                                          A + 1). One whose remaining bits all belong to
+                                          A). One whose remaining bits all belong to
                                           crosspoints reinitialized in slot A is released
                                           by the reinit: it is free for allocation from
                                           slot A + 1, its record goes out in slot A + 2 or
                                           later, and the occupancy lookup counts it until
-                                          then.
+                                          then. One whose last bits depart in slot A + 1
+                                          after the reinit cleared its other bits is a
+                                          deferred release.
 credit record and update of one domain    The update picked at phase 0 of slot u + 1 includes
                                           every record that landed in slot u.
 revoke and credit record in one slot      The record first, then the revoke.
@@ -810,16 +978,17 @@ memory double-bit error            capture bank and word in ``RAM_ERROR_CAPTURE`
                                    RAM_DOUBLE (fatal); fence the crosspoint from arbitration
                                    and allocation, arrivals to it dropped and counted in
                                    ``CNT_FENCE_DROP``; a dequeue that reads a double error
-                                   gives no retrieve command; a drain covering the
+                                   gives no retrieve command and uses no egress credit; a
+                                   drain covering the
                                    crosspoint reinitializes it and counts its lost
                                    cells in ``CNT_CELLS_LOST``
 exchange single-bit error          correct; ``CNT_XCH_SINGLE``
 exchange double-bit error          drop the record; ``CNT_XCH_DOUBLE``; IRQ XCH_DOUBLE (fatal)
 slot strobe out of phase           ``CNT_SLOT_PHASE``; IRQ SLOT_PHASE; realign
 drain time-out                     abort; ``CNT_DRAIN_ABORT``; IRQ DRAIN_ABORT
-arbiter context parity error       use zeros and the context's round-robin pointer for that
-                                   decision, write zeros back; ``CNT_CONTEXT_PARITY``; IRQ
-                                   CONTEXT_PARITY
+arbiter context parity error       take the context's values as zeros and the winner from its
+                                   fallback pointer, update as usual; ``CNT_CONTEXT_PARITY``;
+                                   IRQ CONTEXT_PARITY
 ================================== ===========================================================
 
 Reset
@@ -1033,6 +1202,9 @@ rdg_hdr_rx          rdg_qm               arrival_t [NUM_INPUTS]  7             c
 rdg_hdr_rx          rdg_ecrd             egress_report_t         7             good egress fields of
                                          [NUM_OUTPUTS]                         the local outputs
 rdg_hdr_rx          rdg_icrd, rdg_mcam   immediate [NUM_INPUTS]  7             empty multicast fan-out
+rdg_mcam            rdg_icrd             immediate [NUM_INPUTS]  7             fenced fan-outs and reinit
+                                                                               records, ORed with the
+                                                                               header receiver's
 rdg_mcam            rdg_qm               mc_alloc_t              7             multicast address of the
                                          [NUM_INPUTS]                          row's arrival
 rdg_qm              rdg_dsc              store_cmd_t             0 (slot t+1)  accepted cells
@@ -1046,14 +1218,22 @@ rdg_oarb            rdg_qm, rdg_mcam     pick_t [NUM_OUTPUTS]    1             d
                                                                                lookups beside the
                                                                                context read
 rdg_oarb            rdg_qm, rdg_ecrd,    decision_t              4             one decision per output
-                    rdg_icrd
+                    rdg_icrd, rdg_mcam
+rdg_qm              rdg_mcam             mc_head_t [o][i]        2 (until the  head address of the
+                                                                 next 1)       multicast queue of the
+                                                                               picked class, valid when
+                                                                               it is non-empty and not
+                                                                               fenced
+rdg_mcam            rdg_icrd             mc_record_t             4 (not from   release records of the
+                                         [NUM_OUTPUTS]           a register)   slot's departures and
+                                                                               deferred and reinit ones
 rdg_oarb            rdg_csr              context_parity          one clock     a context word read with
                                          [NUM_OUTPUTS]                         a parity error
 rdg_csr             rdg_oarb             inject_t                every clock   ``ERR_INJECT`` with [3]
 rdg_drain           rdg_oarb             clear [NUM_OUTPUTS]     0 (slot A)    contexts of the output
                                                                                become not valid
 rdg_qm              rdg_dsc, rdg_ehb,    dequeue_t               7             the departing cell and its
-                    rdg_mcam             [NUM_OUTPUTS]                         address
+                    rdg_ecrd             [NUM_OUTPUTS]                         address
 rdg_icrd            rdg_fcx              xch_records_t           4             this slot's own records
 rdg_fcx             rdg_icrd             xch_records_t [4]       7             own (index 0) and peers'
                                                                                records, decoded
@@ -1107,10 +1287,16 @@ sees both at its next sampling. Arrivals set their flags at the end of phase
 take effect at the end of phase 7 of slot u, after the allocations of that
 phase.
 
-Multicast records of a departure in slot u go on the exchange in slot u + 1
-(``rdg_mcam`` hands them to ``rdg_icrd`` during phase 4 of slot u + 1), and
-immediate releases found at phase 7 of slot t go on the exchange in slot
-t + 1.
+Multicast records of a departure in slot u go on the exchange in slot u,
+and immediate releases found at phase 7 of slot t in slot t + 1. ``rdg_mcam``
+reads the head addresses of the picked class of every row at phase 2, finds
+by phase 3 for every row whether its head copy would be the last one, and
+selects the decided row's answer during phase 4. The records it hands to
+``rdg_icrd`` in that phase are therefore the one record between units that
+is not taken from a register. Their row field is valid whether or not the
+valid bit is set, and the exchange encoder codes the row early and applies
+the valid bit last. The fan-out bits of the slot's departures clear at the
+end of phase 5.
 
 A decision with ``discard`` set comes from a flush. The queue manager
 dequeues the cell and frees its location, the multicast address manager
@@ -1122,10 +1308,12 @@ builder sends an idle header. The top gives the header receiver
 
 The occupancy lookup answers with the counts before the departures of the
 slot. The unicast areas are the crosspoint's area counters (area 0 alone in
-port mode). The multicast count is the row's live addresses, where an
-address whose release record goes on the exchange in this slot or earlier
-counts as free. A grant sent in slot u is the domain's limit minus that
-occupancy, plus one when the decision of slot u of the same output departs
-from the same unicast domain, so that it equals the limit minus the
-occupancy after the departures of slot u.
+port mode). The multicast count is the row's live addresses before the
+departures of the slot plus its deferred and reinit release records not yet
+on the exchange, where a record that goes on the exchange in this slot counts
+as free. A grant sent in slot u is the domain's limit minus that occupancy,
+plus one when the decision of slot u of the same output departs from the
+same unicast domain, so that it equals the limit minus the occupancy after
+the departures of slot u. A multicast release of the looked-up row in slot u
+is deferred, so it reaches the interface after the grant.
 

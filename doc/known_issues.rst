@@ -25,27 +25,11 @@ Features not yet built
 Targets not met
 ---------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - target
-     - best figure and cause
-   * - Throughput within 1% of offered load up to 98%
-     - Missed at 95% load (98.8% of the offered load delivered) and at 98%
-       (97.6%), each over a 20,000-slot window after a 3,000-slot warm-up
-       (``make perf``, points ``perf_throughput_95`` and
-       ``perf_throughput_98``; the first attempt, with 5,000-slot windows,
-       gave 96.5% and 95.6%). 50, 80 and 90% meet it. Most of the shortfall
-       is the window: an ideal output-queued switch fed the same cells
-       delivers 99.0% and 97.9%, because the output queues of bursty traffic
-       are still filling, and the chip delivers 99.7% to 99.8% of what that
-       switch does. The chip's own part builds up at the inputs: a sub-port
-       domain holds 32 credits over a 64-slot round trip, the coalescer adds
-       up to 13 or 14 slots under load (one update per egress header), and
-       the third of the bursts that are longer than 32 cells wait for
-       credit. A literal measurement needs some 100,000 slots per point,
-       hours at full size, and was not run.
+Every target of the requirements that has been measured is met. The
+throughput points at 95 and 98% load, which missed over 20,000-slot windows
+because even an ideal output-queued switch was still filling its queues,
+meet the target over 100,000-slot windows after a 20,000-slot warm-up
+(``make perf``, README).
 
 Design limits found
 -------------------
@@ -99,14 +83,15 @@ Design limits found
        (seen in ``chip_uc_bursty`` and ``make perf``). The two-slot share
        holds for a single changed domain, as the specification states.
    * - Chip-level gaps
-     - Egress overflow is tested in the unit testbenches only. Memory
-       double-bit errors reach the chip's pins in ``drain_fence`` only, with
-       one injection into the link memory, and multicast cells in a fenced
-       crosspoint and the spread release records of a reinit are followed
-       only loosely by the chip-level model. Exchange SEC-DED errors cannot
-       be reached from the chip's pins and are tested in the exchange's own
-       testbench. A strict multicast flood against a unicast class's
-       minimum is not tested at chip level.
+     - Exchange SEC-DED errors cannot be reached from the chip's pins and
+       are tested in the exchange's own testbench. A strict multicast flood
+       against a unicast class's minimum is not tested at chip level. The
+       chip-level model learns the slot of a fence from the store commands
+       or from ``FENCE``, so the scheduling of a fenced crosspoint's output
+       is not checked from the injection to the end of the test. A
+       multicast release deferred by a grant of an output's set or of an
+       enable is followed loosely, because those grants go out in a free
+       order.
 
 Tests that fail
 ---------------
@@ -118,16 +103,17 @@ Mutants that survive
 
 Thirty-five mutants (deliberate one-line test bugs in copies of the RTL,
 listed in ``dv/mutants.tsv``) run in CI; two earlier rows left the table
-because their lines were rewritten. Four survive and are listed in
+because their lines were rewritten. Three survive and are listed in
 ``dv/known_failures.txt``. Two (m007, m023) are proven equivalent by
-``make mutant-proofs``. Two are waived without a proof:
+``make mutant-proofs``. One is waived without a proof:
 
 * m030: the register it changes is loaded in phase 5 together with the valid
   flag that gates its only use in phase 7.
-* m024: the grant walker's register it changes is rewritten at every phase
-  7 before its use in phase 3, so its reset value shows only when slot
-  strobes keep the phase counter from phase 7 after a reset while
-  ``DRAIN_TIME`` is 0 and a port is enabled, which the specified strobe
-  pattern never does. The grant walker was rebuilt for run-time grant sets,
-  and its earlier proof no longer applies. A proof under specified strobes
-  did not finish within 20 minutes, and no test kills the mutant.
+
+m024, the reset value of the grant walker's domain valid flag, used to be
+waived. Its reset value shows when no phase 7 comes between a reset and the
+end of the init sweep, which slot strobes out of phase (every six clocks,
+say) bring about. The mutant then grants a live domain in the slot in which
+the init sweep ends, although the enable wait counts from the first slot
+after it. Part 4 of the ingress credit manager's testbench drives that
+pattern and kills it.

@@ -19,6 +19,7 @@ typedef enum int {
   CNT_DRAIN_ABORT,
   CNT_ARRIVALS,
   CNT_DEPARTURES,
+  CNT_CONTEXT_PARITY,
   NUM_COUNTERS
 } counter_e;
 
@@ -27,7 +28,8 @@ typedef enum int {
   IRQ_ECF_ERROR = 1,
   IRQ_VIOLATION = 2,
   IRQ_EGRESS_OVERFLOW = 3,
-  IRQ_SLOT_PHASE = 6
+  IRQ_SLOT_PHASE = 6,
+  IRQ_CONTEXT_PARITY = 9
 } irq_bit_e;
 
 typedef enum int {
@@ -50,6 +52,8 @@ typedef struct {
   int land_slot;
   int row;
   int domain;
+  bit reinit;
+  int header_slot;
 } record_t;
 
 typedef struct {
@@ -111,7 +115,6 @@ class rdg_ref_model;
   // arbiter
   rdg_class_model classes;
   int turn[NUM_PORTS];
-  longint wrr_current[NUM_PORTS][NUM_AREAS][NUM_INPUTS];
 
   // coalescer, per input and domain
   int total[NUM_INPUTS][NUM_DOMAINS];
@@ -122,6 +125,20 @@ class rdg_ref_model;
   int dirty_since[NUM_INPUTS][NUM_DOMAINS];
   record_t mc_records[$];
   share_wait_t share_wait[NUM_INPUTS][NUM_DOMAINS][$];
+
+  // Reinit and deferred release records still to go: the first slot in
+  // which each may be on the exchange. The lanes of outputs that decide a
+  // multicast cell are taken, and so is a row's immediate record by an
+  // immediate release.
+  int release_from[NUM_GROUPS][NUM_INPUTS][$];
+  int release_reinit_slot[NUM_GROUPS][NUM_INPUTS];
+  bit [NUM_OUTPUTS-1:0] mc_lanes_taken[NUM_GROUPS];
+  bit immediate_used[NUM_GROUPS][NUM_INPUTS];
+  int reinit_cleared[NUM_GROUPS][NUM_INPUTS][XP_DEPTH];
+  int deferred_count;
+
+  // crosspoints that a double error may fence in a slot not seen outside
+  bit fence_risk[NUM_XP];
 
   // drain sequencers: flush, fences, egress reload, revokes and grants
   bit flush_on[NUM_PORTS];
@@ -142,7 +159,7 @@ class rdg_ref_model;
   int counter_min[NUM_GROUPS][NUM_COUNTERS];
   int counter_max[NUM_GROUPS][NUM_COUNTERS];
   int crc_input[NUM_GROUPS][NUM_INPUTS];
-  bit [8:0] irq[NUM_GROUPS];
+  bit [9:0] irq[NUM_GROUPS];
   logic [31:0] violation_capture[NUM_GROUPS];
 
   // weights committed in mid-traffic, live from a given slot
@@ -164,6 +181,9 @@ class rdg_ref_model;
   int share_count;
   int share_min = 1 << 30;
   int share_max;
+  int mc_share_count;
+  int mc_share_min = 1 << 30;
+  int mc_share_max;
   int delivered;
   int delivered_port[NUM_PORTS];
   int accepted;
@@ -216,7 +236,6 @@ class rdg_ref_model;
         eg_sent[port][area] = 0;
         eg_reported[port][area] = 0;
         for (int cls = 0; cls < NUM_CLASSES; cls++) dest_count[port][area][cls] = 0;
-        for (int row = 0; row < NUM_INPUTS; row++) wrr_current[port][area][row] = 0;
       end
     end
     cfg.reset_registers();
@@ -252,6 +271,7 @@ class rdg_ref_model;
       end
     end
     mc_records.delete();
+    reset_releases();
     for (int index = 0; index < RING; index++) begin
       arrival_slot[index] = -1;
       arrival_class[index] = 0;
@@ -372,7 +392,8 @@ class rdg_ref_model;
                         port, area, field.total, eg_sent[port][area], eg_reported[port][area]));
       counter[group][CNT_EGRESS_OVERFLOW]++;
       irq[group][IRQ_EGRESS_OVERFLOW] = 1;
-      eg_reported[port][area] = eg_sent[port][area];
+      eg_sent[port][area] = field.total;
+      eg_reported[port][area] = field.total;
       return;
     end
     eg_reported[port][area] = field.total;
@@ -418,7 +439,6 @@ class rdg_ref_model;
     choice_t choice;
     int positions = turn_positions(port);
     int rows[$];
-    longint best;
     choice.valid = 0;
     if (port_queued[port] == 0) return choice;
     for (int step_index = 0; step_index < positions; step_index++) begin
@@ -439,47 +459,21 @@ class rdg_ref_model;
       return choice;
     end
     eligible_rows(port, choice.dest, choice.cls, rows);
-    choice.row = -1;
-    foreach (rows[position]) begin
-      longint value = wrr_current[port][choice.dest][rows[position]] + cfg.weight[port][rows[position]];
-      if (choice.row < 0 || value > best) begin
-        best = value;
-        choice.row = rows[position];
-      end
-    end
+    choice.row = classes.pick_row(port, choice.dest, choice.cls, rows, cfg.weight[port]);
     return choice;
   endfunction
 
-  // The current values saturate at twice the largest weight sum, read here
-  // as NUM_INPUTS weights of 255
-  function longint saturate(longint value);
-    longint bound = 2 * NUM_INPUTS * 255;
-    if (value > wrr_peak) wrr_peak = value;
-    if (-value > wrr_peak) wrr_peak = -value;
-    if (value > bound) return bound;
-    if (value < -bound) return -bound;
-    return value;
-  endfunction
-
-  // Move the arbiter state past a departure, whether or not we predicted it.
-  // Every eligible value is then clamped to the eligible weight sum.
+  // Move the arbiter state past a departure, whether or not we predicted it
   function void advance_arbiter(int port, int dest, int cls, int row);
     int positions = turn_positions(port);
     int rows[$];
-    longint weight_sum = 0;
     classes.advance(port, dest, cls, eligible_classes(port, dest));
     eligible_rows(port, dest, cls, rows);
-    foreach (rows[position]) begin
-      wrr_current[port][dest][rows[position]] = saturate(wrr_current[port][dest][rows[position]] +
-                                                         cfg.weight[port][rows[position]]);
-      weight_sum += cfg.weight[port][rows[position]];
+    if (classes.advance_rows(port, dest, cls, row, rows, cfg.weight[port])) begin
+      counter[port / NUM_OUTPUTS][CNT_CONTEXT_PARITY]++;
+      irq[port / NUM_OUTPUTS][IRQ_CONTEXT_PARITY] = 1'b1;
     end
-    wrr_current[port][dest][row] = saturate(wrr_current[port][dest][row] - weight_sum);
-    foreach (rows[position]) begin
-      longint value = wrr_current[port][dest][rows[position]];
-      if (value > weight_sum) wrr_current[port][dest][rows[position]] = weight_sum;
-      if (value < -weight_sum) wrr_current[port][dest][rows[position]] = -weight_sum;
-    end
+    wrr_peak = classes.xp_peak;
     turn[port] = turn[port] % positions;
     for (int step_index = 0; step_index < positions; step_index++) begin
       int position = (turn[port] + step_index) % positions;
@@ -565,6 +559,8 @@ class rdg_ref_model;
         note_violation(group, row, 0, MC_AREA_INDEX);
         return FATE_VIOLATION;
       end
+      mc_fence_filter(group, row, fanout);
+      if (fanout == '0) return FATE_MC_EMPTY;
     end
     counter[group][CNT_ARRIVALS]++;
     return FATE_ACCEPT;
@@ -647,7 +643,7 @@ class rdg_ref_model;
 
   // Multicast releases whose record has not landed yet
   function int releases_pending(int row, int domain);
-    int count = 0;
+    int count = release_from[domain - MC_DOMAIN_BASE][row].size();
     foreach (mc_records[position])
       if (mc_records[position].row == row && mc_records[position].domain == domain) count++;
     return count;
@@ -682,6 +678,8 @@ class rdg_ref_model;
     classes.start_slot(core_slot);
 
     for (int group = 0; group < NUM_GROUPS; group++) drains[group].slot_start(core_slot);
+    for (int port = 0; port < NUM_PORTS; port++)
+      classes.output_settings(port, cfg.subport_mode[port], cfg.enabled_in(port / NUM_OUTPUTS, port));
 
     // Decisions of slot u
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -739,6 +737,7 @@ class rdg_ref_model;
         else begin
           cell_header_t header = arrival_word[ring][row];
           fates[group][row] = evaluate(group, row, arrival_word[ring][row], fanouts[group][row]);
+          if (fates[group][row] == FATE_MC_EMPTY) immediate_used[group][row] = 1;
           if (fates[group][row] != FATE_NONE) coverage.arrival_cg.sample(reason, header.cell_type == CELL_MULTICAST);
         end
         // A cell sent while a double error may already have fenced its
@@ -749,6 +748,8 @@ class rdg_ref_model;
           counter[group][CNT_FENCE_DROP]++;
           fates[group][row] = FATE_DROP;
         end
+        if (fates[group][row] == FATE_ACCEPT) infer_fence(group, row, arrival_cell[ring][row], command, fates[group][row],
+                                                         fanouts[group][row]);
         if (fates[group][row] == FATE_ACCEPT) begin
           check_store(group, row, arrival_cell[ring][row], fanouts[group][row], command);
         end else if (fates[group][row] != FATE_UNKNOWN && command.valid === 1'b1) begin
@@ -773,7 +774,7 @@ class rdg_ref_model;
         mc_fanout[group][item.input_port][item.addr][port % NUM_OUTPUTS] = 1'b0;
         if (mc_fanout[group][item.input_port][item.addr] == '0) begin
           mc_live[group][item.input_port]--;
-          mc_records.push_back('{core_slot + 1, item.input_port, MC_DOMAIN_BASE + group});
+          mc_release(group, item.input_port, item.addr, core_slot, core_slot == item.core_slot + 1 ? item.core_slot : -1);
         end
       end else begin
         int xp = xp_index(port, item.input_port);
@@ -787,6 +788,7 @@ class rdg_ref_model;
 
     for (int port = 0; port < NUM_PORTS; port++)
       if (flush_pick[port] != null) drains[port / NUM_OUTPUTS].apply_discard(port, flush_pick[port], core_slot);
+    releases_out(core_slot, departing);
 
     // Apply arrivals
     for (int row = 0; row < NUM_INPUTS; row++) begin
@@ -803,7 +805,7 @@ class rdg_ref_model;
           any_accept = 1;
         end
         if (fates[group][row] == FATE_MC_EMPTY) begin
-          mc_records.push_back('{core_slot + 1, row, MC_DOMAIN_BASE + group});
+          mc_records.push_back('{core_slot + 1, row, MC_DOMAIN_BASE + group, 0, -1});
           any_accept = 1;
         end
         if (fates[group][row] == FATE_UNKNOWN) any_unknown = 1;
@@ -819,7 +821,12 @@ class rdg_ref_model;
     // Multicast releases that land in this slot
     for (int position = mc_records.size() - 1; position >= 0; position--) begin
       if (mc_records[position].land_slot <= core_slot) begin
-        credit_record(mc_records[position].row, mc_records[position].domain, 1);
+        int row = mc_records[position].row;
+        int domain = mc_records[position].domain;
+        credit_record(row, domain, 1);
+        // the credit of a cell that departed at once, for the core share
+        if (mc_records[position].header_slot >= 0 && !frozen[row][domain])
+          share_wait[row][domain].push_back('{total[row][domain], mc_records[position].header_slot});
         mc_records.delete(position);
       end
     end
@@ -1009,9 +1016,15 @@ class rdg_ref_model;
     while (share_wait[row][domain].size() > 0 &&
            mod256(value - share_wait[row][domain][0].total) < 128) begin
       int share = slot - share_wait[row][domain][0].core_slot;
-      share_count++;
-      if (share < share_min) share_min = share;
-      if (share > share_max) share_max = share;
+      if (domain >= MC_DOMAIN_BASE) begin
+        mc_share_count++;
+        if (share < mc_share_min) mc_share_min = share;
+        if (share > mc_share_max) mc_share_max = share;
+      end else begin
+        share_count++;
+        if (share < share_min) share_min = share;
+        if (share > share_max) share_max = share;
+      end
       void'(share_wait[row][domain].pop_front());
     end
   endfunction
@@ -1093,7 +1106,7 @@ class rdg_ref_model;
   endfunction
 
   function bit drained();
-    if (cell_by_id.num() != 0 || mc_records.size() != 0) return 0;
+    if (cell_by_id.num() != 0 || mc_records.size() != 0 || releases_waiting() != 0) return 0;
     for (int row = 0; row < NUM_INPUTS; row++) begin
       if (!ingress[row].idle()) return 0;
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
@@ -1109,5 +1122,177 @@ class rdg_ref_model;
     int count = 0;
     for (int port = 0; port < NUM_PORTS; port++) count += port_queued[port];
     return count;
+  endfunction
+
+  // Multicast releases
+  // A departure's record goes on the exchange, and lands, in its own slot
+  function int mc_release_land(int core_slot);
+    return core_slot;
+  endfunction
+
+  function void reset_releases();
+    deferred_count = 0;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      mc_lanes_taken[group] = '0;
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        release_from[group][row].delete();
+        release_reinit_slot[group][row] = -1;
+        immediate_used[group][row] = 0;
+        for (int addr = 0; addr < XP_DEPTH; addr++) reinit_cleared[group][row][addr] = -1;
+      end
+    end
+    for (int xp = 0; xp < NUM_XP; xp++) fence_risk[xp] = 0;
+  endfunction
+
+  // The last copy of an address departs (or is discarded) in slot u. Its
+  // record is deferred when the grant walker looks up the row in slot u,
+  // or when a reinit at the end of u - 1 cleared some of its bits.
+  function void mc_release(int group, int row, int addr, int core_slot, int header_slot = -1);
+    int lookup = drains[group].looks_up(row, core_slot);
+    bit after_reinit = reinit_cleared[group][row][addr] == core_slot - 1;
+    reinit_cleared[group][row][addr] = -1;
+    if (lookup == 0 && enable_grant_waits(group, row)) lookup = -1;
+    if (lookup < 0) begin
+      // a grant whose row is not known here: the total follows what is seen
+      loose_until[row][MC_DOMAIN_BASE + group] = core_slot + 2 * NUM_DOMAINS + 64;
+    end else if (lookup > 0 || after_reinit) begin
+      release_from[group][row].push_back(core_slot + 1);
+      deferred_count++;
+      return;
+    end
+    mc_records.push_back('{mc_release_land(core_slot), row, MC_DOMAIN_BASE + group, 0, header_slot});
+  endfunction
+
+  // The grants after an enable go out in a free order
+  function bit enable_grant_waits(int group, int row);
+    for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++)
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
+        int domain = (group * NUM_OUTPUTS + output_index) * NUM_SUBPORTS + subport;
+        if (cfg.domain_live(row, domain) && !granted[row][domain] && grant_earliest[row][domain] == -1) return 1;
+      end
+    return cfg.domain_live(row, MC_DOMAIN_BASE + group) && !granted[row][MC_DOMAIN_BASE + group] &&
+           grant_earliest[row][MC_DOMAIN_BASE + group] == -1;
+  endfunction
+
+  // An address that a reinit at phase 7 of slot A leaves with no bit is
+  // free from A + 1, and its record may go on the exchange from slot A + 2
+  function void reinit_release(int group, int row, int apply_slot);
+    release_from[group][row].push_back(apply_slot + 2);
+    release_reinit_slot[group][row] = apply_slot;
+  endfunction
+
+  // An address that keeps bits after a reinit cleared others
+  function void reinit_touch(int group, int row, int addr, int apply_slot);
+    reinit_cleared[group][row][addr] = apply_slot;
+  endfunction
+
+  function int reinit_records_pending(int group, int row);
+    return release_from[group][row].size();
+  endfunction
+
+  function int releases_waiting();
+    int count = 0;
+    for (int group = 0; group < NUM_GROUPS; group++)
+      for (int row = 0; row < NUM_INPUTS; row++) count += release_from[group][row].size();
+    return count;
+  endfunction
+
+  // Records of the row pending at the end of the slot: waiting, or picked
+  // for the immediate record of the next slot
+  function int row_records_pending(int group, int row, int core_slot);
+    int count = release_from[group][row].size();
+    foreach (mc_records[position])
+      if (mc_records[position].row == row && mc_records[position].domain == MC_DOMAIN_BASE + group &&
+          mc_records[position].land_slot > core_slot && mc_records[position].reinit) count++;
+    return count;
+  endfunction
+
+  function int take_release(int group, int row, int exchange_slot);
+    for (int position = 0; position < release_from[group][row].size(); position++)
+      if (release_from[group][row][position] <= exchange_slot) begin
+        release_from[group][row].delete(position);
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  // Slot u: the free lanes carry waiting records, lowest row first; then at
+  // phase 7 every row whose immediate record is free picks one for slot u + 1
+  function void releases_out(int core_slot, rdg_cell departing[NUM_PORTS]);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      rdg_cell item = departing[port] != null ? departing[port] : flush_pick[port];
+      mc_lanes_taken[port / NUM_OUTPUTS][port % NUM_OUTPUTS] = item != null && item.multicast;
+    end
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      int lanes = NUM_OUTPUTS - popcount16(16'(mc_lanes_taken[group]));
+      for (int row = 0; row < NUM_INPUTS && lanes > 0; row++)
+        while (lanes > 0 && take_release(group, row, core_slot)) begin
+          lanes--;
+          push_release(group, row, core_slot, core_slot);
+        end
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        if (!immediate_used[group][row] && take_release(group, row, core_slot + 1))
+          push_release(group, row, core_slot + 1, core_slot);
+        immediate_used[group][row] = 0;
+      end
+    end
+  endfunction
+
+  function void push_release(int group, int row, int exchange_slot, int core_slot);
+    record_t entry = '{exchange_slot, row, MC_DOMAIN_BASE + group, 1, -1};
+    mc_records.push_back(entry);
+    if (release_from[group][row].size() == 0 && release_reinit_slot[group][row] >= 0) begin
+      tb_info($sformatf("instance %0d row %0d: the last release record of the reinit in slot %0d goes out in slot %0d",
+                        group, row, release_reinit_slot[group][row], exchange_slot));
+      release_reinit_slot[group][row] = -1;
+    end
+  endfunction
+
+  // Fenced crosspoints leave a multicast fan-out, each counted as a fence drop
+  function void mc_fence_filter(int group, int row, ref logic [NUM_OUTPUTS-1:0] fanout);
+    for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++) begin
+      if (!fanout[output_index] || !fenced[xp_index(group * NUM_OUTPUTS + output_index, row)]) continue;
+      fanout[output_index] = 1'b0;
+      counter[group][CNT_FENCE_DROP]++;
+    end
+  endfunction
+
+  // A store command that leaves out a crosspoint at risk of a fence, or is
+  // missing for a unicast cell to one, shows that the fence has come
+  function void infer_fence(int group, int row, rdg_cell item, store_cmd_t command, ref fate_e fate,
+                            ref logic [NUM_OUTPUTS-1:0] fanout);
+    logic [NUM_OUTPUTS-1:0] missing;
+    if (command.valid !== 1'b1) begin
+      int output_index = 0;
+      int xp;
+      if (item.multicast) return;
+      for (int index = 0; index < NUM_OUTPUTS; index++) if (fanout[index]) output_index = index;
+      xp = xp_index(group * NUM_OUTPUTS + output_index, row);
+      if (!fence_risk[xp]) return;
+      note_fence(xp);
+      tb_info($sformatf("instance %0d row %0d: unicast cell dropped at a crosspoint just fenced", group, row));
+      counter[group][CNT_ARRIVALS]--;
+      counter[group][CNT_FENCE_DROP]++;
+      fate = FATE_DROP;
+      return;
+    end
+    if (!item.multicast) return;
+    missing = fanout & ~command.fanout;
+    for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++) begin
+      int xp = xp_index(group * NUM_OUTPUTS + output_index, row);
+      if (!missing[output_index] || !fence_risk[xp]) continue;
+      note_fence(xp);
+      tb_info($sformatf("instance %0d row %0d: output %0d left a multicast fan-out, its crosspoint is fenced", group,
+                        row, output_index));
+      fanout[output_index] = 1'b0;
+      counter[group][CNT_FENCE_DROP]++;
+    end
+  endfunction
+
+  function void note_fence(int xp);
+    fence_risk[xp] = 0;
+    if (fenced[xp]) return;
+    fenced[xp] = 1;
+    fenced_count[xp / NUM_INPUTS]++;
   endfunction
 endclass

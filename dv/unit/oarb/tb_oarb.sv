@@ -8,7 +8,13 @@ module tb_oarb;
 
   localparam int unsigned MaxWeight = 255;
   localparam int unsigned McDest = NUM_SUBPORTS;
-  localparam longint ValueBound = 2 * NUM_INPUTS * MaxWeight;
+  localparam longint ValueBound = NUM_INPUTS * MaxWeight;
+
+  // Context word layout of the specification: a field of four values and a parity bit per four
+  // rows. Value bits hold plus or minus NUM_INPUTS * 255.
+  localparam int unsigned ValueBits = $clog2(NUM_INPUTS * MaxWeight + 1) + 1;
+  localparam int unsigned FieldBits = 4 * ValueBits + 1;
+  localparam int unsigned WordBits = NUM_INPUTS / 4 * FieldBits;
   localparam int unsigned SaturateLevel = 4;
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned WatchdogCycles = 1_000_000;
@@ -19,6 +25,11 @@ module tb_oarb;
   localparam int OwedCeiling = 1023;
   localparam int ClassValueMin = -4096;
   localparam int ClassValueMax = 4095;
+
+  // Stuck bit of the parity test: bit 5 of row 1's value in the word of SP1, class 2
+  localparam int unsigned StuckDest = 1;
+  localparam int unsigned StuckClass = 2;
+  localparam int unsigned StuckBit = ValueBits + 5;
 
   // Feed of a queue: chance in percent of one arrival per slot, or kept saturated
   localparam byte unsigned FeedSaturate = 8'd255;
@@ -36,6 +47,12 @@ module tb_oarb;
   logic       [NUM_CLASSES-1:0]                class_mode;
   logic       [NUM_CLASSES-1:0][          7:0] class_min_bw;
   logic                                        flush;
+  logic                                        clear;
+  logic                                        next_clear;
+  inject_t                                     inject;
+  logic                                        inject_done;
+  logic                                        context_parity;
+  pick_t                                       pick;
   decision_t                                   decision;
 
   // Settings that take effect at the next slot boundary, as a commit or the drain sequencer does
@@ -57,6 +74,11 @@ module tb_oarb;
       .class_mode_i   (class_mode),
       .class_min_bw_i (class_min_bw),
       .flush_i        (flush),
+      .clear_i        (clear),
+      .inject_i       (inject),
+      .inject_done_o  (inject_done),
+      .context_parity_o(context_parity),
+      .pick_o         (pick),
       .decision_o     (decision)
   );
 
@@ -70,12 +92,38 @@ module tb_oarb;
   int unsigned  realign_permille;
 
   // Scheduler model
-  longint       model_value            [  NUM_AREAS] [ NUM_INPUTS];
+  longint       model_value            [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
+  bit           model_valid            [  NUM_AREAS] [NUM_CLASSES];
+  int unsigned  model_pointer          [  NUM_AREAS] [NUM_CLASSES];
+  bit           model_corrupt          [  NUM_AREAS] [NUM_CLASSES];
+  bit           model_injected;
+  int unsigned  model_parity_errors;
+  int unsigned  model_inject_writes;
   int unsigned  model_turn;
   bit           expected_valid;
   decision_t    expected;
   bit           sample_eligible        [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
-  longint       saved_value            [  NUM_AREAS] [ NUM_INPUTS];
+  longint       saved_value            [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
+  bit           saved_valid            [  NUM_AREAS] [NUM_CLASSES];
+  int unsigned  saved_pointer          [  NUM_AREAS] [NUM_CLASSES];
+  bit           saved_corrupt          [  NUM_AREAS] [NUM_CLASSES];
+  bit           saved_injected;
+  int unsigned  saved_parity_errors;
+  int unsigned  saved_inject_writes;
+
+  // Stuck bit of the memory (stuck_bit < 0 for none) and injection requests
+  int           stuck_bit;
+  int unsigned  stuck_dest;
+  int unsigned  stuck_class;
+  bit           stuck_value;
+  bit           inject_armed;
+  int unsigned  inject_bit;
+  int unsigned  parity_events;
+  int unsigned  inject_dones;
+  int unsigned  context_row_count      [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
+  int unsigned  context_row_wait       [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
+  int unsigned  context_row_longest    [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
+  int unsigned  context_decisions      [  NUM_AREAS] [NUM_CLASSES];
   int unsigned  saved_turn;
   int           model_owed             [  NUM_AREAS] [NUM_CLASSES];
   int           model_class_value      [  NUM_AREAS] [NUM_CLASSES];
@@ -224,6 +272,107 @@ module tb_oarb;
     return chosen;
   endfunction
 
+  // Start row of a context: floor(NUM_INPUTS (4 c + d) / 32) mod NUM_INPUTS
+  function automatic int unsigned start_of(int unsigned dest, int unsigned cls);
+    return (NUM_INPUTS * (4 * cls + dest) / 32) % NUM_INPUTS;
+  endfunction
+
+  function automatic void model_clear();
+    for (int dest = 0; dest < NUM_AREAS; dest++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        model_valid[dest][cls] = 1'b0;
+        model_pointer[dest][cls] = start_of(dest, cls);
+        model_corrupt[dest][cls] = 1'b0;
+      end
+    end
+  endfunction
+
+  // Bit of a stored context word
+  function automatic bit word_bit(int unsigned dest, int unsigned cls, int unsigned position);
+    int unsigned field;
+    int unsigned offset;
+    bit          parity;
+    longint      value;
+    field  = position / FieldBits;
+    offset = position % FieldBits;
+    if (offset < 4 * ValueBits) begin
+      value = model_value[dest][cls][4*field+offset/ValueBits];
+      return value[offset%ValueBits];
+    end
+    parity = 1'b0;
+    for (int index = 0; index < 4 * ValueBits; index++) begin
+      value  = model_value[dest][cls][4*field+index/ValueBits];
+      parity = parity ^ value[index%ValueBits];
+    end
+    return parity;
+  endfunction
+
+  // The crosspoint rule of the specification; returns the winning row
+  function automatic int pick_crosspoint(int unsigned dest, int unsigned cls);
+    longint key        [NUM_INPUTS];
+    longint weight_sum;
+    int     best_row;
+    int     start;
+    bit     parity_bad;
+
+    parity_bad = model_valid[dest][cls] && (model_corrupt[dest][cls] ||
+        (stuck_bit >= 0 && dest == stuck_dest && cls == stuck_class &&
+         word_bit(dest, cls, stuck_bit) != stuck_value));
+    if (!model_valid[dest][cls]) begin
+      for (int row = 0; row < NUM_INPUTS; row++) model_value[dest][cls][row] = 0;
+    end
+
+    // After a parity error every value counts as zero and the pointer names the winner
+    if (parity_bad) begin
+      for (int row = 0; row < NUM_INPUTS; row++) model_value[dest][cls][row] = 0;
+      model_parity_errors++;
+    end
+    best_row = -1;
+    weight_sum = 0;
+    start = start_of(dest, cls);
+    for (int step = 0; step < NUM_INPUTS; step++) begin
+      int row;
+      row = (start + step) % NUM_INPUTS;
+      if (!sample_eligible[dest][cls][row]) continue;
+      weight_sum += weight[row];
+      key[row] = model_value[dest][cls][row] + weight[row];
+      if (best_row < 0 || key[row] > key[best_row]) best_row = row;
+    end
+    if (parity_bad) begin
+      best_row = -1;
+      for (int step = 0; step < NUM_INPUTS && best_row < 0; step++) begin
+        int row;
+        row = (model_pointer[dest][cls] + step) % NUM_INPUTS;
+        if (sample_eligible[dest][cls][row]) best_row = row;
+      end
+      model_pointer[dest][cls] = (best_row + 1) % NUM_INPUTS;
+    end
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      if (!sample_eligible[dest][cls][row]) continue;
+      if (row == best_row) key[row] -= weight_sum;
+      if (key[row] > weight_sum) key[row] = weight_sum;
+      if (key[row] < -weight_sum) key[row] = -weight_sum;
+      model_value[dest][cls][row] = key[row];
+    end
+    model_valid[dest][cls] = 1'b1;
+
+    // The write of this decision takes a pending injection
+    model_corrupt[dest][cls] = 1'b0;
+    if (inject_armed && !model_injected) begin
+      model_injected = 1'b1;
+      model_inject_writes++;
+      model_corrupt[dest][cls] = inject_bit < WordBits;
+    end
+
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      if (model_value[dest][cls][row] > ValueBound || model_value[dest][cls][row] < -ValueBound) begin
+        fail($sformatf("model value %0d of row %0d is outside the stored range",
+                       model_value[dest][cls][row], row));
+      end
+    end
+    return best_row;
+  endfunction
+
   // Model decision from the inputs sampled at phase 0
   function automatic void model_decide();
     bit     dest_open;
@@ -232,8 +381,6 @@ module tb_oarb;
     int     chosen_dest;
     int     chosen_turn;
     int     chosen_class;
-    longint weight_sum;
-    longint best_value;
     int     best_row;
 
     expected_valid = 1'b0;
@@ -271,36 +418,8 @@ module tb_oarb;
 
     chosen_class = model_class(chosen_dest);
 
-    // Crosspoint: smooth weighted round robin
-    weight_sum = 0;
-    best_row = -1;
-    best_value = 0;
-    for (int row = 0; row < NUM_INPUTS; row++) begin
-      if (sample_eligible[chosen_dest][chosen_class][row]) begin
-        weight_sum += weight[row];
-        model_value[chosen_dest][row] += weight[row];
-        if (best_row < 0 || model_value[chosen_dest][row] > best_value) begin
-          best_row   = row;
-          best_value = model_value[chosen_dest][row];
-        end
-      end
-    end
-    model_value[chosen_dest][best_row] -= weight_sum;
-    for (int row = 0; row < NUM_INPUTS; row++) begin
-      if (!sample_eligible[chosen_dest][chosen_class][row]) continue;
-      if (model_value[chosen_dest][row] > weight_sum) model_value[chosen_dest][row] = weight_sum;
-      if (model_value[chosen_dest][row] < -weight_sum) model_value[chosen_dest][row] = -weight_sum;
-    end
-    for (int row = 0; row < NUM_INPUTS; row++) begin
-      if (model_value[chosen_dest][row] >= ValueBound ||
-          model_value[chosen_dest][row] <= -ValueBound) begin
-        fail($sformatf(
-             "model value %0d of row %0d is outside the bounded range",
-             model_value[chosen_dest][row],
-             row
-             ));
-      end
-    end
+    // Crosspoint: smooth weighted round robin in the context of the destination and class
+    best_row = pick_crosspoint(chosen_dest, chosen_class);
 
     expected_valid = 1'b1;
     expected.valid = 1'b1;
@@ -312,8 +431,11 @@ module tb_oarb;
   endfunction
 
   function automatic void model_reset();
+    model_clear();
+    model_injected = 1'b0;
+    model_parity_errors = 0;
+    model_inject_writes = 0;
     for (int dest = 0; dest < NUM_AREAS; dest++) begin
-      for (int row = 0; row < NUM_INPUTS; row++) model_value[dest][row] = 0;
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         model_owed[dest][cls] = 0;
         model_class_value[dest][cls] = 0;
@@ -379,6 +501,43 @@ module tb_oarb;
       if (model_step_of_decision == 1) behind_count[decision.cls]++;
       window_decisions++;
       if (first_watched < 0 && watched_row[decision.row]) first_watched = window_decisions;
+
+      // Service of each row in the decisions of its context
+      context_decisions[area][decision.cls]++;
+      context_row_count[area][decision.cls][decision.row]++;
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        if (row == decision.row) begin
+          context_row_wait[area][decision.cls][row] = 0;
+        end else if (sample_eligible[area][decision.cls][row]) begin
+          context_row_wait[area][decision.cls][row]++;
+          if (context_row_wait[area][decision.cls][row] >
+              context_row_longest[area][decision.cls][row]) begin
+            context_row_longest[area][decision.cls][row] = context_row_wait[area][decision.cls][row];
+          end
+        end else begin
+          context_row_wait[area][decision.cls][row] = 0;
+        end
+      end
+    end
+  endfunction
+
+  // The pick in phase 1 names the destination and class of the decision
+  function automatic void check_pick();
+    logic expected_pick;
+    expected_pick = decision_pending && expected_valid;
+    if (pick.valid !== expected_pick) begin
+      fail($sformatf("pick valid %b, model %b", pick.valid, expected_pick));
+    end else if (expected_pick && (pick.cell_type !== expected.cell_type ||
+                                   pick.subport !== expected.subport || pick.cls !== expected.cls)) begin
+      fail($sformatf(
+           "pick type %0d sub-port %0d class %0d, model type %0d sub-port %0d class %0d",
+           pick.cell_type,
+           pick.subport,
+           pick.cls,
+           expected.cell_type,
+           expected.subport,
+           expected.cls
+           ));
     end
   endfunction
 
@@ -423,7 +582,19 @@ module tb_oarb;
       stale_allowed = 1'b0;
       case (phase_index)
         0: begin
+          if (clear) model_clear();
+          clear <= 1'b0;
+          if (inject_armed && !inject.arm) begin
+            inject <= '{arm: 1'b1, context_ram: 1'b1, bank: '0,
+                        bit_index: INJECT_BIT_W'(inject_bit), default: '0};
+          end
           saved_value = model_value;
+          saved_valid = model_valid;
+          saved_pointer = model_pointer;
+          saved_corrupt = model_corrupt;
+          saved_injected = model_injected;
+          saved_parity_errors = model_parity_errors;
+          saved_inject_writes = model_inject_writes;
           saved_turn = model_turn;
           saved_owed = model_owed;
           saved_class_value = model_class_value;
@@ -435,6 +606,7 @@ module tb_oarb;
             if (!area_credit[area]) masked_slots++;
           end
         end
+        1: check_pick();
         4: begin
           decision_pending = 1'b0;
           check_decision();
@@ -442,6 +614,13 @@ module tb_oarb;
         end
         7: begin
           slot_end();
+          if (parity_events != model_parity_errors) begin
+            fail($sformatf("%0d context parity errors, model %0d", parity_events,
+                           model_parity_errors));
+            parity_events = model_parity_errors;
+          end
+          clear <= next_clear;
+          next_clear = 1'b0;
           drive_flags();
           // A commit cuts M of every changed class to at most zero
           for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -464,6 +643,12 @@ module tb_oarb;
         if (phase_index < 4 && decision_pending) begin
           decision_pending = 1'b0;
           model_value = saved_value;
+          model_valid = saved_valid;
+          model_pointer = saved_pointer;
+          model_corrupt = saved_corrupt;
+          model_injected = saved_injected;
+          model_parity_errors = saved_parity_errors;
+          model_inject_writes = saved_inject_writes;
           model_turn = saved_turn;
           model_owed = saved_owed;
           model_class_value = saved_class_value;
@@ -478,6 +663,24 @@ module tb_oarb;
     end
     if (fence_percent != 0 && $urandom_range(999) < fence_percent) begin
       fence[$urandom_range(NUM_INPUTS-1)] <= $urandom_range(1);
+    end
+  end
+
+  // Parity events, injection done and the stuck memory bit
+  always @(posedge clk) begin
+    if (rst_n && context_parity === 1'b1) parity_events++;
+    if (rst_n && inject_done === 1'b1) begin
+      inject_dones++;
+      inject <= '0;
+      inject_armed = 1'b0;
+      model_injected = 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (stuck_bit == StuckBit && rst_n) begin
+      dut.u_wrr.u_context.g_macro.g_depth[0].g_width[StuckBit/64].g_64x64.u_macro.u_model.
+          memory_q[StuckDest*8+StuckClass][StuckBit%64] = stuck_value;
     end
   end
 
@@ -524,6 +727,16 @@ module tb_oarb;
     for (int cls = 0; cls < NUM_CLASSES; cls++) behind_count[cls] = 0;
     window_decisions = 0;
     first_watched = -1;
+    for (int area = 0; area < NUM_AREAS; area++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        context_decisions[area][cls] = 0;
+        for (int row = 0; row < NUM_INPUTS; row++) begin
+          context_row_count[area][cls][row] = 0;
+          context_row_wait[area][cls][row] = 0;
+          context_row_longest[area][cls][row] = 0;
+        end
+      end
+    end
     busy_slots = 0;
     idle_slots = 0;
     window_open = 1;
@@ -1145,6 +1358,217 @@ module tb_oarb;
     $display("flush toggled: %0d discarded in total", discard_count);
   endtask
 
+  // Crosspoint contexts
+  // Row shares of one context over the window, within 2% of the weights or one cell
+  function automatic void check_context_rows(string label, int unsigned dest, int unsigned cls,
+                                             int unsigned programmed[NUM_INPUTS],
+                                             bit selected[NUM_INPUTS]);
+    int unsigned total;
+    real         ideal;
+    total = 0;
+    for (int row = 0; row < NUM_INPUTS; row++) if (selected[row]) total += programmed[row];
+    $display("%s: %0d decisions of destination %0d class %0d", label,
+             context_decisions[dest][cls], dest, cls);
+    $display("row  weight  ideal  served  longest_wait");
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      if (!selected[row]) continue;
+      ideal = real'(context_decisions[dest][cls]) * programmed[row] / total;
+      $display("%3d  %6d  %5.1f  %6d  %12d", row, programmed[row], ideal,
+               context_row_count[dest][cls][row], context_row_longest[dest][cls][row]);
+      if ((context_row_count[dest][cls][row] > ideal ? context_row_count[dest][cls][row] - ideal :
+           ideal - context_row_count[dest][cls][row]) > ((0.02 * ideal > 1.0) ? 0.02 * ideal : 1.0)) begin
+        fail($sformatf("%s: row %0d got %0d decisions of its class, expected %.1f", label, row,
+                       context_row_count[dest][cls][row], ideal));
+      end
+    end
+  endfunction
+
+  // A strict class in a fixed rotation against a weighted class with a minimum on the same rows.
+  // With one set of values per destination, the class-3 picks fell on one row every time.
+  task automatic run_class_rotation();
+    int unsigned minimum   [NUM_CLASSES] = '{0, 0, 0, 64, 0, 0, 0, 0};
+    int unsigned programmed[NUM_INPUTS];
+    bit          selected  [NUM_INPUTS];
+    int unsigned bound;
+    mode <= MODE_PORT;
+    open_credit();
+    set_classes(8'b0000_0001, minimum);
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      programmed[row] = 1;
+      selected[row] = row < 4;
+      if (row < 4) begin
+        feed[row][queue_of(0, 0)] = FeedSaturate;
+        feed[row][queue_of(0, 3)] = FeedSaturate;
+      end
+    end
+    wait_slots(100);
+    open_window();
+    wait_slots(8000);
+    check_context_rows("strict class 0 against class 3", 0, 3, programmed, selected);
+    check_context_rows("strict class 0 against class 3", 0, 0, programmed, selected);
+    if (class_count[3] < 1950 || class_count[3] > 2050) begin
+      fail($sformatf("class 3 got %0d of 8,000 decisions, expected 2,000", class_count[3]));
+    end
+
+    // The wait bound of the specification for four rows of weight 1: 4 + 2 * 3 * 4
+    bound = 4 + 2 * 3 * 4;
+    for (int row = 0; row < 4; row++) begin
+      if (context_row_longest[0][3][row] > bound) begin
+        fail($sformatf("row %0d of class 3 waited %0d decisions of its class, bound %0d", row,
+                       context_row_longest[0][3][row], bound));
+      end
+    end
+  endtask
+
+  // Weights 1, 2, 254 and 255 in one class, beside the same rows at other weights in another
+  task automatic run_weight_extremes();
+    int unsigned programmed[NUM_INPUTS];
+    bit          selected  [NUM_INPUTS];
+    int unsigned minimum   [NUM_CLASSES] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    int unsigned extremes  [4] = '{1, 2, 254, 255};
+    mode <= MODE_PORT;
+    open_credit();
+    set_classes('0, minimum);
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      programmed[row] = (row < 4) ? extremes[row] : 1;
+      selected[row] = row < 4;
+      weight[row] <= WEIGHT_W'(programmed[row]);
+      if (row < 4) begin
+        feed[row][queue_of(0, 5)] = FeedSaturate;
+        feed[row][queue_of(0, 6)] = FeedSaturate;
+      end
+    end
+    feed[4][queue_of(0, 6)] = FeedSaturate;
+    open_window();
+    wait_slots(2 * 10 * 512);
+    check_context_rows("weights 1, 2, 254, 255", 0, 5, programmed, selected);
+    selected[4] = 1'b1;
+    check_context_rows("same rows and row 4 at weight 1", 0, 6, programmed, selected);
+  endtask
+
+  // Weight commits, flushes, clears and class changes in the middle of random traffic
+  task automatic run_commit_clear();
+    int unsigned minimum[NUM_CLASSES];
+    mode <= MODE_SUBPORT;
+    for (int pick = 0; pick < 120; pick++) begin
+      feed[$urandom_range(NUM_INPUTS-1)][$urandom_range(XP_QUEUES-1)] =
+          byte'(5 + $urandom_range(60));
+    end
+    for (int area = 0; area < NUM_AREAS; area++) begin
+      limit[area] = 8;
+      free_percent[area] = 70;
+    end
+    realign_permille = 5;
+    for (int round = 0; round < 12; round++) begin
+      wait_slots(150 + $urandom_range(100));
+      @(posedge clk iff phase_index == SLOT_CYCLES - 1);
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        weight[row] <= WEIGHT_W'($urandom_range(3) == 0 ? MaxWeight : 1 + $urandom_range(MaxWeight - 1));
+      end
+      if (round % 3 == 1) next_clear = 1'b1;
+      if (round % 4 == 2) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) minimum[cls] = $urandom_range(40);
+        set_classes(NUM_CLASSES'($urandom), minimum);
+      end
+      if (round % 5 == 3) begin
+        next_flush = 1'b1;
+        wait_slots(20);
+        next_flush = 1'b0;
+      end
+    end
+    realign_permille = 0;
+    $display("commits and clears in traffic: %0d realigns, %0d discarded", realigns, discard_count);
+  endtask
+
+  // A stuck bit in the word of one context: every row of that context keeps being served
+  task automatic run_context_stuck();
+    int unsigned programmed[NUM_INPUTS];
+    bit          selected  [NUM_INPUTS];
+    int unsigned minimum   [NUM_CLASSES] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    mode <= MODE_SUBPORT;
+    open_credit();
+    set_classes('0, minimum);
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      programmed[row] = (row % 4 == 0) ? MaxWeight : 1 + row;
+      selected[row] = 1'b1;
+      weight[row] <= WEIGHT_W'(programmed[row]);
+      feed[row][queue_of(StuckDest, StuckClass)] = FeedSaturate;
+      feed[row][queue_of(StuckDest, 0)] = FeedSaturate;
+    end
+    for (int value = 1; value >= 0; value--) begin
+      stuck_value = 1'(value);
+      stuck_bit = StuckBit;
+      wait_slots(50);
+      open_window();
+      wait_slots(8 * NUM_INPUTS * 40);
+      $display("bit %0d of the word stuck at %0d: %0d parity errors, %0d decisions of the context",
+               StuckBit, value, parity_events, context_decisions[StuckDest][StuckClass]);
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        $display("  row %0d weight %0d served %0d longest wait %0d", row, programmed[row],
+                 context_row_count[StuckDest][StuckClass][row],
+                 context_row_longest[StuckDest][StuckClass][row]);
+      end
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        if (context_row_count[StuckDest][StuckClass][row] == 0) begin
+          fail($sformatf("row %0d of the stuck context never served", row));
+        end
+      end
+      if (parity_events == 0) fail("stuck bit raised no parity error");
+    end
+
+    if (context_decisions[StuckDest][StuckClass] == 0) fail("stuck context not decided");
+    stuck_bit = -1;
+  endtask
+
+  // Injection into the next context write, within the word and beyond it
+  task automatic run_context_inject();
+    int unsigned armings;
+    mode <= MODE_SUBPORT;
+    open_credit();
+    for (int pick = 0; pick < 100; pick++) begin
+      feed[$urandom_range(NUM_INPUTS-1)][$urandom_range(XP_QUEUES-1)] =
+          byte'(10 + $urandom_range(80));
+    end
+    wait_slots(100);
+    armings = 0;
+    for (int round = 0; round < 40; round++) begin
+      // The bit field reaches bit 255, beyond the word only at the smaller sizes
+      if (round % 8 == 7 && WordBits < 256) begin
+        inject_bit = WordBits + $urandom_range(255 - WordBits);
+      end else begin
+        inject_bit = $urandom_range(((WordBits < 256) ? WordBits : 256) - 1);
+      end
+      inject_armed = 1'b1;
+      armings++;
+      while (inject_armed) @(posedge clk);
+      wait_slots(5 + $urandom_range(30));
+    end
+    wait_slots(20);
+    $display("%0d injections done of %0d, %0d parity errors seen", inject_dones, armings,
+             parity_events);
+    if (inject_dones != armings) fail("injection not done once per arming");
+    if (parity_events == 0) fail("no injection raised a parity error");
+  endtask
+
+  // Every queue saturated in sub-port mode, every class weighted alike, equal weights
+  task automatic run_subport_saturated();
+    int unsigned programmed[NUM_INPUTS];
+    bit          selected  [NUM_INPUTS];
+    int unsigned minimum   [NUM_CLASSES] = '{8, 8, 8, 8, 8, 8, 8, 8};
+    mode <= MODE_SUBPORT;
+    open_credit();
+    set_classes('0, minimum);
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      programmed[row] = 1;
+      selected[row] = 1'b1;
+      for (int queue = 0; queue < XP_QUEUES; queue++) feed[row][queue] = FeedSaturate;
+    end
+    wait_slots(2);
+    open_window();
+    wait_slots(10_000);
+    check_shares(programmed, selected, 10_000);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random_subport";
     $display("test %s, %0d inputs", test_name, NUM_INPUTS);
@@ -1165,6 +1589,17 @@ module tb_oarb;
     class_mode = '1;
     class_min_bw = '0;
     flush = 1'b0;
+    clear = 1'b0;
+    next_clear = 1'b0;
+    inject = '0;
+    stuck_bit = -1;
+    stuck_dest = StuckDest;
+    stuck_class = StuckClass;
+    stuck_value = 1'b1;
+    inject_armed = 1'b0;
+    inject_bit = 0;
+    parity_events = 0;
+    inject_dones = 0;
     next_class_mode = '1;
     next_class_min_bw = '0;
     next_flush = 1'b0;
@@ -1208,6 +1643,12 @@ module tb_oarb;
       "weight_commit": run_weight_commit();
       "shrink": run_shrink();
       "flush": run_flush();
+      "class_rotation": run_class_rotation();
+      "weight_extremes": run_weight_extremes();
+      "commit_clear": run_commit_clear();
+      "context_stuck": run_context_stuck();
+      "context_inject": run_context_inject();
+      "subport_saturated": run_subport_saturated();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
