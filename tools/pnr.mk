@@ -158,18 +158,19 @@ pnr_synth:
 
 # Gate-level simulation
 # Four netlist instances at the chip-test size under the chip testbench, with
-# the platform's cell models and without their timing. The reset check runs
-# from x; the chip test starts from drawn values like its RTL entry in the
-# test list.
+# the platform's cell models and without their timing. The file list is the
+# chip test's own with the RTL of the chip top's instances swapped for the
+# netlist, so the two stay alike. The reset check runs from x; the chip test
+# starts from drawn values like its RTL entry in the test list.
 GATE_DIR ?= $(BUILD_DIR)/gate
 GATE_SYNTH ?= 1
 GATE_TEST ?= chip_uc_perm_rtt2
 GATE_SEED ?= 16
 GATE_TIMEOUT ?= 3600
+GATE_THREADS ?= $(SIM_THREADS)
 GATE_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_SIM = poppy sim -nospecify --threads $(SIM_THREADS) --stop-after-errors 20 \
-  -f dv/gate/chip_gate.f -f $(GATE_DIR)/netlist.f
+GATE_SIM = poppy sim -nospecify --threads $(GATE_THREADS) --stop-after-errors 20 -f $(GATE_DIR)/chip_gate.f
 
 # $(1) name, $(2) top and options
 define gate_run
@@ -190,7 +191,10 @@ gate:
 	test -s $$netlist || { echo "error: no netlist $$netlist"; exit 1; }; \
 	for model in $(GATE_CELL_MODELS); do test -f $$model || { echo "error: cell model $$model is missing"; exit 1; }; done; \
 	rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR) && \
-	{ echo $$netlist; for model in $(GATE_CELL_MODELS); do echo "-v $$model"; done; } >$(GATE_DIR)/netlist.f; \
+	grep -qx -- '-f rtl/rdg_chip.f' dv/chip.f || { echo "error: dv/chip.f no longer reads rtl/rdg_chip.f"; exit 1; }; \
+	sed 's|^-f rtl/rdg_chip.f$$|rtl/common/rdg_pkg.sv\nrtl/top/rdg_chip.sv|' dv/chip.f >$(GATE_DIR)/chip_gate.f && \
+	{ echo $$netlist; for model in $(GATE_CELL_MODELS); do echo "-v $$model"; done; \
+	  echo dv/gate/rdg_gate_reset_tb.sv; } >>$(GATE_DIR)/chip_gate.f; \
 	failed=0; \
 	$(call gate_run,reset_from_x,--top rdg_gate_reset_tb --seed 1); \
 	$(call gate_run,$(GATE_TEST),--top rdg_chip_tb --seed $(GATE_SEED) +test=$(GATE_TEST) \
