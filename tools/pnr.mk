@@ -160,8 +160,9 @@ pnr_synth:
 # Four netlist instances at the chip-test size under the chip testbench, with
 # the platform's cell models and without their timing. The file list is the
 # chip test's own with the RTL of the chip top's instances swapped for the
-# netlist, so the two stay alike. The reset check runs from x; the chip test
-# starts from drawn values like its RTL entry in the test list.
+# netlist, so the two stay alike. Both runs start from x: a random start
+# state (the RTL entry's) runs as a trial at plain pace, and took 50 minutes
+# to reach the first slot of the chip test.
 GATE_DIR ?= $(BUILD_DIR)/gate
 GATE_SYNTH ?= 1
 GATE_TEST ?= chip_uc_perm_rtt2
@@ -197,6 +198,5 @@ gate:
 	  echo dv/gate/rdg_gate_reset_tb.sv; } >>$(GATE_DIR)/chip_gate.f; \
 	failed=0; \
 	$(call gate_run,reset_from_x,--top rdg_gate_reset_tb --seed 1); \
-	$(call gate_run,$(GATE_TEST),--top rdg_chip_tb --seed $(GATE_SEED) +test=$(GATE_TEST) \
-	  --two-state=random:$(GATE_SEED) --two-state-module rdg_chip); \
+	$(call gate_run,$(GATE_TEST),--top rdg_chip_tb --seed $(GATE_SEED) +test=$(GATE_TEST)); \
 	exit $$failed
