@@ -108,7 +108,7 @@ else \
 fi
 endef
 
-.PHONY: pnr pnr_units pnr_unit pnr_synth pnr_equiv pnr_figures
+.PHONY: pnr pnr_units pnr_unit pnr_synth pnr_equiv pnr_figures pnr_finish
 
 # Synthesis at the layout size, then the layout, its figures and equivalence
 PNR_SYNTH ?= 1
@@ -139,6 +139,21 @@ pnr_unit:
 	@$(call pnr_run,$(UNIT)_layout); $(call pnr_equiv,$(UNIT)_layout)
 	@$(PYTHON) scripts/pnr_figures.py --run $(UNIT)_layout:$(PNR_DIR)/$(UNIT)_layout \
 	  --equiv $(UNIT)_layout:$(PNR_DIR)/$(UNIT)_layout/equiv
+
+# The last two steps of a run whose make was cut after routing: the final
+# report (extraction, figures, netlist) and the GDS merge, from the routed
+# design that the run left. The flow's make would redo every stage.
+pnr_finish:
+	@$(if $(filter $(RUN),$(PNR_SYNTH_RUNS)),,echo "error: RUN must be one of: $(PNR_SYNTH_RUNS)"; exit 1)
+	@run=$(PNR_DIR)/$(RUN); \
+	test -s $$run/results/asap7/$(RUN)/base/6_1_fill.odb || { echo "error: $$run has no routed design"; exit 1; }; \
+	( cd $$run && timeout --kill-after=60 $(or $(pnr.$(RUN).timeout),$(PNR_UNIT_TIMEOUT)) \
+	    $(PNR_FLOW) DESIGN_NAME=$(syn.$(RUN).top) DESIGN_NICKNAME=$(RUN) \
+	    SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(RUN)/$(syn.$(RUN).top).v) do-6_report do-gds \
+	    >>flow.log 2>&1 ); \
+	status=$$?; echo $$status >$$run/exit_code; \
+	[ $$status -eq 0 ] || { echo "error: the last steps of $(RUN) ended with exit code $$status, see $$run/flow.log"; exit 1; }
+	@$(call pnr_equiv,$(RUN))
 
 # Figures of the unit runs laid out before, without running them again
 pnr_figures:
