@@ -37,6 +37,10 @@ module rdg_chip_dut (
     !$isunknown(bus.irq))
     else $error("irq_o unknown");
 
+  // Test plan: an access and a header in the first clock after a reset
+  reset_first_apb: cover property (@(posedge bus.clk) $rose(bus.rst_n) && bus.psel && !bus.penable);
+  reset_first_header: cover property (@(posedge bus.clk) $rose(bus.rst_n) && bus.hdr_valid != '0);
+
   retrieve_with_header: assert property (@(posedge bus.clk) disable iff (bus.rst_n !== 1'b1)
     bus.retrieve_cmd[0].valid |-> bus.egress_valid[0])
     else $error("retrieve command of port 0 without item valid");

@@ -1,4 +1,8 @@
 // Cover points of the chip-level test plan
+//
+// Every bin below must be hit by the coverage runs. Verilator fills every
+// bin of a cross and ignores binsof, so combinations that cannot happen are
+// never left to a cross: they are folded into one value with named bins.
 
 typedef enum int {
   REASON_ACCEPT,
@@ -10,6 +14,36 @@ typedef enum int {
   REASON_MC_EMPTY,
   REASON_NOT_GRANTED
 } arrival_reason_e;
+
+// Drain requests as software sees them: the operation and its outcome
+typedef enum int {
+  DRAIN_OP_MODE,
+  DRAIN_OP_RESIZE,
+  DRAIN_OP_DISABLE,
+  DRAIN_OP_ENABLE,
+  DRAIN_OP_RESYNC,
+  DRAIN_OP_HARDWARE,
+  DRAIN_OP_UNKNOWN
+} drain_op_e;
+
+typedef enum int {
+  OUTCOME_DONE,
+  OUTCOME_ABORTED,
+  OUTCOME_REFUSED,
+  OUTCOME_DIRECT
+} drain_outcome_e;
+
+typedef enum int {
+  CORNER_LIMIT1_RTT64,
+  CORNER_MC_ALL_ONE_BLOCKED,
+  CORNER_CRC_BESIDE_MC,
+  CORNER_DISABLED_BESIDE_MC,
+  CORNER_UC_AREA_FULL,
+  CORNER_MC_POOL_EMPTY,
+  CORNER_QUEUE_ZERO_ONE_ZERO,
+  CORNER_FENCE,
+  CORNER_FENCE_RECOVERED
+} corner_e;
 
 class rdg_coverage;
   covergroup grant_cg with function sample(int round_trip, int limit, bit subport_mode, bit resync);
@@ -29,7 +63,6 @@ class rdg_coverage;
     }
     mode_cp: coverpoint subport_mode;
     kind_cp: coverpoint resync;
-    limit_mode: cross limit_cp, mode_cp;
   endgroup
 
   covergroup departure_cg with function sample(int dest, int cls, int latency, bit subport_mode);
@@ -45,7 +78,6 @@ class rdg_coverage;
       bins long_wait = {[17:$]};
     }
     mode_cp: coverpoint subport_mode;
-    dest_mode: cross dest_cp, mode_cp;
   endgroup
 
   covergroup arrival_cg with function sample(arrival_reason_e reason, bit multicast);
@@ -63,10 +95,105 @@ class rdg_coverage;
     }
   endgroup
 
+  // Outcomes that cannot happen are left out: an enable and a refused
+  // request never run, a resync skips the empty check and so never aborts
+  // and always revokes, and a hardware resync is never refused.
+  covergroup drain_cg with function sample(int request);
+    request_cp: coverpoint request {
+      bins mode_done = {DRAIN_OP_MODE * 4 + OUTCOME_DONE};
+      bins mode_aborted = {DRAIN_OP_MODE * 4 + OUTCOME_ABORTED};
+      bins mode_refused = {DRAIN_OP_MODE * 4 + OUTCOME_REFUSED};
+      bins mode_direct = {DRAIN_OP_MODE * 4 + OUTCOME_DIRECT};
+      bins resize_done = {DRAIN_OP_RESIZE * 4 + OUTCOME_DONE};
+      bins resize_aborted = {DRAIN_OP_RESIZE * 4 + OUTCOME_ABORTED};
+      bins resize_refused = {DRAIN_OP_RESIZE * 4 + OUTCOME_REFUSED};
+      bins resize_direct = {DRAIN_OP_RESIZE * 4 + OUTCOME_DIRECT};
+      bins disable_done = {DRAIN_OP_DISABLE * 4 + OUTCOME_DONE};
+      bins disable_aborted = {DRAIN_OP_DISABLE * 4 + OUTCOME_ABORTED};
+      bins disable_refused = {DRAIN_OP_DISABLE * 4 + OUTCOME_REFUSED};
+      bins disable_direct = {DRAIN_OP_DISABLE * 4 + OUTCOME_DIRECT};
+      bins enable_refused = {DRAIN_OP_ENABLE * 4 + OUTCOME_REFUSED};
+      bins enable_direct = {DRAIN_OP_ENABLE * 4 + OUTCOME_DIRECT};
+      bins resync_done = {DRAIN_OP_RESYNC * 4 + OUTCOME_DONE};
+      bins resync_refused = {DRAIN_OP_RESYNC * 4 + OUTCOME_REFUSED};
+      bins hardware_done = {DRAIN_OP_HARDWARE * 4 + OUTCOME_DONE};
+      bins unknown_refused = {DRAIN_OP_UNKNOWN * 4 + OUTCOME_REFUSED};
+    }
+  endgroup
+
+  // Decisions of the class scheduler: the class modes of the output, the
+  // step that picked, and the minimum of the class picked
+  covergroup class_cg with function sample(bit [7:0] modes, int step, int min_bw);
+    mix_cp: coverpoint modes {
+      bins all_strict = {8'hFF};
+      bins all_weighted = {8'h00};
+      bins mixed = {[8'h01:8'hFE]};
+    }
+    step_cp: coverpoint step {
+      bins minimum = {1};
+      bins strict = {2};
+      bins weighted = {3};
+    }
+    min_cp: coverpoint min_bw {
+      bins zero = {0};
+      bins between = {[1:254]};
+      bins full = {255};
+    }
+  endgroup
+
+  // Interrupt status bits read back as the model expects them
+  covergroup irq_cg with function sample(int cause);
+    cause_cp: coverpoint cause {
+      bins crc_error = {0};
+      bins ecf_error = {1};
+      bins violation = {2};
+      bins egress_overflow = {3};
+      bins ram_double = {4};
+      bins xch_double = {5};
+      bins slot_phase = {6};
+      bins drain_done = {7};
+      bins drain_abort = {8};
+      bins context_parity = {9};
+    }
+  endgroup
+
+  covergroup corner_cg with function sample(int corner);
+    corner_cp: coverpoint corner {
+      bins limit1_rtt64 = {CORNER_LIMIT1_RTT64};
+      bins mc_all_one_blocked = {CORNER_MC_ALL_ONE_BLOCKED};
+      bins crc_beside_mc = {CORNER_CRC_BESIDE_MC};
+      bins disabled_beside_mc = {CORNER_DISABLED_BESIDE_MC};
+      bins uc_area_full = {CORNER_UC_AREA_FULL};
+      bins mc_pool_empty = {CORNER_MC_POOL_EMPTY};
+      bins queue_zero_one_zero = {CORNER_QUEUE_ZERO_ONE_ZERO};
+      bins fence = {CORNER_FENCE};
+      bins fence_recovered = {CORNER_FENCE_RECOVERED};
+    }
+  endgroup
+
   function new();
     grant_cg = new();
     departure_cg = new();
     arrival_cg = new();
     event_cg = new();
+    drain_cg = new();
+    class_cg = new();
+    irq_cg = new();
+    corner_cg = new();
+  endfunction
+
+  function void drain_outcome(int op, int value, bit hardware, drain_outcome_e outcome);
+    drain_cg.sample(4 * request_kind(op, value, hardware) + outcome);
+  endfunction
+
+  function drain_op_e request_kind(int op, int value, bit hardware);
+    if (hardware) return DRAIN_OP_HARDWARE;
+    case (op)
+      DRAIN_MODE: return DRAIN_OP_MODE;
+      DRAIN_RESIZE: return DRAIN_OP_RESIZE;
+      DRAIN_ENABLE: return value[0] ? DRAIN_OP_ENABLE : DRAIN_OP_DISABLE;
+      DRAIN_RESYNC: return DRAIN_OP_RESYNC;
+      default: return DRAIN_OP_UNKNOWN;
+    endcase
   endfunction
 endclass

@@ -47,6 +47,7 @@ class rdg_drain_model;
   int apply_slot;
   int done_slot;
   bit aborted;
+  bit direct;
   int affected[$];
   int now;
 
@@ -178,6 +179,7 @@ class rdg_drain_model;
     int port = job.port;
     running = 1;
     aborted = 0;
+    direct = 0;
     start_slot = u;
     started++;
     busy_from.push_back(u);
@@ -255,6 +257,7 @@ class rdg_drain_model;
 
   // A request that changes nothing, or applies at once
   function void complete_now(int u);
+    direct = 1;
     step = STEP_GRANT;
     apply_slot = u;
     done_slot = u;
@@ -422,6 +425,7 @@ class rdg_drain_model;
     end
     live = model.slices.live_in(group, row, output_number);
     if (model.fenced[xp]) begin
+      model.coverage.corner_cg.sample(CORNER_FENCE_RECOVERED);
       model.counter[group][CNT_CELLS_LOST] += lost_here;
       model.fenced[xp] = 0;
       model.fenced_count[port]--;
@@ -485,6 +489,8 @@ class rdg_drain_model;
     finish_slot.push_back(u);
     finish_aborted.push_back(aborted);
     model.irq[group][IRQ_DRAIN_DONE] = 1'b1;
+    model.coverage.drain_outcome(job.op, job.value, job.hardware,
+                                 aborted ? OUTCOME_ABORTED : direct ? OUTCOME_DIRECT : OUTCOME_DONE);
     if (u != start_slot)
       tb_info($sformatf("instance %0d drain of port %0d done in slot %0d (started %0d)", group, job.port, u, start_slot));
   endfunction

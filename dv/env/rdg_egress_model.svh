@@ -30,6 +30,7 @@ class rdg_egress_model;
   // deliberate faults on the next fields
   int bad_check_pending;
   int bad_area_pending;
+  int overflow_pending;
 
   int unsigned received;
 
@@ -107,6 +108,13 @@ class rdg_egress_model;
     end else if (bad_check_pending > 0) begin
       bad_check_pending--;
       field.check ^= 4'h1 << rng.below(4);
+      reported_total[area] = -1;
+    end else if (overflow_pending > 0 && field.empty) begin
+      // One more freed cell than were sent, reported only while the area is
+      // empty, so that the next true report is back at the sent count
+      overflow_pending--;
+      field.total = TOTAL_W'(freed_total[area] + 1);
+      field = seal_field(field);
       reported_total[area] = -1;
     end
     entry.due = slot + cfg.header_delay[port];

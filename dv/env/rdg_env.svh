@@ -243,6 +243,7 @@ class rdg_env;
       apb.read(group, REG_IRQ_STATUS, data);
       if (data[8:0] !== model.irq[group][8:0])
         tb_error($sformatf("instance %0d IRQ_STATUS[8:0] reads %b, expected %b", group, data[8:0], model.irq[group][8:0]));
+      else for (int cause = 0; cause < 9; cause++) if (data[cause]) model.coverage.irq_cg.sample(cause);
       if (model.irq[group][8:0] != 0) irq_expected = 1;
       apb.read(group, REG_VIOLATION_CAPTURE, data);
       if (data[31] !== model.violation_capture[group][31] ||
@@ -291,6 +292,7 @@ class rdg_env;
     timed_access(1, group, REG_DRAIN_REQ, word, data, error, written);
     if (error != refused)
       tb_error($sformatf("instance %0d DRAIN_REQ write %h gave pslverr %0d, expected %0d", group, word, error, refused));
+    else if (refused) model.coverage.drain_outcome(op, value, 0, OUTCOME_REFUSED);
     if (!error) model.drains[group].enqueue(op, port, value, written);
   endtask
 

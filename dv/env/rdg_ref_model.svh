@@ -381,7 +381,10 @@ class rdg_ref_model;
   // Arbiter of one output: destination turn, strict class, smooth WRR
   function bit dest_ready(int port, int dest);
     if (!area_has_credit(port, dest) && !flush_on[port]) return 0;
-    if (fenced_count[port] > 0) return eligible_classes(port, dest) != '0;
+    if (fenced_count[port] > 0) begin
+      coverage.corner_cg.sample(CORNER_FENCE);
+      return eligible_classes(port, dest) != '0;
+    end
     for (int cls = 0; cls < NUM_CLASSES; cls++) if (dest_count[port][dest][cls] > 0) return 1;
     return 0;
   endfunction
@@ -467,7 +470,10 @@ class rdg_ref_model;
     int positions = turn_positions(port);
     int rows[$];
     longint weight_sum = 0;
-    classes.advance(port, dest, cls, eligible_classes(port, dest));
+    bit [NUM_CLASSES-1:0] eligible = eligible_classes(port, dest);
+    rdg_class_sched sched = classes.sched[port][dest];
+    coverage.class_cg.sample(sched.strict, sched.step_of(eligible), sched.min_bw[cls]);
+    classes.advance(port, dest, cls, eligible);
     eligible_rows(port, dest, cls, rows);
     foreach (rows[position]) begin
       wrr_current[port][dest][rows[position]] = saturate(wrr_current[port][dest][rows[position]] +
@@ -670,6 +676,9 @@ class rdg_ref_model;
     int dest_seen[NUM_PORTS];
     fate_e fates[NUM_GROUPS][NUM_INPUTS];
     logic [NUM_OUTPUTS-1:0] fanouts[NUM_GROUPS][NUM_INPUTS];
+    bit crc_seen[NUM_GROUPS];
+    bit disabled_seen[NUM_GROUPS];
+    bit multicast_seen[NUM_GROUPS];
     bit decisions_live = aligned_before(core_slot);
 
     for (int group = 0; group < NUM_GROUPS; group++) begin
@@ -739,7 +748,14 @@ class rdg_ref_model;
         else begin
           cell_header_t header = arrival_word[ring][row];
           fates[group][row] = evaluate(group, row, arrival_word[ring][row], fanouts[group][row]);
-          if (fates[group][row] != FATE_NONE) coverage.arrival_cg.sample(reason, header.cell_type == CELL_MULTICAST);
+          if (fates[group][row] != FATE_NONE) begin
+            coverage.arrival_cg.sample(reason, header.cell_type == CELL_MULTICAST);
+            note_arrival(group, fates[group][row], header.cell_type == CELL_MULTICAST, fanouts[group][row]);
+          end
+          if (reason == REASON_CRC) crc_seen[group] = 1;
+          if (reason inside {REASON_DISABLED_INPUT, REASON_DISABLED_OUTPUT} && fates[group][row] != FATE_ACCEPT)
+            disabled_seen[group] = 1;
+          if (fates[group][row] == FATE_ACCEPT && header.cell_type == CELL_MULTICAST) multicast_seen[group] = 1;
         end
         // A cell sent while a double error may already have fenced its
         // crosspoint is accepted or dropped, as the store command shows
@@ -756,6 +772,11 @@ class rdg_ref_model;
                              group, row, fates[group][row].name(), arrival_word[ring][row]));
         end
       end
+    end
+
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      if (multicast_seen[group] && crc_seen[group]) coverage.corner_cg.sample(CORNER_CRC_BESIDE_MC);
+      if (multicast_seen[group] && disabled_seen[group]) coverage.corner_cg.sample(CORNER_DISABLED_BESIDE_MC);
     end
 
     // Apply departures
@@ -834,6 +855,16 @@ class rdg_ref_model;
     if (aligned_before(slot))
       for (int row = 0; row < NUM_INPUTS; row++) check_update(slot, row, egress_words[row]);
     check_invariant(slot);
+  endfunction
+
+  // Corner cases of one arrival
+  function void note_arrival(int group, fate_e fate, bit multicast, logic [NUM_OUTPUTS-1:0] fanout);
+    int blocked = 0;
+    if (fate == FATE_VIOLATION) coverage.corner_cg.sample(multicast ? CORNER_MC_POOL_EMPTY : CORNER_UC_AREA_FULL);
+    if (fate != FATE_ACCEPT || !multicast || fanout != '1) return;
+    for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++)
+      if (!area_has_credit(group * NUM_OUTPUTS + output_index, MC_AREA_INDEX)) blocked++;
+    if (blocked == 1) coverage.corner_cg.sample(CORNER_MC_ALL_ONE_BLOCKED);
   endfunction
 
   // A item that meets an empty output with credit is timed
@@ -915,6 +946,9 @@ class rdg_ref_model;
     all_latency_count++;
     if (latency > all_latency_max) all_latency_max = latency;
     coverage.departure_cg.sample(dest_of(item), item.cls, latency, cfg.subport_mode[port]);
+    // One arrival per queue and slot, and departures go first, so a cell
+    // that leaves in the slot after its arrival came to an empty queue.
+    if (latency == 2) coverage.corner_cg.sample(CORNER_QUEUE_ZERO_ONE_ZERO);
     if (item.immediate) begin
       latency_count++;
       latency_sum += latency;
@@ -983,6 +1017,7 @@ class rdg_ref_model;
           tb_error($sformatf("input %0d domain %0d granted with no revoke on its egress header", row, domain));
         coverage.grant_cg.sample(cfg.round_trip(row), limit, cfg.subport_mode[domain / NUM_SUBPORTS],
                                  grant_earliest[row][domain] >= 0);
+        if (limit == 1 && cfg.round_trip(row) == 64) coverage.corner_cg.sample(CORNER_LIMIT1_RTT64);
         frozen[row][domain] = 0;
         granted[row][domain] = 1;
         grant_earliest[row][domain] = -1;

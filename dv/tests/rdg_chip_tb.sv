@@ -17,6 +17,7 @@ module rdg_chip_tb;
     rdg_review_test_pkg::rdg_review_test review_test;
     rdg_class_test_pkg::rdg_class_test class_test;
     rdg_drain_test_pkg::rdg_drain_test drain_test;
+    rdg_cover_test_pkg::rdg_cover_test cover_test;
     string name;
     longint unsigned seed;
     if (!$value$plusargs("test=%s", name)) name = "chip_uc_directed";
@@ -29,6 +30,9 @@ module rdg_chip_tb;
     end else if (name.substr(0, 5) == "drain_") begin
       drain_test = new(bus, seed);
       drain_test.run(name);
+    end else if (name.substr(0, 5) == "cover_") begin
+      cover_test = new(bus, seed);
+      cover_test.run(name);
     end else if (name.substr(0, 5) == "class_") begin
       class_test = new(bus, seed);
       class_test.run(name);
