@@ -372,7 +372,9 @@ class rdg_ref_model;
                         port, area, field.total, eg_sent[port][area], eg_reported[port][area]));
       counter[group][CNT_EGRESS_OVERFLOW]++;
       irq[group][IRQ_EGRESS_OVERFLOW] = 1;
-      eg_reported[port][area] = eg_sent[port][area];
+      // sent and reported totals restart at the report
+      eg_sent[port][area] = field.total;
+      eg_reported[port][area] = field.total;
       return;
     end
     eg_reported[port][area] = field.total;
