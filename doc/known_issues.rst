@@ -111,7 +111,19 @@ Design limits found
 Tests that fail
 ---------------
 
-No test of the list fails at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - reason
+   * - ``cover_errors``
+     - The arbiter context parity of the specification (``ERR_INJECT[3]``,
+       ``CNT_CONTEXT_PARITY`` and ``IRQ_STATUS.CONTEXT_PARITY``) is not built
+       yet. The injection stays armed, the counter read ends in
+       ``pslverr_o`` and the interrupt bit stays clear. The rest of the test
+       (header errors beside multicasts, a broadcast with one output out of
+       egress credit, egress overflow and ``IRQ_TEST``) passes.
 
 Mutants that survive
 --------------------
