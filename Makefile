@@ -149,6 +149,9 @@ mutants:
 	@rm -rf $(BUILD_DIR)/mutants/base
 	@$(RUNNER) --show-last-line $(call mutant_checks,$(UNITS))
 
+# Coverage in Verilator
+include scripts/coverage.mk
+
 # Equivalence proofs of the mutants that no test can kill, outside CI
 mutant-proofs:
 	@EQY_BUILD=$(BUILD_DIR)/eqy bash dv/mutants/eqy/proofs.sh

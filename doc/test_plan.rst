@@ -1,0 +1,157 @@
+Test plan
+=========
+
+The block is verified at two levels. Each unit that holds a protocol or a
+memory schedule has a testbench of its own in ``dv/unit``, and the chip
+testbench in ``dv/tests`` runs the four instances at the chip-test size
+against the transaction-level reference model of ``dv/env``. Every test is a
+line of ``dv/tests.list`` and runs in ``make test``. The expected values of
+the chip tests come from the reference model, which predicts every store
+command, every departure and its order, every credit update and every
+counter and interrupt bit.
+
+``make coverage`` measures how much of the shipped RTL the tests reach and
+whether the cover points below are hit. It is described at the end.
+
+Features and tests
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - feature
+     - what is checked
+     - tests
+   * - Header path and arrival checks
+     - CRC, group and enable filtering, malformed headers, the arrival
+       counters, store commands at their fixed offset
+     - ``hdr_rx_*``, ``chip_uc_directed``, ``chip_err_crc``,
+       ``chip_err_disabled``, ``chip_err_malformed``
+   * - Unicast and multicast allocation
+     - fresh and freed addresses, area sizes, shared multicast pools and
+       their release on the last copy, credit violations and their capture
+     - ``qm_*``, ``mcam_*``, ``chip_uc_mc_areas``, ``chip_mc_*``,
+       ``chip_err_violation``, ``review_mixed_areas``
+   * - Queues and memories
+     - link and pointer memories, one-cell queues, SEC-DED with scrubbing,
+       single and double errors, fences and their recovery
+     - ``qm_bank_*``, ``chip_err_ram_single``, ``drain_fence``
+   * - Output arbiter
+     - SP, MC turns, the class scheduler in every mode mix, weighted round
+       robin shares, committed weights and classes
+     - ``oarb_*``, ``chip_wrr_*``, ``class_*``, ``cover_class_extremes``
+   * - Credit flow
+     - egress credits and their reports, ingress totals, revoke and grant,
+       refresh, lost updates, the exchange between the instances, limits
+       from 1 to the area size and round trips from 2 to 64
+     - ``ecrd_*``, ``icrd_*``, ``fcx_*``, ``chip_uc_limit1_rtt64``,
+       ``chip_uc_limits``, ``chip_uc_refresh``, ``review_lost_update``,
+       ``review_egress_loop*``
+   * - Drain sequencer
+     - mode change, resize, enable and disable with flush, resync, hardware
+       resync after a CRC error, time-out, queued and refused requests
+     - ``drain_unit_*``, ``drain_*``, ``cover_drain_outcomes``
+   * - Registers and interrupts
+     - reset values, shadows and commit, counters, captures, every interrupt
+       cause
+     - ``csr_*``, ``chip_regs``, ``cover_errors``
+   * - Reset
+     - reset in mid-traffic and in mid-drain, an APB access and a header in
+       the first clock after reset
+     - ``chip_reset_mid``, ``chip_reset_mc``, ``drain_reset_mid``
+   * - Performance targets
+     - latency, work conservation and shares (the README lists the figures)
+     - ``chip_uc_perm_*``, ``review_perm_*``, ``oarb_shares_full``,
+       ``class_*_saturated``, ``make perf``
+
+Exchange SEC-DED errors stay in the exchange's own testbench (``fcx_*``).
+The exchange records travel only between the instances, inside the chip, so
+no pin can corrupt one. ``IRQ_STATUS.XCH_DOUBLE`` is reached at the chip
+level only through ``IRQ_TEST``.
+
+Cover points
+------------
+
+The cover points are covergroups of ``dv/env/rdg_coverage.svh``, sampled by
+the reference model and the environment when the model has confirmed the
+event, and two cover properties on the pins in ``dv/env/rdg_chip_dut.sv``.
+Verilator fills every bin of a cross and ignores ``binsof``, so the plan has
+no crosses: combinations that can happen are named bins of one value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - cover point
+     - bins
+     - tests that hit it
+   * - ``drain_cg``
+     - each operation with each outcome that it can have: mode change,
+       resize and disable done, aborted, refused and direct; enable refused
+       and direct; resync done and refused; hardware resync done; an unknown
+       operation refused
+     - ``drain_*``, ``cover_drain_outcomes``, ``chip_err_crc``
+   * - ``class_cg``
+     - class modes all strict, all weighted and mixed; the step that picked
+       (minimum, strict, weighted); a picked class with a minimum of 0, of 1
+       to 254 and of 255
+     - ``class_commit``, ``cover_class_extremes``
+   * - ``grant_cg``, ``corner_cg`` limit 1 at round trip 64
+     - round trips 2 to 64, limits 1 to 32, both modes, grants after reset
+       and after a drain; a grant of limit 1 on a round trip of 64
+     - ``chip_uc_limit1_rtt64`` and most chip tests
+   * - ``corner_cg`` multicast
+     - a broadcast to every output of an instance with exactly one output
+       out of egress credit; a bad-CRC header and a disabled-port header in
+       the slot of an accepted multicast of the same instance
+     - ``cover_errors``, ``chip_mc_blocked``
+   * - ``corner_cg`` allocation and queues
+     - a full unicast area and an empty multicast pool (violations); a queue
+       going from 0 to 1 to 0 in two slots (a cell leaving in the slot after
+       its arrival)
+     - ``chip_err_violation``, ``chip_uc_directed``
+   * - ``corner_cg`` fence
+     - a decision beside a fenced crosspoint, and the reinit that recovers it
+     - ``drain_fence``
+   * - scrub correction
+     - the queue bank's cover properties ``c_link_scrub_fix`` or
+       ``c_ptr_scrub_fix`` hit in the chip testbench
+     - ``chip_err_ram_single``
+   * - ``irq_cg``
+     - ``IRQ_STATUS`` bits 0 to 9 read as the model expects them (bit 9,
+       ``CONTEXT_PARITY``, through ``ERR_INJECT[3]``)
+     - ``chip_err_*``, ``drain_fence``, ``drain_timeout``, ``cover_errors``
+   * - ``event_cg``, ``reset_first_apb``, ``reset_first_header``
+     - a reset with cells queued; an APB setup phase and a valid header in
+       the first clock after reset; a strobe out of phase, a blocked output,
+       a revoke, a bad egress credit field
+     - ``chip_reset_mid``, ``chip_reset_mc``, ``drain_reset_mid``,
+       ``chip_err_slot_phase``, ``chip_err_ecf``
+   * - ``arrival_cg``, ``departure_cg``
+     - every arrival outcome for unicast and multicast; departures of every
+       destination, class and latency range in both modes
+     - most chip tests
+
+Coverage
+--------
+
+``make coverage`` builds the tests named in ``scripts/coverage.mk`` in
+Verilator with line, branch and user coverage, runs them and merges their
+data with ``verilator_coverage``. The chip testbench builds the instance once
+as a library shared by its four copies. The figures are taken over the
+shipped RTL only (``rtl/`` without the macro models), for the whole design
+and for each unit folder, and the target fails when lines or branches of the
+whole fall below 90% or when a cover point of the plan has no hit. A unit
+below 90% is listed. Every exclusion stands in
+``dv/coverage_exclusions.txt`` with its reason.
+
+A line counts as hit when every block of statements that covers it ran. A
+branch is one arm of an ``if``, a ``case`` item or one side of a
+conditional operator. Counts of the instances of a module are added up, so
+a line counts as hit when any instance ran it.
+
+The coverage runs leave out the full-size and layout-size repeats of the
+unit tests, because they run the same lines as the chip-test size, and the
+long measurement runs (the permutation, share and saturation tests and
+``make perf``), whose lines the shorter chip tests reach.

@@ -1,0 +1,48 @@
+# Line, branch and cover-point coverage in Verilator (make coverage)
+
+# Tests of dv/tests.list that run for coverage. The unit tests at the
+# chip-test size reach the corners of each unit, and the chip tests reach
+# the test plan's cover points, so the full-size and layout-size repeats of
+# the unit tests and the long measurement runs stay out.
+COVERAGE_TESTS ?= common_*,hdr_rx_chiptest*,dsc_chiptest,ehb_chiptest,oarb_*_chiptest,ecrd_*_chiptest,\
+icrd_chiptest_group0,fcx_chiptest,csr_chiptest,qm_bank_random,qm_bank_errors,qm_bank_scrub,qm_bank_reset,\
+qm_bank_one_queue,qm_random,mcam_chiptest,drain_unit_*_chiptest,chip_tb_selftest,\
+chip_regs,chip_uc_directed,chip_uc_random,chip_uc_limit1_rtt64,chip_err_*,chip_reset_mid,chip_reset_mc,\
+chip_mc_blocked,chip_mc_disabled,chip_uc_mc_areas,chip_wrr_commit,chip_quarter_disabled,chip_uc_refresh,\
+class_commit,drain_mode_load,drain_resize_mixed,drain_disable_mc,drain_timeout,drain_fence,drain_requests,\
+drain_reset_mid,drain_same_slot,drain_mode_mc_egress,review_mixed_areas,review_lost_update,\
+review_first_strobe,cover_*
+
+COVERAGE_JOBS ?= $(JOBS)
+COVERAGE_MIN ?= 90
+COVERAGE_TIMEOUT ?= 3600
+COVERAGE_TEST_TIMEOUT ?= 1200
+COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
+
+# RTL cover properties that the test plan names, seen from the chip testbench
+COVERAGE_REQUIRED ?= rdg_chip_tb*c_*_scrub_fix
+
+# The chip testbench holds four instances. Each would be compiled on its
+# own, so the instance is built once as a library and shared, which cuts
+# the compile of the chip testbench to about a third.
+COVERAGE_LIBRARY ?= rdg_cicq=rtl/macros.f,rtl/rdg_cicq.f
+COVERAGE_MAKE_FLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0
+
+coverage_cmd = $(PYTHON) scripts/coverage.py --build $(BUILD_DIR)/coverage -j $(COVERAGE_JOBS) \
+  --list $(TEST_LIST) --tests "$(COVERAGE_TESTS)" --known $(KNOWN_FAILURES) \
+  --exclusions $(COVERAGE_EXCLUSIONS) --min $(COVERAGE_MIN) --timeout $(COVERAGE_TEST_TIMEOUT) \
+  --library $(COVERAGE_LIBRARY) --make-flags "$(COVERAGE_MAKE_FLAGS)" \
+  $(foreach pattern,$(COVERAGE_REQUIRED),--require-cover "$(pattern)")
+
+COVERAGE_CHECKS = --check coverage '$(coverage_cmd)'
+
+.PHONY: coverage coverage-report
+
+coverage:
+	@$(RUNNER) --check-timeout $(COVERAGE_TIMEOUT) --show-last-line $(COVERAGE_CHECKS)
+
+# The figures of the last run again, for example after an exclusion changed
+coverage-report:
+	@$(PYTHON) scripts/coverage.py --build $(BUILD_DIR)/coverage --tests "$(COVERAGE_TESTS)" \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --min $(COVERAGE_MIN) --report-only \
+	  $(foreach pattern,$(COVERAGE_REQUIRED),--require-cover "$(pattern)")

@@ -1,0 +1,442 @@
+#!/usr/bin/env python3
+"""Build the listed tests in Verilator with coverage, run them, merge their data and judge the figures."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import hashlib
+import os
+import re
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import coverage_report  # noqa: E402
+import run_tests  # noqa: E402
+
+PASS_LINE = "TEST PASSED"
+FAIL_LINE = "TEST FAILED"
+
+
+class Tokens:
+    """Cores shared by the builds and the runs; a waiting build goes first."""
+
+    def __init__(self, count):
+        self.free = count
+        self.total = count
+        self.builds_waiting = 0
+        self.condition = threading.Condition()
+
+    def take(self, count, build=False):
+        count = min(count, self.total)
+        with self.condition:
+            if build:
+                self.builds_waiting += 1
+                self.condition.wait_for(lambda: self.free >= count)
+                self.builds_waiting -= 1
+            else:
+                self.condition.wait_for(lambda: self.free >= count and self.builds_waiting == 0)
+            self.free -= count
+        return count
+
+    def give(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
+
+
+running = set()
+running_lock = threading.Lock()
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+def run_logged(command, log, timeout, cwd):
+    """Run a command with its output in a log; return the exit code, or None after a time-out."""
+    log.parent.mkdir(parents=True, exist_ok=True)
+    with open(log, "wb") as out:
+        out.write(("# " + " ".join(command) + "\n").encode())
+        out.flush()
+        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        with running_lock:
+            running.add(process)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+        finally:
+            with running_lock:
+                running.discard(process)
+
+
+# File lists
+
+def list_words(root, file_list):
+    """Words of a file list with nested lists expanded, paths from the root."""
+    path = root / file_list
+    words = []
+    tokens = path.read_text().split()
+    index = 0
+    while index < len(tokens):
+        word = tokens[index]
+        if word.startswith("//") or word.startswith("#"):
+            index += 1
+            continue
+        if word in ("-f", "-F") and index + 1 < len(tokens):
+            nested = tokens[index + 1]
+            if word == "-F":
+                nested = str((path.parent / nested).relative_to(root))
+            words.append(("list", nested))
+            words += list_words(root, nested)
+            words.append(("end", nested))
+            index += 2
+            continue
+        words.append(("word", word))
+        index += 1
+    return words
+
+
+def uses_list(root, file_list, wanted):
+    return any(kind == "list" and name == wanted for kind, name in list_words(root, file_list))
+
+
+def library_file_list(root, file_list, library, wrapper, out):
+    """The test's file list with the library's sources replaced by its wrapper.
+
+    The packages and include folders of the library stay, because the
+    testbench and the rest of the design import them."""
+    lines = []
+    depth = 0
+    for kind, value in list_words(root, file_list):
+        if kind == "list":
+            if value == library.files:
+                depth += 1
+            continue
+        if kind == "end":
+            if value == library.files:
+                depth -= 1
+                if depth == 0:
+                    lines.append(str(wrapper))
+            continue
+        if depth and not (value.startswith("+") or value.endswith("_pkg.sv")):
+            continue
+        lines.append(value)
+    out.write_text("\n".join(lines) + "\n")
+
+
+class Library:
+    """A module built once as a Verilator library and shared by every instance."""
+
+    def __init__(self, text):
+        self.top, _, lists = text.partition("=")
+        names = [name for name in lists.split(",") if name]
+        if not self.top or not names:
+            raise ValueError(f"--library {text!r} is not MODULE=LIST[,LIST]")
+        self.extra, self.files = names[:-1], names[-1]
+
+
+# Builds
+
+def build_name(test):
+    name = test["top"] + "".join("-" + define.lower() for define in test["defines"])
+    digest = hashlib.sha1(test["files"].encode()).hexdigest()[:6]
+    return f"{name}-{digest}"
+
+
+def source_digest(root, command):
+    digest = hashlib.sha1(" ".join(command).encode())
+    for folder in ("rtl", "dv"):
+        for path in sorted((root / folder).rglob("*")):
+            if path.suffix in (".sv", ".svh", ".v", ".f", ".vlt") and path.is_file():
+                digest.update(str(path.relative_to(root)).encode())
+                digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+class Build:
+    def __init__(self, name, test, folder, library_of=None):
+        self.name = name
+        self.files = test["files"]
+        self.top = test["top"]
+        self.defines = list(test["defines"])
+        self.folder = folder
+        self.library_of = library_of
+        self.binary = folder / "obj" / (f"lib{library_of.top}.a" if library_of else "sim")
+        self.log = folder / "build.log"
+        self.ok = None
+        self.reason = ""
+        self.seconds = 0.0
+        self.done = threading.Event()
+        self.library = None
+
+    def common(self, settings, jobs):
+        return (["--build", "-j", str(jobs), "--assert", "--coverage-line", "--coverage-user",
+                 "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+                + settings.verilator_flags
+                + (["-MAKEFLAGS", settings.make_flags] if settings.make_flags else [])
+                + ["--Mdir", str(self.folder / "obj")]
+                + ["-D" + define for define in self.defines])
+
+    def command(self, settings, jobs):
+        if self.library_of:
+            library = self.library_of
+            return (["verilator", "--cc", "--lib-create", library.top, "--no-timing"] + self.common(settings, jobs)
+                    + ["--top-module", library.top]
+                    + sum((["-f", name] for name in library.extra), []) + ["-f", library.files])
+        files = ["-f", self.files]
+        if self.library:
+            library_folder = (self.library.folder / "obj").resolve()
+            file_list = self.folder / "files.f"
+            self.folder.mkdir(parents=True, exist_ok=True)
+            library_file_list(settings.root, self.files, settings.library,
+                              library_folder / f"{settings.library.top}.sv", file_list)
+            files = ["-f", str(file_list), str(library_folder / f"lib{settings.library.top}.a")]
+        return (["verilator", "--cc", "--exe", "--main", "--timing"] + self.common(settings, jobs)
+                + ["-o", "sim", "--top-module", self.top] + files)
+
+
+def do_build(build, settings, tokens):
+    if build.library:
+        build.library.done.wait()
+        if not build.library.ok:
+            build.ok, build.reason = False, f"library {build.library.name} failed"
+            say(f"FAIL   {'build ' + build.name:<48} {0:7.1f} s  {build.reason}")
+            build.done.set()
+            return
+    jobs = tokens.take(settings.build_jobs, build=True)
+    start = time.monotonic()
+    try:
+        command = build.command(settings, jobs)
+        stamp = build.folder / "stamp"
+        digest = source_digest(settings.root, [word for word in command if word not in ("-j", str(jobs))])
+        if build.library:
+            digest += (build.library.folder / "stamp").read_text()
+        if build.binary.exists() and stamp.exists() and stamp.read_text() == digest:
+            build.ok = True
+            build.reason = "up to date"
+            return
+        stamp.unlink(missing_ok=True)
+        code = run_logged(command, build.log, settings.build_timeout, settings.root)
+        if code is None:
+            build.ok, build.reason = False, f"build passed its limit of {settings.build_timeout} s"
+        elif code != 0 or not build.binary.exists():
+            build.ok, build.reason = False, f"build exit code {code}"
+        else:
+            build.ok = True
+            stamp.write_text(digest)
+    finally:
+        build.seconds = time.monotonic() - start
+        tokens.give(jobs)
+        word = "BUILT " if build.ok else "FAIL  "
+        text = f"{word} {'build ' + build.name:<48} {build.seconds:7.1f} s"
+        if build.reason:
+            text += f"  {build.reason}"
+        if not build.ok:
+            text += f"  [{build.log}]"
+        say(text)
+        build.done.set()
+
+
+# Runs
+
+class Run:
+    def __init__(self, test, build, folder):
+        self.test = test
+        self.name = test["name"]
+        self.build = build
+        self.log = folder / "test" / f"{self.name}.log"
+        self.data = folder / "data" / f"{self.name}.dat"
+        self.status = None
+        self.reason = ""
+        self.seconds = 0.0
+
+
+def judge_log(path, error_re):
+    passed = False
+    first_error = None
+    with open(path, errors="replace") as log:
+        next(log, None)
+        for line in log:
+            text = line.strip()
+            if first_error is None and (error_re.search(line) or text.startswith(FAIL_LINE)):
+                first_error = text
+            if text == PASS_LINE:
+                passed = True
+    return passed, first_error
+
+
+def do_run(run, settings, tokens):
+    run.build.done.wait()
+    if not run.build.ok:
+        run.status, run.reason = "failed", f"build {run.build.name} failed"
+        report_run(run, settings)
+        return run
+    tokens.take(1)
+    start = time.monotonic()
+    try:
+        run.data.parent.mkdir(parents=True, exist_ok=True)
+        run.data.unlink(missing_ok=True)
+        seed = run.test["seed"]
+        command = [str(run.build.binary.resolve()), f"+verilator+seed+{seed}"]
+        if run.test["random_init"]:
+            command.append("+verilator+rand+reset+2")
+        command += run.test["plusargs"] + [f"+verilator+coverage+file+{run.data.resolve()}"]
+        timeout = run.test["timeout"] or settings.timeout
+        code = run_logged(command, run.log, timeout, settings.root)
+    finally:
+        run.seconds = time.monotonic() - start
+        tokens.give(1)
+    if code is None:
+        run.status, run.reason = "failed", f"wall-clock limit of {timeout} s reached"
+    else:
+        passed, first_error = judge_log(run.log, settings.error_re)
+        if code != 0:
+            run.status, run.reason = "failed", f"exit code {code}" + (f": {first_error[:140]}" if first_error else "")
+        elif first_error:
+            run.status, run.reason = "failed", f"error line: {first_error[:140]}"
+        elif not passed:
+            run.status, run.reason = "failed", f"no '{PASS_LINE}' line"
+        else:
+            run.status = "passed"
+    if run.status == "passed" and not run.data.exists():
+        run.status, run.reason = "failed", "no coverage data written"
+    if run.status == "failed" and run.name in settings.known:
+        run.status = "known"
+        run.reason = f"{settings.known[run.name]} ({run.reason})"
+    report_run(run, settings)
+    return run
+
+
+def report_run(run, settings):
+    word = {"passed": "PASS", "failed": "FAIL", "known": "KNOWN"}[run.status]
+    text = f"{word:<6} {run.name:<48} {run.seconds:7.1f} s"
+    if run.reason:
+        text += f"  {run.reason}"
+    if run.status != "passed" and run.log.exists():
+        text += f"  [{run.log}]"
+    say(text)
+
+
+def select_tests(settings):
+    tests, problems = run_tests.read_test_list(settings.root / settings.test_list)
+    picked = []
+    for pattern in [word.strip() for word in settings.tests.split(",") if word.strip()]:
+        hits = [test for test in tests if fnmatch.fnmatchcase(test["name"], pattern)]
+        if not hits:
+            problems.append((settings.test_list, f"no test is named {pattern}"))
+        picked += [test for test in hits if test not in picked]
+    return picked, problems
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", dest="test_list", default="dv/tests.list")
+    parser.add_argument("--tests", required=True, help="comma-separated names or patterns of the tests to run")
+    parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
+    parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--build-jobs", type=int, default=4, help="compiler jobs of one build")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds a test")
+    parser.add_argument("--build-timeout", type=int, default=1800, help="seconds a build")
+    parser.add_argument("--verilator-flags", default="", help="further Verilator options")
+    parser.add_argument("--make-flags", default="", help="variables for the make of each build")
+    parser.add_argument("--library", default="",
+                        help="MODULE=LIST[,LIST]: build the module once as a library for every test whose "
+                             "file list includes the last LIST")
+    parser.add_argument("--error-pattern", default=r"^%(Error|Fatal)|^(ERROR|FATAL)\b|: error:")
+    parser.add_argument("--min", type=float, default=90.0, help="least percentage of lines and branches")
+    parser.add_argument("--report-only", action="store_true", help="judge the merged data of the last run")
+    parser.add_argument("--require-cover", action="append", default=[],
+                        help="pattern of RTL cover properties (instance.label) of which one must be hit")
+    settings = parser.parse_args()
+
+    settings.root = Path.cwd()
+    settings.build = Path(settings.build)
+    settings.verilator_flags = settings.verilator_flags.split()
+    settings.library = Library(settings.library) if settings.library else None
+    settings.known = run_tests.read_known_failures(settings.root / settings.known)
+    settings.error_re = re.compile(settings.error_pattern)
+    merged = settings.build / "merged.dat"
+    start = time.monotonic()
+    status = 0
+
+    if not settings.report_only:
+        tests, problems = select_tests(settings)
+        for where, problem in problems:
+            say(f"FAIL   {where}: {problem}")
+        if problems or not tests:
+            say("coverage failed: the test selection does not read")
+            return 1
+
+        builds = {}
+        runs = []
+        for test in tests:
+            name = build_name(test)
+            if name not in builds:
+                builds[name] = Build(name, test, settings.build / "builds" / name)
+                if settings.library and uses_list(settings.root, test["files"], settings.library.files):
+                    library_name = settings.library.top + "".join("-" + d.lower() for d in test["defines"])
+                    if library_name not in builds:
+                        builds[library_name] = Build(library_name, test, settings.build / "builds" / library_name,
+                                                     settings.library)
+                    builds[name].library = builds[library_name]
+            runs.append(Run(test, builds[name], settings.build))
+
+        # The builds take several cores each and go first, the largest
+        # first; each run waits for its own build.
+        tokens = Tokens(max(1, settings.jobs))
+        order = sorted(builds.values(), key=lambda build: (not build.library_of,
+                                                           -sum(run.build is build for run in runs)))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(order) + len(runs)) as pool:
+            try:
+                for build in order:
+                    pool.submit(do_build, build, settings, tokens)
+                results = list(pool.map(lambda run: do_run(run, settings, tokens), runs))
+            except KeyboardInterrupt:
+                with running_lock:
+                    for process in running:
+                        os.killpg(process.pid, signal.SIGKILL)
+                raise
+
+        failed = [run for run in results if run.status == "failed"]
+        known = [run for run in results if run.status == "known"]
+        say(f"coverage runs: {len(results) - len(failed) - len(known)} passed, {len(failed)} failed, "
+            f"{len(known)} known failures, builds and runs took {time.monotonic() - start:.0f} s")
+        if failed:
+            status = 1
+
+        data = [str(run.data) for run in results if run.data.exists()]
+        merged.unlink(missing_ok=True)
+        if not data:
+            say("coverage failed: no run wrote coverage data")
+            return 1
+        code = run_logged(["verilator_coverage", "-write", str(merged)] + data,
+                          settings.build / "merge.log", 600, settings.root)
+        if code != 0 or not merged.exists():
+            say(f"coverage failed: verilator_coverage could not merge the data [{settings.build / 'merge.log'}]")
+            return 1
+
+    if not merged.exists():
+        say(f"coverage failed: {merged} is missing")
+        return 1
+    verdict = coverage_report.report(merged, settings.root, settings.root / settings.exclusions, settings.min,
+                                     settings.build / "report.txt", say, settings.require_cover)
+    if status:
+        say("coverage failed: a test failed in the coverage runs")
+    return 1 if status or not verdict else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
