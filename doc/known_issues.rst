@@ -25,27 +25,11 @@ Features not yet built
 Targets not met
 ---------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - target
-     - best figure and cause
-   * - Throughput within 1% of offered load up to 98%
-     - Missed at 95% load (98.8% of the offered load delivered) and at 98%
-       (97.6%), each over a 20,000-slot window after a 3,000-slot warm-up
-       (``make perf``, points ``perf_throughput_95`` and
-       ``perf_throughput_98``; the first attempt, with 5,000-slot windows,
-       gave 96.5% and 95.6%). 50, 80 and 90% meet it. Most of the shortfall
-       is the window: an ideal output-queued switch fed the same cells
-       delivers 99.0% and 97.9%, because the output queues of bursty traffic
-       are still filling, and the chip delivers 99.7% to 99.8% of what that
-       switch does. The chip's own part builds up at the inputs: a sub-port
-       domain holds 32 credits over a 64-slot round trip, the coalescer adds
-       up to 13 or 14 slots under load (one update per egress header), and
-       the third of the bursts that are longer than 32 cells wait for
-       credit. A literal measurement needs some 100,000 slots per point,
-       hours at full size, and was not run.
+Every target of the requirements that has been measured is met. The
+throughput points at 95 and 98% load, which missed over 20,000-slot windows
+because even an ideal output-queued switch was still filling its queues,
+meet the target over 100,000-slot windows after a 20,000-slot warm-up
+(``make perf``, README).
 
 Design limits found
 -------------------
@@ -99,14 +83,15 @@ Design limits found
        (seen in ``chip_uc_bursty`` and ``make perf``). The two-slot share
        holds for a single changed domain, as the specification states.
    * - Chip-level gaps
-     - Egress overflow is tested in the unit testbenches only. Memory
-       double-bit errors reach the chip's pins in ``drain_fence`` only, with
-       one injection into the link memory, and multicast cells in a fenced
-       crosspoint and the spread release records of a reinit are followed
-       only loosely by the chip-level model. Exchange SEC-DED errors cannot
-       be reached from the chip's pins and are tested in the exchange's own
-       testbench. A strict multicast flood against a unicast class's
-       minimum is not tested at chip level.
+     - Exchange SEC-DED errors cannot be reached from the chip's pins and
+       are tested in the exchange's own testbench. A strict multicast flood
+       against a unicast class's minimum is not tested at chip level. The
+       chip-level model learns the slot of a fence from the store commands
+       or from ``FENCE``, so the scheduling of a fenced crosspoint's output
+       is not checked from the injection to the end of the test. A
+       multicast release deferred by a grant of an output's set or of an
+       enable is followed loosely, because those grants go out in a free
+       order.
 
 Tests that fail
 ---------------

@@ -190,9 +190,12 @@ class Build:
 
     def command(self, settings, jobs):
         if self.library_of:
+            # the defines of the test's file list reach the library too
             library = self.library_of
+            defines = [value.replace("+define+", "-D", 1) for kind, value in list_words(settings.root, self.files)
+                       if kind == "word" and value.startswith("+define+")]
             return (["verilator", "--cc", "--lib-create", library.top, "--no-timing"] + self.common(settings, jobs)
-                    + ["--top-module", library.top]
+                    + defines + ["--top-module", library.top]
                     + sum((["-f", name] for name in library.extra), []) + ["-f", library.files])
         files = ["-f", self.files]
         if self.library:
@@ -387,7 +390,7 @@ def main():
             if name not in builds:
                 builds[name] = Build(name, test, settings.build / "builds" / name)
                 if settings.library and uses_list(settings.root, test["files"], settings.library.files):
-                    library_name = settings.library.top + "".join("-" + d.lower() for d in test["defines"])
+                    library_name = settings.library.top + "-" + name
                     if library_name not in builds:
                         builds[library_name] = Build(library_name, test, settings.build / "builds" / library_name,
                                                      settings.library)

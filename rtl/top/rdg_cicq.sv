@@ -72,6 +72,8 @@ module rdg_cicq
   mc_alloc_t [NUM_INPUTS-1:0] mc_alloc;
   violation_t [NUM_INPUTS-1:0] mc_violation;
   logic [NUM_INPUTS-1:0] fence_release;
+  logic [NUM_INPUTS-1:0] reinit_release;
+  logic [NUM_INPUTS-1:0] records_pending;
   logic [NUM_INPUTS-1:0] mc_fence_drop;
   mc_record_t [NUM_OUTPUTS-1:0] mc_release;
 
@@ -92,6 +94,8 @@ module rdg_cicq
   logic [NUM_SUBPORTS-1:0][COUNT_W-1:0] uc_occupancy;
 
   // Departure path and credits
+  pick_t [NUM_OUTPUTS-1:0] pick;
+  mc_head_t [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] mc_head;
   decision_t [NUM_OUTPUTS-1:0] decision;
   logic [NUM_OUTPUTS-1:0][NUM_AREAS-1:0] area_credit;
   logic [NUM_OUTPUTS-1:0] egress_overflow;
@@ -235,12 +239,18 @@ module rdg_cicq
     .arrival_i       (arrival),
     .fence_i         (fence),
     .mc_area_i       (mc_area),
+    .pick_i          (pick),
+    .mc_head_i       (mc_head),
+    .decision_i      (decision),
     .dequeue_i       (dequeue),
     .reinit_i        (reinit),
     .occ_query_i     (occ_query),
+    .immediate_i     (rx_immediate),
     .mc_alloc_o      (mc_alloc),
     .violation_o     (mc_violation),
     .fence_release_o (fence_release),
+    .reinit_release_o(reinit_release),
+    .records_pending_o(records_pending),
     .fence_drop_o    (mc_fence_drop),
     .mc_release_o    (mc_release),
     .mc_occupancy_o  (mc_occupancy)
@@ -256,6 +266,7 @@ module rdg_cicq
     .subport_mode_i(port_mode),
     .mc_area_i     (mc_area),
     .decision_i    (decision),
+    .pick_i        (pick),
     .reinit_i      (reinit),
     .scrub_enable_i(scrub_enable),
     .occ_query_i   (occ_query),
@@ -266,6 +277,7 @@ module rdg_cicq
     .fence_o       (fence),
     .store_o       (store),
     .dequeue_o     (dequeue),
+    .mc_head_o     (mc_head),
     .accepted_o    (accepted),
     .violation_o   (uc_violation),
     .fence_drop_o  (uc_fence_drop),
@@ -297,6 +309,7 @@ module rdg_cicq
       .class_mode_i   (class_mode[o]),
       .class_min_bw_i (class_min_bw[o]),
       .flush_i        (flush[o]),
+      .pick_o         (pick[o]),
       .decision_o     (decision[o])
     );
 
@@ -314,6 +327,7 @@ module rdg_cicq
     .limit_i        (eg_limit),
     .report_i       (egress_report),
     .decision_i     (decision),
+    .dequeue_i      (dequeue),
     .reload_i       (ecrd_reload),
     .area_credit_o  (area_credit),
     .uc_idle_o      (uc_idle),
@@ -338,6 +352,7 @@ module rdg_cicq
     .fence_i         (fence),
     .uc_idle_i       (uc_idle),
     .grant_busy_i    (grant_busy),
+    .records_pending_i(records_pending),
     .revoke_o        (revoke),
     .grant_o         (regrant),
     .apply_o         (drain_apply),
@@ -381,7 +396,7 @@ module rdg_cicq
     .refresh_period_i(refresh_period),
     .decision_i      (decision),
     .mc_release_i    (mc_release),
-    .immediate_i     (rx_immediate | fence_release),
+    .immediate_i     (rx_immediate | fence_release | reinit_release),
     .revoke_i        (revoke),
     .grant_i         (regrant),
     .occ_query_o     (occ_query),
