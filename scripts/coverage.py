@@ -59,25 +59,65 @@ def say(text):
         print(text, flush=True)
 
 
-def run_logged(command, log, timeout, cwd):
-    """Run a command with its output in a log; return the exit code, or None after a time-out."""
+def kill_tree(pid):
+    """Kill a process and everything it started.
+
+    The children stay in our process group, so that the test runner's kill
+    of a check that runs out of time reaches the compilers and simulators
+    too; a time-out of our own therefore walks the tree instead."""
+    children = {}
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+            children.setdefault(int(fields[1]), []).append(int(stat.parent.name))
+        except (OSError, IndexError, ValueError):
+            continue
+    pending = [pid]
+    while pending:
+        current = pending.pop()
+        pending += children.get(current, [])
+        try:
+            os.kill(current, signal.SIGKILL)
+        except OSError:
+            pass
+
+
+cpu_lock = threading.Lock()
+cpu_seconds = {"build": 0.0, "run": 0.0}
+
+
+def run_logged(command, log, timeout, cwd, kind=None):
+    """Run a command with its output in a log; return the exit code, or None
+    after a time-out, and the processor seconds of it and its children."""
     log.parent.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
     with open(log, "wb") as out:
         out.write(("# " + " ".join(command) + "\n").encode())
         out.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+                                   stdin=subprocess.DEVNULL)
         with running_lock:
             running.add(process)
         try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+            while True:
+                pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+                if pid:
+                    process.returncode = os.waitstatus_to_exitcode(status)
+                    break
+                if timeout and time.monotonic() - start > timeout:
+                    kill_tree(process.pid)
+                    _, status, usage = os.wait4(process.pid, 0)
+                    process.returncode = None
+                    break
+                time.sleep(0.2)
         finally:
             with running_lock:
                 running.discard(process)
+    seconds = usage.ru_utime + usage.ru_stime
+    if kind:
+        with cpu_lock:
+            cpu_seconds[kind] += seconds
+    return process.returncode, seconds
 
 
 # File lists
@@ -230,11 +270,12 @@ def do_build(build, settings, tokens):
             build.reason = "up to date"
             return
         stamp.unlink(missing_ok=True)
-        code = run_logged(command, build.log, settings.build_timeout, settings.root)
+        code, cpu = run_logged(command, build.log, settings.build_timeout, settings.root, "build")
+        build.reason = f"{cpu:.0f} s of processor time"
         if code is None:
             build.ok, build.reason = False, f"build passed its limit of {settings.build_timeout} s"
         elif code != 0 or not build.binary.exists():
-            build.ok, build.reason = False, f"build exit code {code}"
+            build.ok, build.reason = False, f"build exit code {code}, {build.reason}"
         else:
             build.ok = True
             stamp.write_text(digest)
@@ -263,6 +304,7 @@ class Run:
         self.status = None
         self.reason = ""
         self.seconds = 0.0
+        self.cpu = 0.0
 
 
 def judge_log(path, error_re):
@@ -296,7 +338,7 @@ def do_run(run, settings, tokens):
             command.append("+verilator+rand+reset+2")
         command += run.test["plusargs"] + [f"+verilator+coverage+file+{run.data.resolve()}"]
         timeout = run.test["timeout"] or settings.timeout
-        code = run_logged(command, run.log, timeout, settings.root)
+        code, run.cpu = run_logged(command, run.log, timeout, settings.root, "run")
     finally:
         run.seconds = time.monotonic() - start
         tokens.give(1)
@@ -323,7 +365,7 @@ def do_run(run, settings, tokens):
 
 def report_run(run, settings):
     word = {"passed": "PASS", "failed": "FAIL", "known": "KNOWN"}[run.status]
-    text = f"{word:<6} {run.name:<48} {run.seconds:7.1f} s"
+    text = f"{word:<6} {run.name:<48} {run.seconds:7.1f} s  {run.cpu:7.1f} s cpu"
     if run.reason:
         text += f"  {run.reason}"
     if run.status != "passed" and run.log.exists():
@@ -410,13 +452,15 @@ def main():
             except KeyboardInterrupt:
                 with running_lock:
                     for process in running:
-                        os.killpg(process.pid, signal.SIGKILL)
+                        kill_tree(process.pid)
                 raise
 
         failed = [run for run in results if run.status == "failed"]
         known = [run for run in results if run.status == "known"]
         say(f"coverage runs: {len(results) - len(failed) - len(known)} passed, {len(failed)} failed, "
-            f"{len(known)} known failures, builds and runs took {time.monotonic() - start:.0f} s")
+            f"{len(known)} known failures, builds and runs took {time.monotonic() - start:.0f} s "
+            f"with {cpu_seconds['build']:.0f} s of processor time in the builds and "
+            f"{cpu_seconds['run']:.0f} s in the runs")
         if failed:
             status = 1
 
@@ -425,8 +469,8 @@ def main():
         if not data:
             say("coverage failed: no run wrote coverage data")
             return 1
-        code = run_logged(["verilator_coverage", "-write", str(merged)] + data,
-                          settings.build / "merge.log", 600, settings.root)
+        code, _ = run_logged(["verilator_coverage", "-write", str(merged)] + data,
+                             settings.build / "merge.log", 600, settings.root)
         if code != 0 or not merged.exists():
             say(f"coverage failed: verilator_coverage could not merge the data [{settings.build / 'merge.log'}]")
             return 1
