@@ -121,7 +121,8 @@ no crosses: combinations that can happen are named bins of one value.
    * - ``irq_cg``
      - ``IRQ_STATUS`` bits 0 to 9 read as the model expects them (bit 9,
        ``CONTEXT_PARITY``, through ``ERR_INJECT[3]``)
-     - ``chip_err_*``, ``drain_fence``, ``drain_timeout``, ``cover_errors``
+     - ``chip_err_*``, ``drain_fence``, ``drain_timeout``, ``cover_errors``,
+       ``class_context_parity``
    * - ``event_cg``, ``reset_first_apb``, ``reset_first_header``
      - a reset with cells queued; an APB setup phase and a valid header in
        the first clock after reset; a strobe out of phase, a blocked output,

@@ -19,6 +19,7 @@ typedef enum int {
   CNT_DRAIN_ABORT,
   CNT_ARRIVALS,
   CNT_DEPARTURES,
+  CNT_CONTEXT_PARITY,
   NUM_COUNTERS
 } counter_e;
 
@@ -27,7 +28,8 @@ typedef enum int {
   IRQ_ECF_ERROR = 1,
   IRQ_VIOLATION = 2,
   IRQ_EGRESS_OVERFLOW = 3,
-  IRQ_SLOT_PHASE = 6
+  IRQ_SLOT_PHASE = 6,
+  IRQ_CONTEXT_PARITY = 9
 } irq_bit_e;
 
 typedef enum int {
@@ -113,7 +115,6 @@ class rdg_ref_model;
   // arbiter
   rdg_class_model classes;
   int turn[NUM_PORTS];
-  longint wrr_current[NUM_PORTS][NUM_AREAS][NUM_INPUTS];
 
   // coalescer, per input and domain
   int total[NUM_INPUTS][NUM_DOMAINS];
@@ -158,7 +159,7 @@ class rdg_ref_model;
   int counter_min[NUM_GROUPS][NUM_COUNTERS];
   int counter_max[NUM_GROUPS][NUM_COUNTERS];
   int crc_input[NUM_GROUPS][NUM_INPUTS];
-  bit [8:0] irq[NUM_GROUPS];
+  bit [9:0] irq[NUM_GROUPS];
   logic [31:0] violation_capture[NUM_GROUPS];
 
   // weights committed in mid-traffic, live from a given slot
@@ -235,7 +236,6 @@ class rdg_ref_model;
         eg_sent[port][area] = 0;
         eg_reported[port][area] = 0;
         for (int cls = 0; cls < NUM_CLASSES; cls++) dest_count[port][area][cls] = 0;
-        for (int row = 0; row < NUM_INPUTS; row++) wrr_current[port][area][row] = 0;
       end
     end
     cfg.reset_registers();
@@ -442,7 +442,6 @@ class rdg_ref_model;
     choice_t choice;
     int positions = turn_positions(port);
     int rows[$];
-    longint best;
     choice.valid = 0;
     if (port_queued[port] == 0) return choice;
     for (int step_index = 0; step_index < positions; step_index++) begin
@@ -463,50 +462,24 @@ class rdg_ref_model;
       return choice;
     end
     eligible_rows(port, choice.dest, choice.cls, rows);
-    choice.row = -1;
-    foreach (rows[position]) begin
-      longint value = wrr_current[port][choice.dest][rows[position]] + cfg.weight[port][rows[position]];
-      if (choice.row < 0 || value > best) begin
-        best = value;
-        choice.row = rows[position];
-      end
-    end
+    choice.row = classes.pick_row(port, choice.dest, choice.cls, rows, cfg.weight[port]);
     return choice;
   endfunction
 
-  // The current values saturate at twice the largest weight sum, read here
-  // as NUM_INPUTS weights of 255
-  function longint saturate(longint value);
-    longint bound = 2 * NUM_INPUTS * 255;
-    if (value > wrr_peak) wrr_peak = value;
-    if (-value > wrr_peak) wrr_peak = -value;
-    if (value > bound) return bound;
-    if (value < -bound) return -bound;
-    return value;
-  endfunction
-
-  // Move the arbiter state past a departure, whether or not we predicted it.
-  // Every eligible value is then clamped to the eligible weight sum.
+  // Move the arbiter state past a departure, whether or not we predicted it
   function void advance_arbiter(int port, int dest, int cls, int row);
     int positions = turn_positions(port);
     int rows[$];
-    longint weight_sum = 0;
     bit [NUM_CLASSES-1:0] eligible = eligible_classes(port, dest);
     rdg_class_sched sched = classes.sched[port][dest];
     coverage.class_cg.sample(sched.strict, sched.step_of(eligible), sched.min_bw[cls]);
     classes.advance(port, dest, cls, eligible);
     eligible_rows(port, dest, cls, rows);
-    foreach (rows[position]) begin
-      wrr_current[port][dest][rows[position]] = saturate(wrr_current[port][dest][rows[position]] +
-                                                         cfg.weight[port][rows[position]]);
-      weight_sum += cfg.weight[port][rows[position]];
+    if (classes.advance_rows(port, dest, cls, row, rows, cfg.weight[port])) begin
+      counter[port / NUM_OUTPUTS][CNT_CONTEXT_PARITY]++;
+      irq[port / NUM_OUTPUTS][IRQ_CONTEXT_PARITY] = 1'b1;
     end
-    wrr_current[port][dest][row] = saturate(wrr_current[port][dest][row] - weight_sum);
-    foreach (rows[position]) begin
-      longint value = wrr_current[port][dest][rows[position]];
-      if (value > weight_sum) wrr_current[port][dest][rows[position]] = weight_sum;
-      if (value < -weight_sum) wrr_current[port][dest][rows[position]] = -weight_sum;
-    end
+    wrr_peak = classes.xp_peak;
     turn[port] = turn[port] % positions;
     for (int step_index = 0; step_index < positions; step_index++) begin
       int position = (turn[port] + step_index) % positions;
@@ -714,6 +687,8 @@ class rdg_ref_model;
     classes.start_slot(core_slot);
 
     for (int group = 0; group < NUM_GROUPS; group++) drains[group].slot_start(core_slot);
+    for (int port = 0; port < NUM_PORTS; port++)
+      classes.output_settings(port, cfg.subport_mode[port], cfg.enabled_in(port / NUM_OUTPUTS, port));
 
     // Decisions of slot u
     for (int port = 0; port < NUM_PORTS; port++) begin

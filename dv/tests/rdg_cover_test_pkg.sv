@@ -4,9 +4,7 @@ package rdg_cover_test_pkg;
   import rdg_pkg::*;
   import rdg_tb_pkg::*;
 
-  localparam int REG_CNT_CONTEXT_PARITY = 'h148;
   localparam int IRQ_XCH_DOUBLE = 5;
-  localparam int IRQ_CONTEXT_PARITY = 9;
 
   class rdg_cover_test extends rdg_drain_test_pkg::rdg_drain_test;
     function new(virtual rdg_chip_if vif, longint unsigned seed);
@@ -78,16 +76,11 @@ package rdg_cover_test_pkg;
     endtask
 
     // Header errors in the slots of valid multicasts, a broadcast with one
-    // output out of egress credit, an egress report beyond the limit, the
-    // status bit of an exchange double error set through IRQ_TEST, and an
-    // arbiter context parity error injected through ERR_INJECT[3]
+    // output out of egress credit, an egress report beyond the limit and the
+    // status bit of an exchange double error set through IRQ_TEST
     task test_errors_beside_multicast();
       int disabled_port = 14;
       int blocked_port = 4;
-      int parity_port = 6;
-      int parity_group = parity_port / NUM_OUTPUTS;
-      logic [31:0] data;
-      logic [31:0] request = '0;
       enables[disabled_port] = 1'b0;
       set_modes("random");
       set_delays(2, 12);
@@ -129,26 +122,8 @@ package rdg_cover_test_pkg;
         env.model.irq[group][IRQ_XCH_DOUBLE] = 1'b1;
       end
 
-      // One decision of the output uses a zeroed context, which the model
-      // does not follow, so the output is checked loosely from here.
-      env.model.sched_loose[parity_port] = 1;
-      request[0] = 1'b1;
-      request[3] = 1'b1;
-      request[15:8] = 8'(parity_port % NUM_OUTPUTS);
-      request[23:16] = 8'd1;
-      env.apb.write(parity_group, REG_ERR_INJECT, request);
       env.wait_slots(200);
       env.sources_on = 0;
-      env.wait_drained(drain_timeout);
-      env.apb.read(parity_group, REG_ERR_INJECT, data);
-      if (data[0]) tb_error($sformatf("instance %0d: ERR_INJECT still armed (%h)", parity_group, data));
-      env.apb.read(parity_group, REG_CNT_CONTEXT_PARITY, data);
-      if (data !== 32'd1) tb_error($sformatf("instance %0d CNT_CONTEXT_PARITY reads %0d, expected 1", parity_group, data));
-      env.apb.read(parity_group, REG_IRQ_STATUS, data);
-      if (data[IRQ_CONTEXT_PARITY] !== 1'b1)
-        tb_error($sformatf("instance %0d IRQ_STATUS reads %h without CONTEXT_PARITY", parity_group, data));
-      else env.model.coverage.irq_cg.sample(IRQ_CONTEXT_PARITY);
-      env.apb.write(parity_group, REG_IRQ_STATUS, 32'(1) << IRQ_CONTEXT_PARITY);
     endtask
 
     // Class modes all strict, all weighted and mixed, with minimums of 0
