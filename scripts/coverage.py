@@ -333,7 +333,8 @@ def do_run(run, settings, tokens):
         run.data.parent.mkdir(parents=True, exist_ok=True)
         run.data.unlink(missing_ok=True)
         seed = run.test["seed"]
-        command = [str(run.build.binary.resolve()), f"+verilator+seed+{seed}"]
+        # A run ends at its 20th error, as in make test
+        command = [str(run.build.binary.resolve()), f"+verilator+seed+{seed}", "+verilator+error+limit+20"]
         if run.test["random_init"]:
             command.append("+verilator+rand+reset+2")
         command += run.test["plusargs"] + [f"+verilator+coverage+file+{run.data.resolve()}"]
