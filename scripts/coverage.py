@@ -221,7 +221,8 @@ class Build:
         self.library = None
 
     def common(self, settings, jobs):
-        return (["--build", "-j", str(jobs), "--assert", "--coverage-line", "--coverage-user",
+        build = [] if self.library_of else ["--build", "-j", str(jobs)]
+        return (build + ["--assert", "--coverage-line", "--coverage-user",
                  "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
                 + settings.verilator_flags
                 + (["-MAKEFLAGS", settings.make_flags] if settings.make_flags else [])
@@ -249,6 +250,26 @@ class Build:
                 + ["-o", "sim", "--top-module", self.top] + files)
 
 
+def compile_library(build, settings, jobs):
+    """Compile a verilated library after one change to its wrapper.
+
+    The wrapper's final block deletes the library's model, whose counters
+    the coverage data is written from after every final block has run, so
+    the write would read freed memory. The delete is dropped: the model
+    lives until the simulation exits."""
+    top = build.library_of.top
+    wrapper = build.folder / "obj" / f"{top}.cpp"
+    text = wrapper.read_text()
+    if text.count("delete handlep__V;") != 1:
+        with open(build.log, "a") as log:
+            log.write(f"coverage: {wrapper} does not delete its model once, so it cannot be kept\n")
+        return 1, 0.0
+    wrapper.write_text(text.replace("delete handlep__V;", "// kept for the coverage write"))
+    return run_logged(["make", "-C", str(build.folder / "obj"), "-f", f"V{top}.mk", "-j", str(jobs)]
+                      + settings.make_flags.split(), build.folder / "make.log", settings.build_timeout,
+                      settings.root, "build")
+
+
 def do_build(build, settings, tokens):
     if build.library:
         build.library.done.wait()
@@ -271,6 +292,9 @@ def do_build(build, settings, tokens):
             return
         stamp.unlink(missing_ok=True)
         code, cpu = run_logged(command, build.log, settings.build_timeout, settings.root, "build")
+        if code == 0 and build.library_of:
+            code, more = compile_library(build, settings, jobs)
+            cpu += more
         build.reason = f"{cpu:.0f} s of processor time"
         if code is None:
             build.ok, build.reason = False, f"build passed its limit of {settings.build_timeout} s"
@@ -385,7 +409,15 @@ def select_tests(settings):
     return picked, problems
 
 
+def stop(number, frame):
+    with running_lock:
+        for process in running:
+            kill_tree(process.pid)
+    sys.exit(128 + number)
+
+
 def main():
+    signal.signal(signal.SIGTERM, stop)
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", dest="test_list", default="dv/tests.list")
     parser.add_argument("--tests", required=True, help="comma-separated names or patterns of the tests to run")
