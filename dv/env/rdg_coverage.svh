@@ -80,8 +80,18 @@ class rdg_coverage;
     mode_cp: coverpoint subport_mode;
   endgroup
 
+  // Verilator bins an enum by its int range, so every value is named
   covergroup arrival_cg with function sample(arrival_reason_e reason, bit multicast);
-    reason_cp: coverpoint reason;
+    reason_cp: coverpoint reason {
+      bins accept = {REASON_ACCEPT};
+      bins disabled_input = {REASON_DISABLED_INPUT};
+      bins crc = {REASON_CRC};
+      bins malformed = {REASON_MALFORMED};
+      bins disabled_output = {REASON_DISABLED_OUTPUT};
+      bins violation = {REASON_VIOLATION};
+      bins mc_empty = {REASON_MC_EMPTY};
+      bins not_granted = {REASON_NOT_GRANTED};
+    }
     type_cp: coverpoint multicast;
   endgroup
 
