@@ -391,8 +391,9 @@ sweep), and the order of the grants is free. This wait, ``DRAIN_TIME`` and
 ``DRAIN_TIMEOUT`` count aligned slots only, so slots that pass before the
 first slot strobe do not count. A revoke of the drain sequencer holds the
 domains it covers away from the enable grants until the drain hands over its
-grant set for them, or until they stop being live, so a drain that starts
-while enable grants are still waiting never leaves a domain granted twice. A port enable takes effect for
+grant set for them, also when they were not live at the revoke, so a drain
+that starts while enable grants are still waiting, or that meets an enable of
+its port, never leaves a domain granted twice. A port enable takes effect for
 the arrival path at its grants: headers from the input are dropped until its
 domain has been granted.
 
@@ -1267,9 +1268,10 @@ rdg_drain           rdg_ecrd             reload [NUM_OUTPUTS]    0 (slot A)    u
 rdg_ecrd            rdg_drain            uc_idle [NUM_OUTPUTS]   every clock   every unicast area at its
                                                                                limit
 rdg_qm              rdg_drain            nonempty, fence         every clock   as to rdg_oarb
-rdg_mcam            rdg_drain            records_pending         every clock   release records of a
-                                         [NUM_INPUTS]                          reinit of the row not
-                                                                               yet on the exchange
+rdg_mcam            rdg_drain            records_pending         7             reinit and deferred
+                                         [NUM_INPUTS]                          release records of the
+                                                                               row not yet on the
+                                                                               exchange
 rdg_icrd            rdg_qm, rdg_mcam     occ_query_t             0             crosspoint to look up
 rdg_qm              rdg_icrd             occupancy [4]           3             unicast area counts of the
                                                                                crosspoint

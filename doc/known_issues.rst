@@ -40,43 +40,28 @@ Design limits found
 
    * - item
      - detail
-   * - Per-class crosspoint service
-     - The crosspoint values of the weighted round robin are shared by the
-       classes of a destination. When a strict class takes most decisions in
-       a fixed rotation, the picks of a lower class can keep falling on the
-       same phase of it and pass one row over for as long as the pattern
-       lasts: in ``class_strict_flood`` (class 0 strict, classes 1 to 3
-       weighted, four rows of equal weight per port) one row's class-3 queue
-       was not served in 10,000 slots on 11 of the 16 ports, while class 3 as
-       a whole got its share. Keeping the values per class would cost about
-       eight times the round-robin state (some 700,000 flops at full size),
-       so it waits for an architecture decision. No test checks the service
-       of one class of one crosspoint.
-   * - Grant above the limit after a resize
-     - A multicast resize that covers a fenced crosspoint reinitializes it,
-       and the release records of its addresses can go out after the row's
-       grant, which counts them as occupied. If the new area is smaller than
-       those addresses, the grant is clamped at 0 and the late records give
-       the interface more credits than the new area holds, so compliant
-       cells can be dropped as violations. Lowering a credit limit under
-       queued cells, the other way to reach this, is prevented: limits of
-       enabled ports take no write.
-   * - Multicast credit share
-     - A multicast location's credit leaves in slot u + 2 for a last copy
-       departing in slot u, one slot later than unicast, because the release
-       is found only after the pointer memory read. Multicast domains
-       therefore need a limit one above their round trip to run at full
-       rate.
+   * - Crosspoint wait bound
+     - The bound on the decisions that an eligible row can lose (interface
+       specification, Departure path) holds while its context keeps the same
+       eligible set and weights, and its count starts again at every change
+       of them, at a clear of the context and at a parity error. Rows whose
+       queues run empty between cells change the set often, and then the
+       bound says nothing. The chip scoreboard checks it on every decision
+       and also reports the wait counted across such changes: in
+       ``class_mixed_saturated`` the longest wait was 14 decisions against a
+       bound of 105 there. The bound is loose (28 decisions for four rows of
+       weight 1, which the round robin serves in turn).
    * - Refresh bound
      - At ``REFRESH_PERIOD`` 1,024 and 260 domains, a lost update is healed
        within 266,240 slots (about 4 ms) in the worst case.
    * - Reinit release records
-     - The records of multicast addresses emptied by a reinit use only the
-       exchange lanes of outputs that departed no multicast cell in the
-       previous slot. While every output departs a multicast cell in every
-       slot they wait, and the occupancy lookup counts their addresses as
-       occupied until they go, so the row's next grant is smaller by that
-       many credits, which come back later as records.
+     - The release records of multicast addresses emptied by a reinit go out
+       one a slot on the row's own immediate record, and more on the
+       exchange lanes of outputs that decide no multicast cell in the slot.
+       The row's grant set waits until none is pending, so with N records a
+       resize or disable over a fenced crosspoint grants up to N + 2 slots
+       after its apply slot (17 slots for 15 records in
+       ``mc_resize_fence``).
    * - Core share under load
      - With several changed domains on one input, one update per slot means
        a credit can wait up to about ten slots in the coalescer under load
@@ -84,14 +69,21 @@ Design limits found
        holds for a single changed domain, as the specification states.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
-       are tested in the exchange's own testbench. A strict multicast flood
-       against a unicast class's minimum is not tested at chip level. The
+       are tested in the exchange's own testbench. An injected context parity
+       error reaches bits 0 to 255 of a context word, so at full size only
+       rows 0 to 19 can be hit (the 212-bit word of the chip-test size is
+       covered whole), and a clear of a context between an injection and
+       its read is not tested at chip level. The
        chip-level model learns the slot of a fence from the store commands
        or from ``FENCE``, so the scheduling of a fenced crosspoint's output
        is not checked from the injection to the end of the test. A
        multicast release deferred by a grant of an output's set or of an
        enable is followed loosely, because those grants go out in a free
-       order.
+       order. The model does not defer a release whose crosspoint is fenced
+       between the arbiter's sample and the head pick (only a scrub or
+       prefetch error in the phase-0 clock can do it), and no chip test
+       makes one. No chip test sends a multicast whose whole fan-out is
+       fenced, or one that meets two fenced crosspoints.
 
 Tests that fail
 ---------------

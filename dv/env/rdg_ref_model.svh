@@ -136,9 +136,12 @@ class rdg_ref_model;
   bit immediate_used[NUM_GROUPS][NUM_INPUTS];
   int reinit_cleared[NUM_GROUPS][NUM_INPUTS][XP_DEPTH];
   int deferred_count;
+  int late_records_sent;
 
-  // crosspoints that a double error may fence in a slot not seen outside
+  // crosspoints that a double error may fence in a slot not seen outside,
+  // and fences seen in this slot's store commands
   bit fence_risk[NUM_XP];
+  int fence_seen[$];
 
   // drain sequencers: flush, fences, egress reload, revokes and grants
   bit flush_on[NUM_PORTS];
@@ -809,6 +812,7 @@ class rdg_ref_model;
 
     for (int port = 0; port < NUM_PORTS; port++)
       if (flush_pick[port] != null) drains[port / NUM_OUTPUTS].apply_discard(port, flush_pick[port], core_slot);
+    apply_fences_seen();
     releases_out(core_slot, departing);
 
     // Apply arrivals
@@ -1177,6 +1181,7 @@ class rdg_ref_model;
       end
     end
     for (int xp = 0; xp < NUM_XP; xp++) fence_risk[xp] = 0;
+    fence_seen.delete();
   endfunction
 
   // The last copy of an address departs (or is discarded) in slot u. Its
@@ -1187,14 +1192,16 @@ class rdg_ref_model;
     bit after_reinit = reinit_cleared[group][row][addr] == core_slot - 1;
     reinit_cleared[group][row][addr] = -1;
     if (lookup == 0 && enable_grant_waits(group, row)) lookup = -1;
-    if (lookup < 0) begin
-      // a grant whose row is not known here: the total follows what is seen
-      loose_until[row][MC_DOMAIN_BASE + group] = core_slot + 2 * NUM_DOMAINS + 64;
-    end else if (lookup > 0 || after_reinit) begin
+    if (lookup > 0 || after_reinit) begin
       release_from[group][row].push_back(core_slot + 1);
       deferred_count++;
+      if (deferred_count <= 20)
+        tb_info($sformatf("instance %0d row %0d: release of address %0d in slot %0d deferred (%s)", group, row, addr,
+                          core_slot, after_reinit ? "bits cleared by the reinit before" : "grant of the row"));
       return;
     end
+    // a grant whose row is not known here: the total follows what is seen
+    if (lookup < 0) loose_until[row][MC_DOMAIN_BASE + group] = core_slot + 2 * NUM_DOMAINS + 64;
     mc_records.push_back('{mc_release_land(core_slot), row, MC_DOMAIN_BASE + group, 0, header_slot});
   endfunction
 
@@ -1276,6 +1283,7 @@ class rdg_ref_model;
   function void push_release(int group, int row, int exchange_slot, int core_slot);
     record_t entry = '{exchange_slot, row, MC_DOMAIN_BASE + group, 1, -1};
     mc_records.push_back(entry);
+    late_records_sent++;
     if (release_from[group][row].size() == 0 && release_reinit_slot[group][row] >= 0) begin
       tb_info($sformatf("instance %0d row %0d: the last release record of the reinit in slot %0d goes out in slot %0d",
                         group, row, release_reinit_slot[group][row], exchange_slot));
@@ -1324,10 +1332,21 @@ class rdg_ref_model;
     end
   endfunction
 
+  // A fence that an arrival of slot u meets can come from a read at phase 1
+  // of u, after the arbiter's sample at phase 0, so the decision of u may
+  // still depart from the crosspoint. It counts for the arbiter from u + 1.
   function void note_fence(int xp);
     fence_risk[xp] = 0;
-    if (fenced[xp]) return;
-    fenced[xp] = 1;
-    fenced_count[xp / NUM_INPUTS]++;
+    fence_seen.push_back(xp);
+  endfunction
+
+  function void apply_fences_seen();
+    foreach (fence_seen[position]) begin
+      int xp = fence_seen[position];
+      if (fenced[xp]) continue;
+      fenced[xp] = 1;
+      fenced_count[xp / NUM_INPUTS]++;
+    end
+    fence_seen.delete();
   endfunction
 endclass
