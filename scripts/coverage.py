@@ -458,6 +458,9 @@ def main():
             say("coverage failed: the test selection does not read")
             return 1
 
+        # data of earlier runs must not count
+        for old in (settings.build / "data").glob("*.dat"):
+            old.unlink()
         builds = {}
         runs = []
         for test in tests:

@@ -80,7 +80,8 @@ class rdg_coverage;
     mode_cp: coverpoint subport_mode;
   endgroup
 
-  // Verilator bins an enum by its int range, so every value is named
+  // Every value is named, because an enum coverpoint gets the bins of its
+  // int range in Verilator
   covergroup arrival_cg with function sample(arrival_reason_e reason, bit multicast);
     reason_cp: coverpoint reason {
       bins accept = {REASON_ACCEPT};
