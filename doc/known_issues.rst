@@ -15,12 +15,15 @@ Features not yet built
 
    * - item
      - effect
-   * - Coverage, formal, make pnr
-     - Line and branch coverage, the formal proofs and the layout flow
-       (``make pnr``, the equivalence check of a routed netlist, the
-       gate-level test and hold at the fast corner) have no make target yet.
-       The chip-level testbench builds and runs in Verilator, which will
-       measure coverage.
+   * - Formal, make pnr
+     - The formal proofs and the layout flow (``make pnr``, the equivalence
+       check of a routed netlist, the gate-level test and hold at the fast
+       corner) have no make target yet.
+   * - Coverage in CI
+     - ``make coverage`` runs on its own but is not yet one of the targets
+       of ``make ci``. It measures the chip tests only; the unit
+       testbenches are not built for coverage, because each would be a
+       Verilator build of its own.
 
 Targets not met
 ---------------
@@ -67,6 +70,13 @@ Design limits found
        a credit can wait up to about ten slots in the coalescer under load
        (seen in ``chip_uc_bursty`` and ``make perf``). The two-slot share
        holds for a single changed domain, as the specification states.
+   * - Test seeds in Verilator
+     - The chip tests take their stimulus seed from ``$urandom``, so the
+       coverage runs in Verilator see other stimulus than ``make test``.
+       Under its Verilator seed ``mc_err_egress_overflow`` breaks one of its
+       own assumptions (an egress area meant to be idle holds cells, seen
+       with ``+seed=2092666358``, in the simulator too), so it stays out of
+       the coverage runs.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
        are tested in the exchange's own testbench. An injected context parity

@@ -137,7 +137,7 @@ no crosses: combinations that can happen are named bins of one value.
 Coverage
 --------
 
-``make coverage`` builds the tests named in ``scripts/coverage.mk`` in
+``make coverage`` builds the chip tests named in ``scripts/coverage.mk`` in
 Verilator with line, branch and user coverage, runs them and merges their
 data with ``verilator_coverage``. The chip testbench builds the instance once
 as a library shared by its four copies. The figures are taken over the
@@ -152,7 +152,14 @@ branch is one arm of an ``if``, a ``case`` item or one side of a
 conditional operator. Counts of the instances of a module are added up, so
 a line counts as hit when any instance ran it.
 
-The coverage runs leave out the full-size and layout-size repeats of the
-unit tests, because they run the same lines as the chip-test size, and the
-long measurement runs (the permutation, share and saturation tests and
-``make perf``), whose lines the shorter chip tests reach.
+The coverage runs take the chip tests only. They hit every cover point and
+reach almost every line and branch, while each unit testbench would be a
+Verilator build of its own, and the chip build (the instance library and
+the testbench) is most of the run's time. The long measurement runs (the
+permutation, share and saturation tests and ``make perf``) stay out,
+because the shorter chip tests reach their lines.
+
+The chip tests draw their stimulus seed from ``$urandom``, so Verilator
+runs other stimulus than the simulator of ``make test`` for the same
+listed seed. That widens the coverage a little, and a test that fails only
+under the Verilator seed points at a weakness of the test or the design.

@@ -194,9 +194,9 @@ def build_name(test):
     return f"{name}-{digest}"
 
 
-def source_digest(root, command):
+def source_digest(root, command, folders=("rtl", "dv")):
     digest = hashlib.sha1(" ".join(command).encode())
-    for folder in ("rtl", "dv"):
+    for folder in folders:
         for path in sorted((root / folder).rglob("*")):
             if path.suffix in (".sv", ".svh", ".v", ".f", ".vlt") and path.is_file():
                 digest.update(str(path.relative_to(root)).encode())
@@ -283,7 +283,8 @@ def do_build(build, settings, tokens):
     try:
         command = build.command(settings, jobs)
         stamp = build.folder / "stamp"
-        digest = source_digest(settings.root, [word for word in command if word not in ("-j", str(jobs))])
+        digest = source_digest(settings.root, [word for word in command if word not in ("-j", str(jobs))],
+                               ("rtl",) if build.library_of else ("rtl", "dv"))
         if build.library:
             digest += (build.library.folder / "stamp").read_text()
         if build.binary.exists() and stamp.exists() and stamp.read_text() == digest:
