@@ -76,8 +76,9 @@ package rdg_cover_test_pkg;
     endtask
 
     // Header errors in the slots of valid multicasts, a broadcast with one
-    // output out of egress credit, an egress report beyond the limit and the
-    // status bit of an exchange double error set through IRQ_TEST
+    // output out of egress credit, an egress report beyond the limit, the
+    // status bit of an exchange double error set through IRQ_TEST, and a
+    // header sent before its domain was granted
     task test_errors_beside_multicast();
       int disabled_port = 14;
       int blocked_port = 4;
@@ -90,7 +91,14 @@ package rdg_cover_test_pkg;
           plan.mc_limit[group][row] = 6;
         end
       plan.eg_limit[blocked_port][MC_AREA_INDEX] = 1;
-      bring_up();
+
+      // the grants wait DRAIN_TIME slots after the enable
+      env.reset_chip();
+      env.regs.wait_init_done();
+      env.regs.program_plan(plan);
+      env.regs.set_port_enable(enables);
+      env.ingress[2].inject("no_credit", 9);
+      env.wait_granted(plan.drain_time[0] + grant_slots);
       set_sources(SOURCE_UNIFORM, 500000, 0, 3);
       for (int row = 0; row < NUM_INPUTS; row++) begin
         env.ingress[row].multicast_ppm = 400000;
