@@ -16,7 +16,8 @@ TESTS ?=
 TEST_LIST ?= dv/tests.list
 KNOWN_FAILURES ?= dv/known_failures.txt
 TEST_TIMEOUT ?= 300
-CHECK_TIMEOUT ?= 900
+# Coverage takes some 15 minutes on 2 cores, so checks get an hour.
+CHECK_TIMEOUT ?= 3600
 LOG_LIMIT_MB ?= 200
 
 # Shipped builds
@@ -91,10 +92,13 @@ ELAB_CHECKS = $(foreach build,$(BUILDS),--check elab/$(build) '$(call elab_cmd,$
 
 .PHONY: ci lint test elab model perf mutants mutant-draw mutant-proofs check-tools clean
 
+# Coverage goes first, because it is the longest check, and runs half as many
+# jobs as the runner, beside it.
+ci: COVERAGE_JOBS = $(or $(filter-out 0,$(shell expr $(JOBS) / 2)),1)
 ci:
 	@rm -rf $(BUILD_DIR)/mutants/base
 	@$(RUNNER) --results $(BUILD_DIR)/ci/results.json \
-	  $(LINT_CHECKS) $(TEST_ARGS) $(ELAB_CHECKS) $(FORMAL_CHECKS) \
+	  $(COVERAGE_CHECKS) $(LINT_CHECKS) $(TEST_ARGS) $(ELAB_CHECKS) $(FORMAL_CHECKS) \
 	  $(call mutant_checks,$(CI_MUTANT_UNITS))
 
 lint:
@@ -152,6 +156,9 @@ mutants:
 	@rm -rf $(BUILD_DIR)/mutants/base
 	@$(RUNNER) --show-last-line $(call mutant_checks,$(UNITS))
 
+# Coverage in Verilator
+include scripts/coverage.mk
+
 # Equivalence proofs of the mutants that no test can kill, outside CI
 mutant-proofs:
 	@EQY_BUILD=$(BUILD_DIR)/eqy bash dv/mutants/eqy/proofs.sh
@@ -171,4 +178,4 @@ check-tools:
 	exit $$status
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,ci test lint elab model perf mutant mutants formal)
+	rm -rf $(addprefix $(BUILD_DIR)/,ci test lint elab model perf mutant mutants formal coverage)

@@ -6,27 +6,46 @@ yet met or a weakness found by a model, a test, a review or by reading the
 design. Tests that fail and stay in the suite are also listed, with their
 reason, in ``dv/known_failures.txt``, which the test runner reads.
 
-Features not yet built
-----------------------
+Checks not run or limited
+-------------------------
+
+Every feature of the requirements is built and runs at the top level. These
+checks were run in part or not at all:
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - item
-     - effect
-   * - Coverage, make pnr
-     - Line and branch coverage and the layout flow (``make pnr``, the
-       equivalence check of a routed netlist, the gate-level test and hold at
-       the fast corner) have no make target yet. The chip-level testbench
-       builds and runs in Verilator, which will measure coverage.
+   * - check
+     - what was left out and why
+   * - Layout of the whole instance
+     - ``make pnr`` on the whole layout-size instance was not run, because
+       the router would need some 17 to 20 GB (measured 1.6 GB per 100,000
+       cells on the units) beside the rest of the work on a 23 GB machine.
+       Every unit was laid out alone from the same settings and constraints
+       (``make pnr_units``) and met every target, and so the queue manager's
+       output register stage and the wiring between the units were not laid
+       out. The ingress credit manager was laid out before its grant walker
+       changed by two terms, and was not laid out again. No KLayout DRC or
+       LVS was run.
+   * - Gate-level runs
+     - ``make gate`` ran on the RTL before the last multicast and grant
+       walker changes and was not repeated after them. It starts from
+       unknown state rather than the random state of the test list, whose
+       trial mode took 50 minutes to reach the first slot.
    * - Proof of the output arbiter
-     - ``make formal`` has no proof yet of the arbiter's service bound.
-   * - Unbounded proofs
+     - ``make formal`` has no proof yet of the arbiter's service bound; the
+       bound is checked by assertions in the arbiter and by the chip
+       scoreboard on every decision of every test.
+   * - Bounded proofs
      - The queue bank, the credit invariant, the release records of the
        multicast pool and the drain time bound are proven only to the depths
        in ``formal/README.rst`` (the queue bank to 5 slots, in which its
        first free-list pops come).
+   * - Coverage of the unit testbenches
+     - ``make coverage`` measures the chip tests only. The unit testbenches
+       are not built for coverage, because each would be a Verilator build
+       of its own; the chip tests alone reach the 90% targets.
 
 Targets not met
 ---------------
@@ -73,6 +92,13 @@ Design limits found
        a credit can wait up to about ten slots in the coalescer under load
        (seen in ``chip_uc_bursty`` and ``make perf``). The two-slot share
        holds for a single changed domain, as the specification states.
+   * - Test seeds in Verilator
+     - The chip tests take their stimulus seed from ``$urandom``, so the
+       coverage runs in Verilator see other stimulus than ``make test``.
+       Under its Verilator seed ``mc_err_egress_overflow`` breaks one of its
+       own assumptions (an egress area meant to be idle holds cells, seen
+       with ``+seed=2092666358``, in the simulator too), so it stays out of
+       the coverage runs.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
        are tested in the exchange's own testbench. An injected context parity

@@ -243,6 +243,7 @@ class rdg_env;
       apb.read(group, REG_IRQ_STATUS, data);
       if (data[9:0] !== model.irq[group])
         tb_error($sformatf("instance %0d IRQ_STATUS[9:0] reads %b, expected %b", group, data[9:0], model.irq[group]));
+      else for (int cause = 0; cause < 10; cause++) if (data[cause]) model.coverage.irq_cg.sample(cause);
       // the plan enables bits 8 to 0
       if (model.irq[group][8:0] != 0) irq_expected = 1;
       apb.read(group, REG_VIOLATION_CAPTURE, data);
@@ -292,6 +293,7 @@ class rdg_env;
     timed_access(1, group, REG_DRAIN_REQ, word, data, error, written);
     if (error != refused)
       tb_error($sformatf("instance %0d DRAIN_REQ write %h gave pslverr %0d, expected %0d", group, word, error, refused));
+    else if (refused) model.coverage.drain_outcome(op, value, 0, OUTCOME_REFUSED);
     if (!error) model.drains[group].enqueue(op, port, value, written);
   endtask
 

@@ -1,0 +1,48 @@
+# Line, branch and cover-point coverage in Verilator (make coverage)
+
+# Tests of dv/tests.list that run for coverage: chip tests only. They reach
+# every cover point of the test plan and, together, over 98% of the lines and
+# branches of the shipped RTL, while each unit testbench would be a Verilator
+# build of its own. The full-size measurement runs and mc_err_egress_overflow,
+# whose stimulus under Verilator's seed breaks one of its own assumptions,
+# stay out.
+COVERAGE_TESTS ?= chip_regs,chip_uc_directed,chip_uc_random,chip_uc_limit1_rtt64,chip_err_crc,chip_err_disabled,\
+chip_err_malformed,chip_err_ecf,chip_err_violation,chip_err_ram_single,chip_err_slot_phase,chip_reset_mid,\
+chip_reset_mc,chip_mc_blocked,chip_mc_disabled,chip_uc_mc_areas,chip_wrr_commit,chip_quarter_disabled,\
+class_commit,class_context_parity,drain_mode_load,drain_resize_mixed,drain_disable_mc,drain_timeout,\
+drain_fence,drain_requests,drain_reset_mid,drain_mode_mc_egress,mc_resize_fence,mc_fence_resync,\
+mc_err_free_list,mc_err_pointer,review_first_strobe,cover_*
+
+COVERAGE_JOBS ?= $(JOBS)
+COVERAGE_MIN ?= 90
+COVERAGE_TIMEOUT ?= 3600
+COVERAGE_TEST_TIMEOUT ?= 1200
+COVERAGE_EXCLUSIONS ?= dv/coverage_exclusions.txt
+
+# RTL cover properties that the test plan names, seen from the chip testbench
+COVERAGE_REQUIRED ?= rdg_chip_tb*c_*_scrub_fix
+
+# The chip testbench holds four instances. Each would be compiled on its
+# own, so the instance is built once as a library and shared, which cuts
+# the compile of the chip testbench to about a third.
+COVERAGE_LIBRARY ?= rdg_cicq=rtl/macros.f,rtl/rdg_cicq.f
+COVERAGE_MAKE_FLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0
+
+coverage_cmd = $(PYTHON) scripts/coverage.py --build $(BUILD_DIR)/coverage -j $(COVERAGE_JOBS) \
+  --list $(TEST_LIST) --tests "$(COVERAGE_TESTS)" --known $(KNOWN_FAILURES) \
+  --exclusions $(COVERAGE_EXCLUSIONS) --min $(COVERAGE_MIN) --timeout $(COVERAGE_TEST_TIMEOUT) \
+  --library $(COVERAGE_LIBRARY) --make-flags "$(COVERAGE_MAKE_FLAGS)" \
+  $(foreach pattern,$(COVERAGE_REQUIRED),--require-cover "$(pattern)")
+
+COVERAGE_CHECKS = --check coverage '$(coverage_cmd)'
+
+.PHONY: coverage coverage-report
+
+coverage:
+	@$(RUNNER) --check-timeout $(COVERAGE_TIMEOUT) --show-last-line $(COVERAGE_CHECKS)
+
+# The figures of the last run again, for example after an exclusion changed
+coverage-report:
+	@$(PYTHON) scripts/coverage.py --build $(BUILD_DIR)/coverage --tests "$(COVERAGE_TESTS)" \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --min $(COVERAGE_MIN) --report-only \
+	  $(foreach pattern,$(COVERAGE_REQUIRED),--require-cover "$(pattern)")
