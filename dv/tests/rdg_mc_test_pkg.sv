@@ -155,7 +155,11 @@ package rdg_mc_test_pkg;
       env.sources_on = 1;
       env.wait_slots(300);
       if (env.vif.irq !== 1'b0) tb_error("irq_o high before any error");
-      if (env.egress[uc_port].held() != 0 || env.egress[mc_port].held() != 0)
+      // Only the two areas that get the reports must be idle; multicast to the
+      // unicast port and unicast to the multicast port go on
+      if (env.egress[uc_port].buffer[0].size() != 0 || env.egress[uc_port].area_inbound(0) ||
+          env.egress[mc_port].buffer[MC_AREA_INDEX].size() != 0 ||
+          env.egress[mc_port].area_inbound(MC_AREA_INDEX))
         tb_error("the areas meant to be idle hold cells");
 
       env.egress[uc_port].over_report(0, 3);
