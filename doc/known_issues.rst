@@ -125,16 +125,22 @@ No test of the list fails at present.
 Mutants that survive
 --------------------
 
-Thirty-five mutants (deliberate one-line test bugs in copies of the RTL,
-listed in ``dv/mutants.tsv``) run in CI; two earlier rows left the table
-because their lines were rewritten. Three survive and are listed in
-``dv/known_failures.txt``. Two (m007, m023) are proven equivalent by
-``make mutant-proofs``. The third, m030, changes a register that is loaded in
-phase 5 together with the valid flag that gates its only use in phase 7.
-``make mutant-proofs`` proves the partition that holds it (the one of
-``ram_single_o``) equivalent, but the equivalence checker has not finished
-the bank's other partitions, which the mutant does not touch, within its 20
-minutes on a loaded machine (475 proven and none failed when it stopped).
+Fifty-one mutants (deliberate one-line test bugs in copies of the RTL,
+listed in ``dv/mutants.tsv``) run in CI. Four earlier rows left the table
+because their lines or files were rewritten (m006, m011, m012, m034). Four
+survive and are listed in ``dv/known_failures.txt``. Two (m007, m023) are
+proven equivalent by ``make mutant-proofs``. Two are waived:
+
+* m030 changes a register that is loaded in phase 5 together with the valid
+  flag that gates its only use in phase 7. ``make mutant-proofs`` proves the
+  partition that holds it (the one of ``ram_single_o``) equivalent, but the
+  equivalence checker has not finished the bank's other partitions, which
+  the mutant does not touch, within its 20 minutes on a loaded machine (475
+  proven and none failed when it stopped).
+* m039 changes the occupancy query of the multicast address manager to all
+  ones while the instance is unaligned. After a reset that lasts until the
+  first slot strobe, when every pool is empty and no decision comes, so the
+  lookup answers zero either way. It was not proven.
 
 m024, the reset value of the grant walker's domain valid flag, used to be
 waived. Its reset value shows when no phase 7 comes between a reset and the
