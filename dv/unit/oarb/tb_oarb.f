@@ -3,4 +3,5 @@ rtl/common/rdg_pkg.sv
 -f rtl/macros.f
 -f rtl/departure_units.f
 dv/unit/common/rdg_unit_check_pkg.sv
+dv/unit/oarb/rdg_oarb_props.sv
 dv/unit/oarb/tb_oarb.sv

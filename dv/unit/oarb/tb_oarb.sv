@@ -1656,4 +1656,28 @@ module tb_oarb;
     $finish;
   end
 
+  // Proof property as a concurrent assertion, one copy per context and row
+  for (genvar index = 0; index < rdg_oarb_pkg::NUM_CONTEXTS; index++) begin : g_props
+    for (genvar row = 0; row < NUM_INPUTS; row++) begin : g_row
+      rdg_oarb_props u_props (
+          .clk_i           (clk),
+          .rst_ni          (rst_n),
+          .phase_i         (phase),
+          .aligned_i       (aligned),
+          .subport_mode_i  (mode),
+          .nonempty_i      (nonempty),
+          .fence_i         (fence),
+          .area_credit_i   (area_credit),
+          .weight_i        (weight),
+          .flush_i         (flush),
+          .clear_i         (clear),
+          .context_parity_i(context_parity),
+          .decision_i      (decision),
+          .track_row_i     (INPUT_W'(row)),
+          .track_dest_i    (rdg_oarb_pkg::DEST_W'(index / NUM_CLASSES)),
+          .track_class_i   (CLASS_W'(index % NUM_CLASSES))
+      );
+    end
+  end
+
 endmodule

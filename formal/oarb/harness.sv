@@ -1,0 +1,119 @@
+// Proof harness of the output arbiter: one tracked destination and class whose queues of rows 0
+// to 3 come and go freely, with the tracked row's queue non-empty throughout, and every other
+// queue empty. Weights are fixed, every area has credit, and nothing is fenced, flushed or
+// cleared, and no error is injected.
+
+module formal_oarb
+  import rdg_pkg::*;
+  import rdg_oarb_pkg::*;
+#(
+    localparam int unsigned FlagRows = 4
+) (
+    input logic                                  clk_i,
+    input logic [FlagRows-1:0]                   nonempty_i
+);
+
+  // Reset in the first clock only, then aligned from phase 1, as after the first strobe
+  logic first_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+  assign rst_n = !first_q;
+
+  logic [PHASE_W-1:0] phase_count_q;
+  logic [SLOT_CYCLES-1:0] phase;
+
+  always_ff @(posedge clk_i) phase_count_q <= first_q ? PHASE_W'(1) : phase_count_q + PHASE_W'(1);
+  assign phase = SLOT_CYCLES'(1) << phase_count_q;
+
+  // Weights 1, 2, 1 and 3 on the rows that hold cells
+  logic [NUM_INPUTS-1:0][WEIGHT_W-1:0] weight;
+  logic [NUM_CLASSES-1:0] class_mode;
+  logic [NUM_CLASSES-1:0][7:0] class_min_bw;
+
+  always_comb begin
+    weight = '0;
+    for (int unsigned row = 0; row < NUM_INPUTS; row++) weight[row] = WEIGHT_W'(1);
+    weight[1] = WEIGHT_W'(2);
+    weight[3] = WEIGHT_W'(3);
+  end
+
+  assign class_mode = '0;
+  assign class_min_bw = '0;
+
+  // Mode and tracked queue, chosen freely and held for the whole run
+  port_mode_e mode;
+  logic [INPUT_W-1:0] track_row;
+  logic [DEST_W-1:0] track_dest;
+  logic [CLASS_W-1:0] track_class;
+
+  always_ff @(posedge clk_i) begin
+    mode <= mode;
+    track_row <= track_row;
+    track_dest <= track_dest;
+    track_class <= track_class;
+  end
+
+  logic [NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty;
+
+  always_comb begin
+    nonempty = '0;
+    for (int unsigned row = 0; row < FlagRows; row++) begin
+      nonempty[row][32'(track_dest)*NUM_CLASSES+32'(track_class)] = nonempty_i[row];
+    end
+  end
+
+  logic context_parity;
+  pick_t pick;
+  decision_t decision;
+
+  rdg_oarb u_oarb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .phase_i         (phase),
+      .aligned_i       (1'b1),
+      .output_enable_i (1'b1),
+      .subport_mode_i  (mode),
+      .nonempty_i      (nonempty),
+      .fence_i         ('0),
+      .area_credit_i   ('1),
+      .weight_i        (weight),
+      .class_mode_i    (class_mode),
+      .class_min_bw_i  (class_min_bw),
+      .flush_i         (1'b0),
+      .clear_i         (1'b0),
+      .inject_i        ('0),
+      .inject_done_o   (),
+      .context_parity_o(context_parity),
+      .pick_o          (pick),
+      .decision_o      (decision)
+  );
+
+  rdg_oarb_props u_props (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .phase_i         (phase),
+      .aligned_i       (1'b1),
+      .subport_mode_i  (mode),
+      .nonempty_i      (nonempty),
+      .fence_i         ('0),
+      .area_credit_i   ('1),
+      .weight_i        (weight),
+      .flush_i         (1'b0),
+      .clear_i         (1'b0),
+      .context_parity_i(context_parity),
+      .decision_i      (decision),
+      .track_row_i     (track_row),
+      .track_dest_i    (track_dest),
+      .track_class_i   (track_class)
+  );
+
+  // Environment: a destination that the mode has, and the tracked queue non-empty
+  always_comb begin
+    assume (32'(track_row) < FlagRows);
+    assume (32'(track_dest) < NUM_DESTS);
+    assume (mode == MODE_SUBPORT || track_dest == '0 || 32'(track_dest) == MC_DEST);
+    assume (nonempty_i[track_row[1:0]]);
+  end
+
+endmodule
