@@ -20,13 +20,20 @@ Features not yet built
        equivalence check of a routed netlist, the gate-level test and hold at
        the fast corner) have no make target yet. The chip-level testbench
        builds and runs in Verilator, which will measure coverage.
-   * - Proof of the output arbiter
-     - ``make formal`` has no proof yet of the arbiter's service bound.
    * - Unbounded proofs
      - The queue bank, the credit invariant, the release records of the
        multicast pool and the drain time bound are proven only to the depths
        in ``formal/README.rst`` (the queue bank to 5 slots, in which its
        first free-list pops come).
+   * - Proof of the output arbiter
+     - The wait bound of a row in its crosspoint context is proven only to
+       64 clocks from reset, which hold 7 decisions of the tracked context,
+       with cells on four rows of one destination and class. A bound above 6
+       decisions, such as the 17 to 49 of four eligible rows, cannot be
+       exceeded within that depth, so it is checked only in simulation
+       (unit testbench and chip scoreboard). abc pdr found no inductive
+       proof within 7 minutes, and at 80 clocks abc bmc3 had not finished
+       after 10 minutes.
 
 Targets not met
 ---------------
@@ -57,6 +64,11 @@ Design limits found
        ``class_mixed_saturated`` the longest wait was 14 decisions against a
        bound of 105 there. The bound is loose (28 decisions for four rows of
        weight 1, which the round robin serves in turn).
+   * - Arbiter below 16 inputs
+     - The crosspoint tree of the output arbiter has four-way nodes and
+       needs at least 16 rows. At the formal size (4 inputs) its last level
+       is out of range and the arbiter does not elaborate, so its proof runs
+       at the chip-test size.
    * - Refresh bound
      - At ``REFRESH_PERIOD`` 1,024 and 260 domains, a lost update is healed
        within 266,240 slots (about 4 ms) in the worst case.

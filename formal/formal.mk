@@ -2,7 +2,8 @@
 
 # UNIT/TASK: formal/UNIT/UNIT.sby, task TASK
 FORMAL_TASKS ?= qm_bank/bmc qm_bank/cover mcam/bmc mcam/prove mcam/cover \
-  icrd/bmc icrd/bmc_any_revoke icrd/cover drain/bmc drain/prove drain/cover
+  icrd/bmc icrd/bmc_any_revoke icrd/cover drain/bmc drain/prove drain/cover \
+  oarb/bmc oarb/cover
 
 FORMAL_CHECKS = $(foreach proof,$(FORMAL_TASKS),--check formal/$(subst /,_,$(proof)) \
   'bash formal/run.sh $(subst /, ,$(proof))')

@@ -4,7 +4,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 96
+bmc: depth 64
 cover: mode cover
 cover: depth 48
 vcd_sim on
