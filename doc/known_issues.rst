@@ -33,10 +33,6 @@ checks were run in part or not at all:
        walker changes and was not repeated after them. It starts from
        unknown state rather than the random state of the test list, whose
        trial mode took 50 minutes to reach the first slot.
-   * - Proof of the output arbiter
-     - ``make formal`` has no proof yet of the arbiter's service bound; the
-       bound is checked by assertions in the arbiter and by the chip
-       scoreboard on every decision of every test.
    * - Bounded proofs
      - The queue bank, the credit invariant, the release records of the
        multicast pool and the drain time bound are proven only to the depths
@@ -46,6 +42,15 @@ checks were run in part or not at all:
      - ``make coverage`` measures the chip tests only. The unit testbenches
        are not built for coverage, because each would be a Verilator build
        of its own; the chip tests alone reach the 90% targets.
+   * - Proof of the output arbiter
+     - The wait bound of a row in its crosspoint context is proven only to
+       64 clocks from reset, which hold 7 decisions of the tracked context,
+       with cells on four rows of one destination and class. A bound above 6
+       decisions, such as the 17 to 49 of four eligible rows, cannot be
+       exceeded within that depth, so it is checked only in simulation
+       (unit testbench and chip scoreboard). abc pdr found no inductive
+       proof within 7 minutes, and at 80 clocks abc bmc3 had not finished
+       after 10 minutes.
 
 Targets not met
 ---------------
@@ -76,6 +81,11 @@ Design limits found
        ``class_mixed_saturated`` the longest wait was 14 decisions against a
        bound of 105 there. The bound is loose (28 decisions for four rows of
        weight 1, which the round robin serves in turn).
+   * - Arbiter below 16 inputs
+     - The crosspoint tree of the output arbiter has four-way nodes and
+       needs at least 16 rows. At the formal size (4 inputs) its last level
+       is out of range and the arbiter does not elaborate, so its proof runs
+       at the chip-test size.
    * - Refresh bound
      - At ``REFRESH_PERIOD`` 1,024 and 260 domains, a lost update is healed
        within 266,240 slots (about 4 ms) in the worst case.
