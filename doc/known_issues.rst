@@ -29,10 +29,15 @@ checks were run in part or not at all:
        changed by two terms, and was not laid out again. No KLayout DRC or
        LVS was run.
    * - Gate-level runs
-     - ``make gate`` ran on the RTL before the last multicast and grant
-       walker changes and was not repeated after them. It starts from
-       unknown state rather than the random state of the test list, whose
-       trial mode took 50 minutes to reach the first slot.
+     - ``make gate`` runs one chip test (``chip_uc_perm_rtt2``) on the
+       netlists, from unknown state rather than the random state of the
+       test list, whose trial mode took 50 minutes to reach the first slot.
+   * - Full-size performance points
+     - The throughput and work-conservation points of ``make perf`` ran on
+       the RTL before the crosspoint contexts and the two-slot multicast
+       share, and were not repeated after them (the throughput points at 95
+       and 98% take 52 minutes and 11 GB side by side). The multicast
+       permutation, shares and latency points ran on the final RTL.
    * - Bounded proofs
      - The queue bank, the credit invariant, the release records of the
        multicast pool and the drain time bound are proven only to the depths
