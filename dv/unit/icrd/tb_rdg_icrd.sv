@@ -1056,6 +1056,22 @@ module tb_rdg_icrd;
     end
   endtask
 
+  // Slots until the grant set of row pick has gone out, then every live domain of the row
+  // must have been granted
+  task automatic finish_grant_set(int pick, string after);
+    int unsigned slots;
+    slots = 0;
+    while ((any_regrant() || slots < 3) && slots < 2000) begin
+      run_slot();
+      slots++;
+    end
+    for (int unsigned d = 0; d < RowDomains; d++) begin
+      if (own_live(pick, d) && !own_granted[pick][d]) begin
+        fail($sformatf("row %0d index %0d not granted after %s", pick, d, after));
+      end
+    end
+  endtask
+
   // Every repeat of the revokes leaves within the slots that the drain-time rule allows:
   // n * REVOKE_REPEATS slots for the repeats, plus the refresh turns among them.
   task automatic wait_repeats();
@@ -1431,7 +1447,6 @@ module tb_rdg_icrd;
       int pick;
       drain_scope_t row_set;
       drain_scope_t output_set;
-      int unsigned slots;
       pick = -1;
       for (int unsigned i = 0; i < NI; i++) if (!is_local_row(i) && !input_enable[i] && pick < 0) pick = i;
       if (pick >= 0) begin
@@ -1464,14 +1479,7 @@ module tb_rdg_icrd;
         wait_repeats();
         grant_drive = output_set;
         run_slot();
-        slots = 0;
-        while ((any_regrant() || slots < 3) && slots < 2000) begin
-          run_slot();
-          slots++;
-        end
-        for (int unsigned d = 0; d < RowDomains; d++) begin
-          if (own_live(pick, d) && !own_granted[pick][d]) fail($sformatf("row %0d index %0d not granted after its hold", pick, d));
-        end
+        finish_grant_set(pick, "its hold");
       end
     end
 
@@ -1482,7 +1490,6 @@ module tb_rdg_icrd;
       int pick;
       int unsigned saved_time;
       drain_scope_t row_set;
-      int unsigned slots;
       pick = -1;
       for (int unsigned i = 0; i < NI; i++) if (!is_local_row(i) && !input_enable[i] && pick < 0) pick = i;
       if (pick < 0) fail("no disabled row left for the enable in a drain");
@@ -1508,14 +1515,7 @@ module tb_rdg_icrd;
         end
         grant_drive = row_set;
         run_slot();
-        slots = 0;
-        while ((any_regrant() || slots < 3) && slots < 2000) begin
-          run_slot();
-          slots++;
-        end
-        for (int unsigned d = 0; d < RowDomains; d++) begin
-          if (own_live(pick, d) && !own_granted[pick][d]) fail($sformatf("row %0d index %0d not granted after its drain", pick, d));
-        end
+        finish_grant_set(pick, "its drain");
         drain_time = DRAIN_TIME_W'(saved_time);
       end
     end
