@@ -323,24 +323,36 @@ package rdg_class_test_pkg;
                           100.0 * worst_row, 100.0 * worst_row_large));
     endtask
 
-    // Tests
-
-    // Class 0 strict floods every port, and three weighted classes get their
-    // minimum bandwidth
-    task test_strict_flood();
+    // Port mode with one egress area of 4 cells per port drained at half a
+    // cell a slot, and the classes of class_mode, class_min_bw and feed_depth
+    // fed on the four rows of each port. With set_weights the rows of port p
+    // get weights[(row + p) % 4], otherwise the weights stay as the plan has
+    // them.
+    task start_port_quads(bit set_weights, int weights[4]);
       set_modes("port");
       set_delays(2, 2);
       for (int port = 0; port < NUM_PORTS; port++) begin
         plan.eg_limit[port][0] = 4;
         env.cfg.drain_ppm[port][0] = 500000;
+        if (set_weights) begin
+          for (int row = 0; row < NUM_INPUTS; row++) plan.weight[port][row] = weights[(row + port) % 4];
+        end
       end
-      class_mode = 8'b1111_0001;
-      class_min_bw = '{0, 26, 51, 13, 0, 0, 0, 0};
-      feed_depth = '{3, 3, 3, 3, 0, 0, 0, 0};
       bring_up();
       program_classes();
       feed_quads();
       feeding = 1;
+    endtask
+
+    // Tests
+
+    // Class 0 strict floods every port, and three weighted classes get their
+    // minimum bandwidth
+    task test_strict_flood();
+      class_mode = 8'b1111_0001;
+      class_min_bw = '{0, 26, 51, 13, 0, 0, 0, 0};
+      feed_depth = '{3, 3, 3, 3, 0, 0, 0, 0};
+      start_port_quads(0, '{1, 1, 1, 1});
       measured_run(0);
       check_all_queue_shares(1);
       report_bound();
@@ -351,21 +363,10 @@ package rdg_class_test_pkg;
     // rows of each port: the rows' shares inside every class follow the
     // weights, and the weight-1 row waits long but within its bound
     task test_extreme_weights();
-      int weights[4] = '{1, 2, 254, 255};
-      set_modes("port");
-      set_delays(2, 2);
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        plan.eg_limit[port][0] = 4;
-        env.cfg.drain_ppm[port][0] = 500000;
-        for (int row = 0; row < NUM_INPUTS; row++) plan.weight[port][row] = weights[(row + port) % 4];
-      end
       class_mode = 8'b1111_0001;
       class_min_bw = '{0, 26, 51, 13, 0, 0, 0, 0};
       feed_depth = '{3, 3, 3, 3, 0, 0, 0, 0};
-      bring_up();
-      program_classes();
-      feed_quads();
-      feeding = 1;
+      start_port_quads(1, '{1, 2, 254, 255});
       measured_run(1);
       check_all_queue_shares(0);
       report_bound();
@@ -374,21 +375,10 @@ package rdg_class_test_pkg;
     // All eight classes, strict and weighted, every class of every
     // crosspoint saturated; class and crosspoint shares at the same time
     task test_mixed_saturated();
-      int weights[4] = '{10, 20, 40, 80};
-      set_modes("port");
-      set_delays(2, 2);
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        plan.eg_limit[port][0] = 4;
-        env.cfg.drain_ppm[port][0] = 500000;
-        for (int row = 0; row < NUM_INPUTS; row++) plan.weight[port][row] = weights[(row + port) % 4];
-      end
       class_mode = 8'b0001_0010;
       class_min_bw = '{20, 13, 38, 0, 16, 26, 14, 51};
       feed_depth = '{3, 3, 3, 3, 3, 3, 3, 3};
-      bring_up();
-      program_classes();
-      feed_quads();
-      feeding = 1;
+      start_port_quads(1, '{10, 20, 40, 80});
       measured_run(1);
       check_all_queue_shares(0);
       report_bound();
@@ -398,19 +388,10 @@ package rdg_class_test_pkg;
     // Every class weighted and saturated, so that the round robin over the
     // classes decides
     task test_weighted_saturated();
-      set_modes("port");
-      set_delays(2, 2);
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        plan.eg_limit[port][0] = 4;
-        env.cfg.drain_ppm[port][0] = 500000;
-      end
       class_mode = '0;
       class_min_bw = '{11, 15, 20, 25, 30, 35, 40, 50};
       feed_depth = '{3, 3, 3, 3, 3, 3, 3, 3};
-      bring_up();
-      program_classes();
-      feed_quads();
-      feeding = 1;
+      start_port_quads(0, '{1, 1, 1, 1});
       measured_run(0);
       check_steps(1000, 3'b100);
     endtask
