@@ -370,3 +370,62 @@ the specification was sharpened where a case was unclear.
      - Already in the design: the empty check counts a fenced crosspoint as
        empty, and the reinit discards and counts its cells.
      - drain_fence
+
+Review of output rate shaping
+-----------------------------
+
+Output rate shaping was reviewed in the same way before its specification
+and RTL were written. One reviewer had the requirements and the plan with its
+section on shaping, and worked bucket arithmetic, turn order and drains
+through concrete cases. The rule in the specification (Rate shaping) was
+written from the fixed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 36
+     - Sub-port mode, all four sub-ports and multicast backlogged, port
+       bucket at half a cell per slot. If the turn pointer moved every slot,
+       the bucket would open only on turns of one parity, so multicast (or
+       two of the sub-ports) would never be served and the rows' shared
+       pools would fill for the whole group.
+     - serious (already avoided in the design)
+     - The turn pointer moves only when a cell is picked, as it did before
+       shaping. The specification states it.
+     - oarb_shape_turns_chiptest, shape_subport_turns
+   * - 37
+     - Depth 1, rate 65,535/65,536, backlogged. If the refill were clamped to
+       one cell after a pick left 0.99998, the fraction would be lost and the
+       destination would get one cell in two slots (R = 49,152 would give
+       68 Gb/s instead of 102).
+     - serious
+     - The clamp to the depth comes before the refill, T = min(T' - c,
+       D) + R, so the fraction carries over at every depth. The count has 9
+       integer bits.
+     - oarb_shape_depth1_chiptest, shape_depth1
+   * - 38
+     - Output 5's port bucket at rate 0, and port 9 disabled while cells of
+       row 9 wait at crosspoint (9, 5). They would never leave, the drain
+       would time out, every later drain and resync would wait behind it,
+       and multicast of every row that reaches output 5 would stop.
+     - serious
+     - A rate of 0 counts as 1, so no enabled bucket stops for good. Drains
+       other than a flush keep the buckets in force, the specification gives
+       the drain time that a shaped output adds, and the time-out aborts as
+       before.
+     - shape_drain_disable, shape_drain_timeout, oarb_shape_rates_chiptest
+       (rate 0)
+   * - 39
+     - A bucket enabled at the top rate 65,535 with a permanent backlog
+       loses 1/65,536 token a slot and idles one slot in 65,536, so no
+       enabled setting would be transparent.
+     - minor
+     - The rate holds 1 to 65,536 (17 bits), so the top rate is exactly one
+       cell per slot.
+     - oarb_shape_top_rate_chiptest

@@ -470,8 +470,9 @@ Departure path
 --------------
 
 Each output decides once per slot among its queues. A queue is eligible when
-it is non-empty, its crosspoint is not fenced, and the egress area of its
-destination has credit. The destinations are the four sub-ports (sub-port 0
+it is non-empty, its crosspoint is not fenced, the egress area of its
+destination has credit, and the buckets of its destination conform (Rate
+shaping, below). The destinations are the four sub-ports (sub-port 0
 alone in port mode) and multicast. Turns rotate over SP0, MC, SP1, MC, SP2,
 MC, SP3, MC (SP0, MC in port mode), and a turn whose destination has nothing
 eligible passes to the next destination in that order that has, so an output
@@ -734,6 +735,111 @@ restart at N, so the area is back at its full limit, ``CNT_EGRESS_OVERFLOW`` cou
 is set. A field with a bad check or an invalid area is dropped and counted in
 ``CNT_ECF_ERROR`` with ``IRQ_STATUS.ECF_ERROR``.
 
+Rate shaping
+~~~~~~~~~~~~
+
+Shaping holds an output, or one sub-port of it, to the line rate of the
+egress line card, so that a backlog forms in the crosspoints, where the
+class scheduler orders it, and not in the egress buffer behind it. Each
+output has five token buckets: bucket 0, the port bucket, which every cell
+of the output is charged to (unicast and multicast), and buckets 1 to 4, the
+sub-port buckets, which the unicast cells of sub-ports 0 to 3 are charged to
+in sub-port mode. In port mode only the port bucket applies.
+
+Bucket b of output o has the settings of ``SHAPE[o][b]``: an enable, a rate R
+and a depth D. The rate counts in 1/65,536 cell per slot and holds 1 to
+65,536, so the top rate is exactly one cell per slot. A rate of 0 counts as
+1, so an enabled bucket never stops for good. The depth counts in cells and
+holds 1 to 255, and a depth of 0 counts as 1. Below, R and D are these
+effective values. The token count T is unsigned with 9 integer and 16
+fraction bits (T = 65,536 is one cell), because it reaches D plus one slot's
+refill, 256 cells at most. Each bucket also has a flag that tells whether it
+was enabled at its last update. A bucket whose flag is clear counts as
+holding exactly D cells, so an enable fills the bucket to its depth, and a
+disabled bucket is held full. We write T' for the count that a bucket holds
+in this sense (T when the flag is set, D times 65,536 otherwise).
+
+A bucket conforms when it is disabled or T' is at least 65,536 (one whole
+token). Conformance joins the mask of the decision at its phase 0 sample. A
+unicast destination is open when its egress area has credit, the port bucket
+conforms and, in sub-port mode, its sub-port bucket conforms. Multicast is
+open when its area has credit and the port bucket conforms. During a flush
+the buckets are ignored, as egress credit is. The turn rule then passes a
+destination that is not open over exactly as it passes one without credit,
+so the output idles only when nothing it holds may leave. The turn pointer
+moves only when a cell is picked, so a bucket that opens every other slot
+does not lock onto one parity of the SP, MC turns.
+
+Every bucket of every output is updated once per aligned slot, at the end of
+phase 4, when the arbiter takes the decision into its state:
+
+* an enabled bucket becomes T = min(T' - 65,536 c, 65,536 D) + R, and its
+  flag is set;
+* a disabled bucket has its flag cleared (it stays full).
+
+Here c is 1 when the decision of the slot is a cell charged to the bucket and
+0 otherwise: for the port bucket, any decision without ``discard``; for
+sub-port bucket s, a unicast decision of sub-port s without ``discard`` while
+the output is in sub-port mode. A flushed (discarded) decision is charged to
+no bucket, and a slot with no decision, or whose decision was lost to a slot
+strobe out of phase, charges nothing but still refills. The clamp to the
+depth comes before the refill, so a bucket of depth 1 keeps the fraction
+that carries it to its next cell, and a backlogged destination gets its rate
+at every depth. A cell is picked only from conforming buckets, so T never
+goes below 0, and T never exceeds 65,536 (D + 1). The update uses the
+settings of the slot in which it is made, and its result is in place
+before the next phase 0 sample.
+
+For example, a backlogged destination at depth 1 and R = 49,152 (three
+quarters of a cell per slot) is picked in three slots of every four, and at
+R = 65,535 it is picked in 65,535 slots of every 65,536. With R = 32,768 on
+the port bucket of an output in sub-port mode, and all four sub-ports and
+multicast backlogged, the output makes a decision every other slot once the
+first D cells have left, and the
+turns still run SP0, MC, SP1, MC, SP2, MC, SP3, MC over those decisions, so
+each sub-port gets 1/16 and multicast 1/4 of the slots.
+
+A destination that is backlogged and limited by its buckets alone gets
+exactly the departures that this arithmetic allows. Over any T consecutive
+slots in which a bucket stays enabled with rate R, the cells charged to it
+are at most (T'_0 + T R) / 65,536, where T'_0 is its count at the first
+sample of the window. The class scheduler's minimums are shares of the
+decisions of their destination, so shaping scales them with the rest.
+
+Settings. ``SHAPE`` is a shadowed register, so a commit applies the enable,
+rate and depth of every bucket from the next phase 0 sample, together with
+the other shadowed settings. A rate or depth change keeps T, which the
+clamp of the next update brings within the new depth. A bucket enabled by a
+commit counts as full (its flag is still clear), and one disabled by a
+commit conforms from that sample on. A sub-port mode change, an enable
+change of the port, a resize and a resync keep every bucket. Reset
+disables every bucket and clears its flag, so a block whose buckets are all
+disabled makes exactly the decisions that it made without shaping.
+
+Counter. ``CNT_SHAPED[o]`` counts the slots in which output o, enabled and
+not flushing, decided nothing at its phase 0 sample while at least one of
+its destinations held an eligible queue by every rule but the buckets (a
+non-empty queue of a crosspoint that is not fenced, of a destination that
+exists in the output's mode, with egress credit). These are the slots held
+back by the buckets alone.
+
+Drain time of a shaped output. Every drain but a flush keeps the buckets in
+force, as it keeps egress credit, so cells of a covered queue leave at the
+rate of their buckets, and the empty check of a mode change, a resize or a
+disable waits for them. A disable's flush ignores the buckets of its own
+output only. Cells of its row in other columns leave under the buckets of
+those outputs. When N more decisions charged to a bucket of rate R must be
+made before the covered queues are empty, and that bucket is their only
+limit, the check passes by slot S1 + ceil(65,536 N / R) + 1 at the latest,
+whatever the bucket held at S1. N counts the covered cells behind that bucket
+and every other cell that the turn order, the class scheduler and the
+crosspoint round robin serve ahead of them. For example, ten cells of row 9
+queued at output 5, with no other traffic at that output and its port
+bucket at R = 4,096 (one cell in 16 slots), empty within 161 slots of S1,
+and at rate 0 (counted as 1) within 655,361 slots. Software sets
+``DRAIN_TIMEOUT`` above this time, and a drain that passes its time-out
+aborts as before and keeps the old setting.
+
 Drain and resync
 ----------------
 
@@ -916,6 +1022,8 @@ The revokes of a drain have all left within the W slots of the credit
 protocol above, and the drain time must also cover the cells already sent,
 so ``DRAIN_TIME`` must follow the rule given there. Within the window between a revoke and its grant the interface holds
 no credit of the domain, and the credit invariant is restored by the grant.
+The empty check waits for cells behind shaped outputs at their rates, and
+``DRAIN_TIMEOUT`` must cover the time given under Rate shaping.
 
 Requests that meet
 ------------------
@@ -1005,6 +1113,7 @@ A reset of ``rst_ni`` resets every register of the instance:
   first ``XP_DEPTH + 8`` clocks after reset (``STATUS.INIT_DONE``);
 * coalescer totals zero, every domain frozen with its revoke repeats set;
 * egress credit trackers waiting for every area to report empty;
+* every shaping bucket disabled and counted as full;
 * the slot phase counter unaligned.
 
 Cells queued before a reset are lost, and the ingress interface learns of it
@@ -1105,6 +1214,8 @@ offset name                counts
 0x140  CNT_ARRIVALS        accepted cells
 0x144  CNT_DEPARTURES      departures (retrieve commands)
 0x148  CNT_CONTEXT_PARITY  arbiter context words read with a parity error
+0x180  CNT_SHAPED[o]       per local output o, at 0x180 + 4 o, slots held back by
+                           the shaping buckets alone (Rate shaping)
 0x200  CNT_CRC_INPUT[i]    per input i, at 0x200 + 4 i, CRC errors
 ====== =================== =====================================================
 
@@ -1127,6 +1238,10 @@ offset name                access reset fields
                                         class, in 1/256 of the destination's service
 0x800  FENCE[o]            RO     0     at 0x800 + 8 o (rows 31 to 0) and 0x804 + 8 o
                                         (rows 63 to 32): fenced crosspoints of output o
+0x900  SHAPE[o][b]         RW sh  below at 0x900 + 32 o + 4 b, bucket b of local output
+                                        o (0 port, 1 + s sub-port s): [16:0] rate, 0
+                                        to 65,536 (a larger value written stores
+                                        65,536), [20] enable, [31:24] depth
 0x1000 WRR_WEIGHT          RW sh  1     weight of crosspoint (i, o) in byte
                                         (o * NUM_INPUTS + i) of the table
 ====== =================== ====== ===== =============================================
@@ -1135,6 +1250,13 @@ offset name                access reset fields
 ``PORT_EN`` change through the drain sequencer, and directly only as
 described under Direct writes above. A direct change of ``MC_AREA[i]``
 moves the fresh pointers of row i to the new area.
+
+``SHAPE`` resets to 0x01010000 (disabled, rate 65,536, depth 1). A write
+merges its byte strobes first and then stores a rate above 65,536 as
+65,536. The register reads back the value stored, so a rate or depth of 0
+reads 0 and counts as 1. Bits [19:17] and [23:21] are reserved and read 0.
+Offsets 0x14 to 0x1C of every 32-byte block, and the blocks and counters of
+outputs at or above ``NUM_OUTPUTS``, are not mapped.
 
 The C register header for software is ``sw/rdg_regs.h``.
 
@@ -1231,6 +1353,11 @@ rdg_mcam            rdg_icrd             mc_record_t             4 (not from   r
 rdg_oarb            rdg_csr              context_parity          one clock     a context word read with
                                          [NUM_OUTPUTS]                         a parity error
 rdg_csr             rdg_oarb             inject_t                every clock   ``ERR_INJECT`` with [3]
+rdg_csr             rdg_oarb             shape_cfg_t             every clock   live ``SHAPE`` settings of
+                                         [o][NUM_BUCKETS]                      the output, change at the
+                                                                               start of phase 0
+rdg_oarb            rdg_csr              shaped [NUM_OUTPUTS]    one clock     a slot held back by the
+                                                                               buckets alone
 rdg_drain           rdg_oarb             clear [NUM_OUTPUTS]     0 (slot A)    contexts of the output
                                                                                become not valid
 rdg_qm              rdg_dsc, rdg_ehb,    dequeue_t               7             the departing cell and its
