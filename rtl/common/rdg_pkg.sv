@@ -301,6 +301,25 @@ package rdg_pkg;
     logic [INJECT_BIT_W-1:0]  bit_index;
   } inject_t;
 
+  // Shaping buckets of one output: the port bucket, then one per sub-port
+  localparam int unsigned NUM_BUCKETS = NUM_SUBPORTS + 1;
+  localparam int unsigned PORT_BUCKET = 0;
+  localparam int unsigned SHAPE_RATE_W = 17;
+  localparam int unsigned SHAPE_DEPTH_W = 8;
+  localparam int unsigned SHAPE_RATE_MAX = 65536;
+
+  // Token count: 9 integer and 16 fraction bits, one cell is 1 << TOKEN_FRAC_W
+  localparam int unsigned TOKEN_FRAC_W = 16;
+  localparam int unsigned TOKEN_INT_W = 9;
+  localparam int unsigned TOKEN_W = TOKEN_INT_W + TOKEN_FRAC_W;
+
+  // Live settings of one bucket, as stored: a rate or depth of 0 counts as 1
+  typedef struct packed {
+    logic                     enable;
+    logic [SHAPE_RATE_W-1:0]  rate;
+    logic [SHAPE_DEPTH_W-1:0] depth;
+  } shape_cfg_t;
+
   // Drain requests, written through DRAIN_REQ or raised by a header CRC error. The same
   // record carries an applied setting from the drain sequencer back to the registers.
   typedef enum logic [2:0] {
