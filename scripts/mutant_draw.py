@@ -200,6 +200,19 @@ def read_table(path):
     return rows
 
 
+def added_lines(root, revision, relative):
+    """Line numbers of the file that are new since the revision, from git's zero-context diff."""
+    result = subprocess.run(["git", "-C", str(root), "diff", "-U0", revision, "--", relative],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"error: git diff against {revision} failed: {result.stderr.strip()}")
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def catching_test(unit, relative, test_list, root):
     for key in (relative, unit):
         if key in TEST_OF_UNIT:
@@ -225,6 +238,7 @@ def main():
     parser.add_argument("--tests", default="dv/tests.list")
     parser.add_argument("--seed", default="roding-cicq")
     parser.add_argument("--root", default=".")
+    parser.add_argument("--since", help="draw only lines added since this git revision")
     args = parser.parse_args()
 
     root = Path(args.root)
@@ -246,8 +260,11 @@ def main():
             if path.name.endswith("_pkg.sv"):
                 continue
             relative = path.relative_to(root).as_posix()
+            fresh = added_lines(root, args.since, relative) if args.since else None
             for number, raw in candidate_lines(path):
                 if (relative, raw.strip()) in taken or not mutations(raw):
+                    continue
+                if fresh is not None and number not in fresh:
                     continue
                 if RESET_VALUE.match(code_part(raw)):
                     kind = "reset"
@@ -294,7 +311,8 @@ def main():
     with open(table, "a") as handle:
         if not rows and (not table.exists() or table.stat().st_size == 0):
             handle.write(HEADER)
-        handle.write(f"# draw: units {args.units}, {len(added)} rows, seed {args.seed}:{len(rows)}\n")
+        since = f", lines added since {args.since}" if args.since else ""
+        handle.write(f"# draw: units {args.units}, {len(added)} rows, seed {args.seed}:{len(rows)}{since}\n")
         for row in added:
             handle.write(row + "\n")
     for row in added:
