@@ -4,5 +4,6 @@ rtl/oarb/rdg_oarb_wrr.sv
 rtl/oarb/rdg_oarb_class.sv
 rtl/oarb/rdg_oarb_sched.sv
 rtl/oarb/rdg_oarb_dest.sv
+rtl/oarb/rdg_oarb_shaper.sv
 rtl/oarb/rdg_oarb.sv
 rtl/ecrd/rdg_ecrd.sv

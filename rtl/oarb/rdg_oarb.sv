@@ -1,13 +1,13 @@
 // Output arbiter
 //
 // One arbiter serves one output and makes one decision per slot. At phase 0 we mask the queue
-// flags with the fences and the egress credit (ignored during a flush), pick a class for every
-// destination from the class state and the destination by its turns, and register the eligible
-// rows of each destination. The round-robin context of the chosen destination and class is read
-// in phase 1 and searched in phases 2 and 3 while the class state of that destination is worked
-// out. A decision whose phases 0 to 4 did not run in five clocks in a row is dropped whole, and
-// otherwise all scheduler state is updated at the end of phase 4, when it is taken elsewhere,
-// and the context is written back in the clock after.
+// flags with the fences, the egress credit and the shaping buckets (both ignored during a flush),
+// pick a class for every destination from the class state and the destination by its turns, and
+// register the eligible rows of each destination. The round-robin context of the chosen
+// destination and class is read in phase 1 and searched in phases 2 and 3 while the class state
+// of that destination is worked out. A decision whose phases 0 to 4 did not run in five clocks in
+// a row is dropped whole, and otherwise all scheduler state and the buckets are updated at the
+// end of phase 4, when it is taken elsewhere, and the context is written back in the clock after.
 
 `include "rdg_assert.svh"
 
@@ -32,50 +32,78 @@ module rdg_oarb
     input  logic                                        flush_i,
     input  logic                                        clear_i,
     input  inject_t                                     inject_i,
+    input  shape_cfg_t [NUM_BUCKETS-1:0]                shape_i,
     output logic                                        inject_done_o,
     output logic                                        context_parity_o,
+    output logic                                        shaped_o,
     output pick_t                                       pick_o,
     output decision_t                                   decision_o
 );
 
-  logic      [ NUM_DESTS-1:0]                                  dest_open;
-  logic      [ NUM_DESTS-1:0][NUM_CLASSES-1:0][NUM_INPUTS-1:0] eligible;
-  logic      [ NUM_DESTS-1:0][NUM_CLASSES-1:0]                 backlog;
-  logic      [ NUM_DESTS-1:0]                                  dest_backlog;
-  logic      [ NUM_DESTS-1:0][NUM_CLASSES-1:0]                 class_onehot;
-  logic      [ NUM_DESTS-1:0][    CLASS_W-1:0]                 class_index;
-  logic      [ NUM_DESTS-1:0]                                  class_weighted;
-  logic      [ NUM_DESTS-1:0][NUM_CLASSES-1:0]                 behind;
-  logic      [ NUM_DESTS-1:0][  NUM_PAIRS-1:0]                 ahead;
-  logic      [ NUM_DESTS-1:0][ NUM_INPUTS-1:0]                 rows;
-  logic                                                        dest_valid;
-  logic      [ NUM_DESTS-1:0]                                  dest_onehot;
-  logic      [    TURN_W-1:0]                                  turn;
-  logic                                                        sample;
+  logic      [NUM_BUCKETS-1:0]                                  conform;
+  logic      [  NUM_DESTS-1:0]                                  dest_exists;
+  logic      [  NUM_DESTS-1:0]                                  bucket_open;
+  logic      [  NUM_DESTS-1:0]                                  dest_open;
+  logic      [  NUM_DESTS-1:0]                                  held;
+  logic      [  NUM_DESTS-1:0][NUM_CLASSES-1:0][NUM_INPUTS-1:0] eligible;
+  logic      [  NUM_DESTS-1:0][NUM_CLASSES-1:0]                 backlog;
+  logic      [  NUM_DESTS-1:0]                                  dest_backlog;
+  logic      [  NUM_DESTS-1:0][NUM_CLASSES-1:0]                 class_onehot;
+  logic      [  NUM_DESTS-1:0][    CLASS_W-1:0]                 class_index;
+  logic      [  NUM_DESTS-1:0]                                  class_weighted;
+  logic      [  NUM_DESTS-1:0][NUM_CLASSES-1:0]                 behind;
+  logic      [  NUM_DESTS-1:0][  NUM_PAIRS-1:0]                 ahead;
+  logic      [  NUM_DESTS-1:0][ NUM_INPUTS-1:0]                 rows;
+  logic                                                         dest_valid;
+  logic      [  NUM_DESTS-1:0]                                  dest_onehot;
+  logic      [     TURN_W-1:0]                                  turn;
+  logic                                                         sample;
 
-  logic      [ NUM_DESTS-1:0]                                  dest_q;
-  logic      [    TURN_W-1:0]                                  turn_q;
-  logic      [ NUM_DESTS-1:0][    CLASS_W-1:0]                 class_q;
-  logic      [ NUM_DESTS-1:0][ NUM_INPUTS-1:0]                 rows_q;
-  logic      [ NUM_DESTS-1:0][NUM_CLASSES-1:0]                 backlog_q;
-  logic      [ NUM_DESTS-1:0]                                  weighted_q;
-  logic                                                        discard_q;
+  logic      [  NUM_DESTS-1:0]                                  dest_q;
+  logic      [     TURN_W-1:0]                                  turn_q;
+  logic      [  NUM_DESTS-1:0][    CLASS_W-1:0]                 class_q;
+  logic      [  NUM_DESTS-1:0][ NUM_INPUTS-1:0]                 rows_q;
+  logic      [  NUM_DESTS-1:0][NUM_CLASSES-1:0]                 backlog_q;
+  logic      [  NUM_DESTS-1:0]                                  weighted_q;
+  logic                                                         discard_q;
 
-  logic      [NUM_INPUTS-1:0]                                  chosen_rows;
-  logic      [   CLASS_W-1:0]                                  chosen_class;
-  logic      [ SUBPORT_W-1:0]                                  chosen_subport;
-  logic      [    DEST_W-1:0]                                  chosen_dest;
-  logic                                                        winner_valid;
-  logic      [   INPUT_W-1:0]                                  winner_row;
-  decision_t                                                   decision_q;
-  logic                                                        served;
+  logic      [ NUM_INPUTS-1:0]                                  chosen_rows;
+  logic      [    CLASS_W-1:0]                                  chosen_class;
+  logic      [  SUBPORT_W-1:0]                                  chosen_subport;
+  logic      [     DEST_W-1:0]                                  chosen_dest;
+  logic                                                         winner_valid;
+  logic      [    INPUT_W-1:0]                                  winner_row;
+  decision_t                                                    decision_q;
+  logic                                                         served;
+
+  // Shaping buckets
+  // The token counts are for the testbenches.
+  // verilator lint_off PINCONNECTEMPTY
+  rdg_oarb_shaper u_shaper (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phase_i       (phase_i),
+      .aligned_i     (aligned_i),
+      .subport_mode_i(subport_mode_i),
+      .cfg_i         (shape_i),
+      .decision_i    (decision_q),
+      .conform_o     (conform),
+      .tokens_o      ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // Mask
-  // Sub-ports 1 to 3 exist only in sub-port mode. In port mode unicast uses sub-port 0 and area 0.
+  // Sub-ports 1 to 3 exist only in sub-port mode. In port mode unicast uses sub-port 0 and area 0,
+  // and only the port bucket applies.
   always_comb begin
     for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
-      dest_open[dest] = (area_credit_i[dest] | flush_i) &
-          (dest == 0 || dest == MC_DEST || subport_mode_i == MODE_SUBPORT);
+      dest_exists[dest] = dest == 0 || dest == MC_DEST || subport_mode_i == MODE_SUBPORT;
+      if (dest == MC_DEST) begin
+        bucket_open[dest] = conform[PORT_BUCKET];
+      end else begin
+        bucket_open[dest] = conform[PORT_BUCKET] & (subport_mode_i == MODE_PORT || conform[1+dest]);
+      end
+      dest_open[dest] = (flush_i | (area_credit_i[dest] & bucket_open[dest])) & dest_exists[dest];
     end
   end
 
@@ -146,6 +174,22 @@ module rdg_oarb
 
   // Phase 0 sample
   assign sample = aligned_i & phase_i[PH_DECIDE_START];
+
+  // Slots held back by the buckets alone
+  // A destination is held when it has a queued cell that only its buckets keep from the mask.
+  always_comb begin
+    for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
+      held[dest] = 1'b0;
+      for (int unsigned cls = 0; cls < NUM_CLASSES; cls++) begin
+        for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+          held[dest] = held[dest] | (nonempty_i[row][dest*NUM_CLASSES+cls] & ~fence_i[row]);
+        end
+      end
+      held[dest] = held[dest] & area_credit_i[dest] & dest_exists[dest];
+    end
+  end
+
+  assign shaped_o = sample & output_enable_i & ~flush_i & ~dest_valid & (|held);
 
   // Phases in a row
   // A strobe out of phase can restart the counter at phase 0 or at phase 1. Bit k is set when
@@ -275,6 +319,13 @@ module rdg_oarb
     `RDG_ASSERT(a_class_onehot, $onehot(class_onehot[dest]) == dest_backlog[dest], clk_i, rst_ni)
     `RDG_ASSERT(a_class_eligible, (class_onehot[dest] & ~backlog[dest]) == '0, clk_i, rst_ni)
   end
+  // Shaping
+  `RDG_ASSERT(a_decision_conformed,
+              served && !decision_o.discard |-> (dest_q & $past(bucket_open, PH_DECISION)) != '0,
+              clk_i, rst_ni)
+  `RDG_ASSERT(a_flush_discards, served |-> decision_o.discard == flush_i, clk_i, rst_ni)
+  `RDG_ASSERT(a_shaped_idle, shaped_o |=> dest_q == '0, clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN(a_shaped_known, shaped_o, clk_i, rst_ni)
   `RDG_ASSERT(a_port_mode_subport,
               decision_o.valid && subport_mode_i == MODE_PORT |-> decision_o.subport == '0, clk_i,
               rst_ni)
