@@ -83,8 +83,10 @@ module formal_oarb
       .flush_i         (1'b0),
       .clear_i         (1'b0),
       .inject_i        ('0),
+      .shape_i         ('0),
       .inject_done_o   (),
       .context_parity_o(context_parity),
+      .shaped_o        (),
       .pick_o          (pick),
       .decision_o      (decision)
   );

@@ -76,8 +76,10 @@ module tb_oarb;
       .flush_i        (flush),
       .clear_i        (clear),
       .inject_i       (inject),
+      .shape_i        ('0),
       .inject_done_o  (inject_done),
       .context_parity_o(context_parity),
+      .shaped_o       (),
       .pick_o         (pick),
       .decision_o     (decision)
   );
