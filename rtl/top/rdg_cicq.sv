@@ -58,6 +58,7 @@ module rdg_cicq
   logic [NUM_OUTPUTS-1:0][NUM_CLASSES-1:0] class_mode;
   logic [NUM_OUTPUTS-1:0][NUM_CLASSES-1:0][WEIGHT_W-1:0] class_min_bw;
   logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][WEIGHT_W-1:0] wrr_weight;
+  shape_cfg_t [NUM_OUTPUTS-1:0][NUM_BUCKETS-1:0] shape_cfg;
 
   // Arrival path
   arrival_t [NUM_INPUTS-1:0] arrival;
@@ -102,6 +103,7 @@ module rdg_cicq
   logic [NUM_OUTPUTS-1:0][NUM_AREAS-1:0] area_credit;
   logic [NUM_OUTPUTS-1:0] egress_overflow;
   logic [NUM_OUTPUTS-1:0] departure;
+  logic [NUM_OUTPUTS-1:0] shaped;
   xch_records_t own_records;
   xch_records_t [NUM_GROUPS-1:0] records;
   credit_update_t [NUM_OUTPUTS-1:0] credit_update;
@@ -177,6 +179,7 @@ module rdg_cicq
     .drain_abort_i     (drain_abort),
     .err_inject_done_i (inject_done || |context_inject_done),
     .context_parity_i  (context_parity),
+    .shaped_i          (shaped),
     .drain_req_o       (drain_req),
     .drain_apply_i     (drain_apply),
     .drain_busy_i      (drain_busy),
@@ -201,7 +204,8 @@ module rdg_cicq
     .eg_limit_o        (eg_limit),
     .class_mode_o      (class_mode),
     .class_min_bw_o    (class_min_bw),
-    .wrr_weight_o      (wrr_weight)
+    .wrr_weight_o      (wrr_weight),
+    .shape_cfg_o       (shape_cfg)
   );
 
   always_comb begin
@@ -317,8 +321,10 @@ module rdg_cicq
       .flush_i        (flush[o]),
       .clear_i        (context_clear[o]),
       .inject_i       (err_inject),
+      .shape_i        (shape_cfg[o]),
       .inject_done_o  (context_inject_done[o]),
       .context_parity_o(context_parity[o]),
+      .shaped_o       (shaped[o]),
       .pick_o         (pick[o]),
       .decision_o     (decision[o])
     );
