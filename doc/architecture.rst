@@ -56,7 +56,8 @@ slot    phase             work
 t       5                 header channels sampled
 t       6                 CRC-8, group filter, enables, malformed check
 t       7                 area check, allocation, non-empty and last-cell flags set
-t+1     0                 arbiter samples flags and egress credit; mask
+t+1     0                 arbiter samples flags, egress credit and the shaping
+                          buckets; mask
 t+1     1                 store command out; arbiter destination and class; read of
                           the round-robin context of that destination and class;
                           each bank selects its multicast heads of the picked class
@@ -67,7 +68,8 @@ t+1     2 to 3            arbiter crosspoint pick (smooth weighted round robin)
 t+1     3                 per output and row, whether its head copy can be the
                           last one
 t+1     4                 decision; non-empty cleared from last-cell, egress credit
-                          used; the decided row's last-copy answer selected;
+                          used; shaping buckets charged and refilled; the decided
+                          row's last-copy answer selected;
                           unicast and multicast records encoded for the exchange;
                           pointer memory read of the head
 t+1     5                 exchange bus out; head address decoded; multicast
@@ -187,6 +189,28 @@ then weighted classes by a smooth weighted round robin. Its state is updated
 across phases 1 to 4 of the slot and limited to the weight sums of the
 decision in the clock after, so phase 0 only reads registered flags and
 comparisons.
+
+Rate shaping enters at the mask. Each arbiter keeps the five token buckets of
+its output in flops (``rdg_oarb_shaper``): the port bucket and one per
+sub-port, each with a count of 9 integer and 16 fraction bits and a flag that
+tells whether it was enabled at its last update. The conform bit of a bucket
+comes from its count, its flag and the live enable through two gates, so
+phase 0 reads it as it reads the egress credit. A unicast destination needs
+its port bucket and, in sub-port mode, its sub-port bucket, and multicast
+needs the port bucket. A flush ignores both.
+
+The buckets are updated with the rest of the arbiter's state at the end of
+phase 4, from the decision of the slot. Because the count and the settings
+hold from phase 0 to that edge, we clamp the count to the depth for both
+outcomes (charged and not charged) in the clock before and register both with
+the rate. The update edge adds the rate to each and then selects one by the
+charge, so the 25-bit add does not wait for the decision. The new count is in
+place three phases before the next sample. For example, a bucket of depth 1
+at R = 49,152 that holds 1.25 cells is clamped to 1.0 if it is not charged
+and to 0.25 if it is, and then becomes 1.75 or 1.0. At its phase 0 sample the
+arbiter also flags a slot in which it decides nothing although a destination
+that exists in its mode has a queued cell of an unfenced crosspoint with
+egress credit, which the registers count in ``CNT_SHAPED``.
 
 The crosspoint is picked by a smooth weighted round robin, which interleaves
 service in proportion to the weights instead of serving one crosspoint its
@@ -318,6 +342,9 @@ link memory                  256 x 128 x 48    one fakeregfile_128x64 per bank
 pointer memory               256 x 40 x 80     two fakeregfile_64x64 per bank
 arbiter contexts             16 x 40 x 976     16 fakeregfile_64x64 per output
 non-empty and last-cell      81,920 flops      read by the column's arbiter every slot
+shaping buckets              7,440 flops       80 buckets of a 25-bit count and a flag,
+                                               with the two clamped counts and the rate
+                                               registered for the update
 multicast head copies        49,152 flops      256 x 4 rows x 8 classes x 6 bits, read for
                                                the picked class at phase 1
 last-copy lookup             12,800 flops      4,096 address flags, 7,680 equal-head pairs
