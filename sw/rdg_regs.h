@@ -162,6 +162,7 @@
 #define RDG_CNT_ARRIVALS              0x140u
 #define RDG_CNT_DEPARTURES            0x144u
 #define RDG_CNT_CONTEXT_PARITY        0x148u
+#define RDG_CNT_SHAPED(o)             (0x180u + 4u * (unsigned)(o))
 #define RDG_CNT_CRC_INPUT(i)          (0x200u + 4u * (unsigned)(i))
 
 /* Tables */
@@ -188,6 +189,30 @@
 #define RDG_WRR_WEIGHT_BASE           0x1000u
 #define RDG_WRR_WEIGHT_BYTE(o, i, inputs) \
   (RDG_WRR_WEIGHT_BASE + (unsigned)(o) * (unsigned)(inputs) + (unsigned)(i))
+
+/*
+ * SHAPE(o, b), shadowed: token bucket b of local output o. Bucket 0 is the
+ * port bucket and bucket 1 + s that of sub-port s. The rate counts in 1/65536
+ * cell per slot and the depth in cells, and a stored 0 of either counts as 1.
+ * A write merges its byte strobes first and then stores a rate above 65536 as
+ * 65536. Offsets 0x14 to 0x1C of each block are not mapped.
+ */
+#define RDG_SHAPE(o, b)               (0x900u + 32u * (unsigned)(o) + 4u * (unsigned)(b))
+#define RDG_SHAPE_BUCKETS             5u
+#define RDG_SHAPE_PORT_BUCKET         0u
+#define RDG_SHAPE_SUBPORT_BUCKET(s)   (1u + (unsigned)(s))
+#define RDG_SHAPE_RATE_SHIFT          0
+#define RDG_SHAPE_RATE_MASK           0x0001FFFFu
+#define RDG_SHAPE_RATE_MAX            65536u
+#define RDG_SHAPE_ENABLE              0x00100000u
+#define RDG_SHAPE_DEPTH_SHIFT         24
+#define RDG_SHAPE_DEPTH_MASK          0xFF000000u
+#define RDG_SHAPE_MASK                0xFF11FFFFu
+#define RDG_SHAPE_RESET               0x01010000u
+#define RDG_SHAPE_WORD(enable, rate, depth) \
+  (((enable) ? RDG_SHAPE_ENABLE : 0u) | \
+   (((unsigned)(rate) << RDG_SHAPE_RATE_SHIFT) & RDG_SHAPE_RATE_MASK) | \
+   (((unsigned)(depth) << RDG_SHAPE_DEPTH_SHIFT) & RDG_SHAPE_DEPTH_MASK))
 
 /* Fenced crosspoints of output o, read only */
 #define RDG_FENCE_LO(o)               (0x800u + 8u * (unsigned)(o))

@@ -2,9 +2,10 @@
 //
 // An APB4 slave with zero wait states. The read value and the error flag are registered in
 // the setup phase and driven in the access phase, so the wide read mux has a clock of its
-// own; writes act at the end of the access phase. The registers live in four parts:
-// configuration, events (interrupts, captures, counters), drain requests and the shadowed
-// scheduling tables. Each decodes its own words and answers a read with a hit and a word.
+// own; writes act at the end of the access phase. The registers live in five parts:
+// configuration, events (interrupts, captures, counters), drain requests, the shadowed
+// scheduling tables, and the shaping settings with their counters. Each decodes its own
+// words and answers a read with a hit and a word.
 
 `include "rdg_assert.svh"
 
@@ -55,6 +56,7 @@ module rdg_csr
     input  logic                                                             drain_abort_i,
     input  logic                                                             err_inject_done_i,
     input  logic       [     NUM_OUTPUTS-1:0]                                context_parity_i,
+    input  logic       [     NUM_OUTPUTS-1:0]                                shaped_i,
     // Drain sequencer
     output drain_req_t                                                       drain_req_o,
     input  drain_req_t                                                       drain_apply_i,
@@ -82,7 +84,8 @@ module rdg_csr
     output logic       [     NUM_OUTPUTS-1:0][  NUM_AREAS-1:0][ LIMIT_W-1:0] eg_limit_o,
     output logic       [     NUM_OUTPUTS-1:0][NUM_CLASSES-1:0]               class_mode_o,
     output logic       [     NUM_OUTPUTS-1:0][NUM_CLASSES-1:0][WEIGHT_W-1:0] class_min_bw_o,
-    output logic       [     NUM_OUTPUTS-1:0][ NUM_INPUTS-1:0][WEIGHT_W-1:0] wrr_weight_o
+    output logic       [     NUM_OUTPUTS-1:0][ NUM_INPUTS-1:0][WEIGHT_W-1:0] wrr_weight_o,
+    output shape_cfg_t [     NUM_OUTPUTS-1:0][NUM_BUCKETS-1:0]               shape_cfg_o
 );
 
   // APB phases
@@ -227,6 +230,25 @@ module rdg_csr
       .wrr_weight_o  (wrr_weight_o)
   );
 
+  // Shaping settings and counters
+  logic        shape_hit;
+  logic [31:0] shape_rdata;
+
+  rdg_csr_shape u_shape (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (write),
+      .write_addr_i(write_addr_q),
+      .read_addr_i (read_addr),
+      .wdata_i     (pwdata_i),
+      .strb_i      (pstrb_i),
+      .commit_i    (commit),
+      .shaped_i    (shaped_i),
+      .hit_o       (shape_hit),
+      .rdata_o     (shape_rdata),
+      .shape_cfg_o (shape_cfg_o)
+  );
+
   // Identification, status and fences
   logic        status_hit;
   logic [31:0] status_rdata;
@@ -270,8 +292,9 @@ module rdg_csr
       rdata_q <= '0;
       error_q <= 1'b0;
     end else if (setup) begin
-      rdata_q <= status_rdata | config_rdata | events_rdata | drain_rdata | shadow_rdata;
-      error_q <= !(status_hit || config_hit || events_hit || drain_hit || shadow_hit);
+      rdata_q <= status_rdata | config_rdata | events_rdata | drain_rdata | shadow_rdata
+          | shape_rdata;
+      error_q <= !(status_hit || config_hit || events_hit || drain_hit || shadow_hit || shape_hit);
     end
   end
 
@@ -282,8 +305,8 @@ module rdg_csr
   `RDG_ASSERT(a_access_follows_setup, access |-> $past(psel_i), clk_i, rst_ni)
   `RDG_ASSERT(a_address_stable, access |-> $stable(paddr_i), clk_i, rst_ni)
   `RDG_ASSERT(a_write_data_stable, write |-> $stable(pwdata_i) && $stable(pstrb_i), clk_i, rst_ni)
-  `RDG_ASSERT(a_one_part_hits, $onehot0({status_hit, config_hit, events_hit, drain_hit, shadow_hit
-                                          }), clk_i, rst_ni)
+  `RDG_ASSERT(a_one_part_hits, $onehot0({status_hit, config_hit, events_hit, drain_hit, shadow_hit,
+                                         shape_hit}), clk_i, rst_ni)
   `RDG_ASSERT(a_apply_in_phase_0, drain_apply_i.valid |-> phase_i[0] && aligned_i, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_prdata_known, prdata_o, access, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_pslverr_known, pslverr_o, access, clk_i, rst_ni)

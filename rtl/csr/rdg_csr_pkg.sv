@@ -31,6 +31,7 @@ package rdg_csr_pkg;
 
   // Tables
   localparam logic [15:0] REG_COUNTERS = 16'h100;
+  localparam logic [15:0] REG_CNT_SHAPED = 16'h180;
   localparam logic [15:0] REG_CNT_CRC_INPUT = 16'h200;
   localparam logic [15:0] REG_MC_AREA = 16'h300;
   localparam logic [15:0] REG_MC_LIMIT = 16'h400;
@@ -38,6 +39,7 @@ package rdg_csr_pkg;
   localparam logic [15:0] REG_EG_LIMIT = 16'h580;
   localparam logic [15:0] REG_CLASS = 16'h600;
   localparam logic [15:0] REG_FENCE = 16'h800;
+  localparam logic [15:0] REG_SHAPE = 16'h900;
   localparam logic [15:0] REG_WRR_WEIGHT = 16'h1000;
 
   // Reset values and field masks
@@ -46,6 +48,18 @@ package rdg_csr_pkg;
   localparam logic [23:0] DRAIN_TIMEOUT_RESET = 24'h01_0000;
   localparam logic [31:0] DRAIN_REQ_MASK = 32'h00FF_3F07;
   localparam logic [31:0] ERR_INJECT_MASK = 32'h00FF_FF0F;
+  localparam logic [31:0] SHAPE_RESET = 32'h0101_0000;
+
+  // SHAPE word: one 32-byte block per output, one word per bucket
+  typedef struct packed {
+    logic [SHAPE_DEPTH_W-1:0] depth;
+    logic [2:0]               reserved_high;
+    logic                     enable;
+    logic [2:0]               reserved_low;
+    logic [SHAPE_RATE_W-1:0]  rate;
+  } shape_word_t;
+
+  localparam int unsigned SHAPE_BLOCK_BYTES = 32;
 
   // Counters in address order
   typedef enum int unsigned {
