@@ -74,6 +74,8 @@ module tb_rdg_csr;
   logic        [NUM_OUTPUTS-1:0][NUM_CLASSES-1:0]         class_mode;
   logic        [NUM_OUTPUTS-1:0][NUM_CLASSES-1:0][7:0]    class_min_bw;
   logic        [NUM_OUTPUTS-1:0][ NUM_INPUTS-1:0][7:0]    wrr_weight;
+  logic        [NUM_OUTPUTS-1:0]                          shaped;
+  shape_cfg_t  [NUM_OUTPUTS-1:0][NUM_BUCKETS-1:0]         shape_cfg;
 
   rdg_csr dut (
     .clk_i             (clk),
@@ -113,6 +115,7 @@ module tb_rdg_csr;
     .drain_abort_i     (drain_abort),
     .err_inject_done_i (err_inject_done),
     .context_parity_i  (context_parity),
+    .shaped_i          (shaped),
     .drain_req_o       (drain_req),
     .drain_apply_i     (drain_apply),
     .drain_busy_i      (drain_busy),
@@ -137,7 +140,8 @@ module tb_rdg_csr;
     .eg_limit_o        (eg_limit),
     .class_mode_o      (class_mode),
     .class_min_bw_o    (class_min_bw),
-    .wrr_weight_o      (wrr_weight)
+    .wrr_weight_o      (wrr_weight),
+    .shape_cfg_o       (shape_cfg)
   );
 
   initial clk = 1'b0;
@@ -228,6 +232,9 @@ module tb_rdg_csr;
   logic [7:0]  m_min_bw_live [NUM_OUTPUTS][8];
   logic [7:0]  m_weight [NUM_OUTPUTS*NUM_INPUTS];
   logic [7:0]  m_weight_live [NUM_OUTPUTS*NUM_INPUTS];
+  logic [31:0] m_shape [NUM_OUTPUTS][5];
+  logic [31:0] m_shape_live [NUM_OUTPUTS][5];
+  logic [31:0] m_shaped_count [NUM_OUTPUTS];
 
   task automatic model_reset();
     m_commit = 0;
@@ -264,6 +271,11 @@ module tb_rdg_csr;
       m_weight[n] = 1;
       m_weight_live[n] = 1;
     end
+    foreach (m_shape[o, b]) begin
+      m_shape[o][b] = 32'h0101_0000;
+      m_shape_live[o][b] = 32'h0101_0000;
+    end
+    foreach (m_shaped_count[o]) m_shaped_count[o] = 0;
   endtask
 
   // Mapped addresses, from the register tables
@@ -274,6 +286,7 @@ module tb_rdg_csr;
     if (a >= 32'h040 && a <= 32'h048) return 1;
     if (a == 32'h050 || a == 32'h054) return 1;
     if (a >= 32'h100 && a <= 32'h148) return 1;
+    if (a >= 32'h180 && a < 32'h180 + 4 * NUM_OUTPUTS) return 1;
     if (a >= 32'h200 && a < 32'h200 + 4 * NUM_INPUTS) return 1;
     if (a >= 32'h300 && a < 32'h300 + 4 * NUM_INPUTS) return 1;
     if (a >= 32'h400 && a < 32'h400 + 4 * NUM_INPUTS) return 1;
@@ -281,6 +294,7 @@ module tb_rdg_csr;
     if (a >= 32'h580 && a < 32'h580 + 8 * NUM_OUTPUTS) return 1;
     if (a >= 32'h600 && a < 32'h600 + 16 * NUM_OUTPUTS && (a % 16) != 12) return 1;
     if (a >= 32'h800 && a < 32'h800 + 8 * NUM_OUTPUTS) return 1;
+    if (a >= 32'h900 && a < 32'h900 + 32 * NUM_OUTPUTS && (a % 32) < 4 * 5) return 1;
     if (a >= 32'h1000 && a < 32'h1000 + NUM_OUTPUTS * NUM_INPUTS) return 1;
     return 0;
   endfunction
@@ -291,6 +305,24 @@ module tb_rdg_csr;
       if (strobe[b]) old_value[b*8+:8] = new_value[b*8+:8];
     end
     return old_value;
+  endfunction
+
+  // SHAPE keeps [16:0] rate, [20] enable and [31:24] depth. The strobes merge first, and a
+  // rate above 65,536 is then stored as 65,536.
+  function automatic logic [31:0] shape_store(logic [31:0] old_value, logic [31:0] new_value,
+                                              logic [3:0] strobe);
+    logic [31:0] word;
+    word = bytes(old_value, new_value, strobe) & 32'hFF11_FFFF;
+    if (word[16:0] > 17'd65536) word[16:0] = 17'd65536;
+    return word;
+  endfunction
+
+  function automatic logic [15:0] shape_address(int unsigned o, int unsigned b);
+    return 16'(32'h900 + 32 * o + 4 * b);
+  endfunction
+
+  function automatic logic [15:0] shaped_address(int unsigned o);
+    return 16'(32'h180 + 4 * o);
   endfunction
 
   function automatic logic [7:0] limit(logic [7:0] old_value, logic [7:0] new_value, bit strobe);
@@ -410,6 +442,11 @@ module tb_rdg_csr;
       n = a - 32'h1000;
       for (int unsigned b = 0; b < 4; b++) m_weight[n+b] = limit(m_weight[n+b], data[b*8+:8], strobe[b]);
     end
+    if (a >= 32'h180 && a < 32'h200) m_shaped_count[(a-32'h180)/4] = 0;
+    if (a >= 32'h900 && a < 32'hB00) begin
+      n = (a - 32'h900) / 32;
+      m_shape[n][(a%32)/4] = shape_store(m_shape[n][(a%32)/4], data, strobe);
+    end
   endtask
 
   function automatic logic [31:0] model_read(logic [15:0] address);
@@ -470,6 +507,8 @@ module tb_rdg_csr;
       n = a - 32'h1000;
       value = {m_weight[n+3], m_weight[n+2], m_weight[n+1], m_weight[n]};
     end
+    if (a >= 32'h180 && a < 32'h200) value = m_shaped_count[(a-32'h180)/4];
+    if (a >= 32'h900 && a < 32'hB00) value = m_shape[(a-32'h900)/32][(a%32)/4];
     return value;
   endfunction
 
@@ -539,6 +578,7 @@ module tb_rdg_csr;
     accepted = 0;
     departure = 0;
     context_parity = 0;
+    shaped = 0;
     egress_overflow = 0;
     ram_single = 0;
     ram_double = '0;
@@ -598,6 +638,7 @@ module tb_rdg_csr;
     drain_done = ($urandom_range(0, 99) < percent);
     drain_abort = ($urandom_range(0, 99) < percent);
     context_parity = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
+    shaped = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
 
     m_counter[0] = saturate(m_counter[0], $countones(crc_error));
     m_counter[1] = saturate(m_counter[1], $countones(disabled_input));
@@ -632,6 +673,9 @@ module tb_rdg_csr;
     m_counter[18] = saturate(m_counter[18], $countones(context_parity));
     for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
       m_crc_counter[i] = saturate(m_crc_counter[i], crc_error[i]);
+    end
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      m_shaped_count[o] = saturate(m_shaped_count[o], shaped[o]);
     end
 
     if (crc_error != 0) m_irq_status[0] = 1;
@@ -691,6 +735,14 @@ module tb_rdg_csr;
       for (int unsigned c = 0; c < 8; c++) begin
         if (class_min_bw[o][c] !== m_min_bw_live[o][c]) fail($sformatf("%s: class_min_bw[%0d][%0d]", where, o, c));
       end
+      for (int unsigned b = 0; b < 5; b++) begin
+        if (shape_cfg[o][b].enable !== m_shape_live[o][b][20] ||
+            shape_cfg[o][b].rate !== m_shape_live[o][b][16:0] ||
+            shape_cfg[o][b].depth !== m_shape_live[o][b][31:24]) begin
+          fail($sformatf("%s: shape_cfg[%0d][%0d] %h, expected word %h", where, o, b,
+                         shape_cfg[o][b], m_shape_live[o][b]));
+        end
+      end
       for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
         if (wrr_weight[o][i] !== m_weight_live[o*NUM_INPUTS+i]) begin
           fail($sformatf("%s: wrr_weight[%0d][%0d] %0d, expected %0d", where, o, i, wrr_weight[o][i],
@@ -722,7 +774,7 @@ module tb_rdg_csr;
   function automatic logic [15:0] random_mapped_rw();
     logic [15:0] a;
     forever begin
-      case ($urandom_range(0, 9))
+      case ($urandom_range(0, 10))
         0: a = 16'($urandom_range(4, 13) * 4);
         1: a = 16'h044;
         2: a = 16'(32'h300 + 4 * $urandom_range(0, NUM_INPUTS - 1));
@@ -730,6 +782,7 @@ module tb_rdg_csr;
         4: a = 16'(32'h500 + 4 * $urandom_range(0, NUM_OUTPUTS - 1));
         5: a = 16'(32'h580 + 4 * $urandom_range(0, 2 * NUM_OUTPUTS - 1));
         6: a = 16'(32'h600 + 16 * $urandom_range(0, NUM_OUTPUTS - 1) + 4 * $urandom_range(0, 2));
+        7: a = shape_address($urandom_range(0, NUM_OUTPUTS - 1), $urandom_range(0, 4));
         default: a = 16'(32'h1000 + 4 * $urandom_range(0, NUM_OUTPUTS * NUM_INPUTS / 4 - 1));
       endcase
       if (a != 16'h00C && a != 16'h02C) return a;
@@ -808,31 +861,14 @@ module tb_rdg_csr;
     return {8'd0, 8'(value), 2'd0, 6'(port), 5'd0, 3'(op)};
   endfunction
 
-  initial begin
+  // ---------------------------------------------------------------------------------------
+  // Tests
+
+  // Every register: reset values, random writes, commit, events, drain requests and resets
+  task automatic test_registers();
     logic [31:0] value;
     logic error;
     logic [15:0] address;
-
-    rst_n = 1'b0;
-    aligned = 1'b0;
-    init_done = 1'b0;
-    grant_busy = 1'b0;
-    drain_apply = '0;
-    drain_busy = 1'b0;
-    drain_aborted = 1'b0;
-    drain_resync_pending = 1'b0;
-    stub_count = 0;
-    monitor_cycle = 0;
-    fence = '0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
-    clear_events();
-    model_reset();
-    repeat (4) @(negedge clk);
 
     // Reset values, with a read in the first clock after reset
     reset_dut(1);
@@ -883,8 +919,9 @@ module tb_rdg_csr;
 
     // Unmapped holes, reads and writes
     begin
-      automatic logic [15:0] holes [10] = '{16'h038, 16'h03C, 16'h04C, 16'h058, 16'h0FC, 16'h14C, 16'h60C,
-                                 16'h7FC, 16'h2000, 16'hFFFC};
+      automatic logic [15:0] holes [14] = '{16'h038, 16'h03C, 16'h04C, 16'h058, 16'h0FC, 16'h14C,
+                                 16'h17C, 16'h60C, 16'h7FC, 16'h8FC, 16'h914, 16'h91C, 16'h2000,
+                                 16'hFFFC};
       foreach (holes[k]) begin
         write_reg(holes[k], 32'hFFFF_FFFF);
         check_reg(holes[k]);
@@ -896,6 +933,8 @@ module tb_rdg_csr;
     for (int unsigned n = 0; n < 200; n++) begin
       write_reg(16'(32'h600 + 16 * $urandom_range(0, NUM_OUTPUTS - 1) + 4 * $urandom_range(0, 2)),
                 $urandom(), 4'($urandom_range(1, 15)));
+      write_reg(shape_address($urandom_range(0, NUM_OUTPUTS - 1), $urandom_range(0, 4)),
+                random_data(), 4'($urandom_range(1, 15)));
       write_reg(16'(32'h1000 + 4 * $urandom_range(0, NUM_OUTPUTS * NUM_INPUTS / 4 - 1)),
                 random_data(), 4'($urandom_range(1, 15)));
     end
@@ -920,6 +959,7 @@ module tb_rdg_csr;
       for (int unsigned c = 0; c < 8; c++) m_min_bw_live[o][c] = m_min_bw[o][c];
     end
     foreach (m_weight[n]) m_weight_live[n] = m_weight[n];
+    foreach (m_shape[o, b]) m_shape_live[o][b] = m_shape[o][b];
     check_outputs("after commit");
     check_reg(REG_COMMIT);
     check_all("commit");
@@ -933,6 +973,7 @@ module tb_rdg_csr;
       settle();
       for (int unsigned a = 32'h100; a <= 32'h148; a += 4) check_reg(16'(a));
       for (int unsigned i = 0; i < NUM_INPUTS; i++) check_reg(16'(32'h200 + 4 * i));
+      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) check_reg(shaped_address(o));
       check_reg(REG_IRQ_STATUS);
       check_reg(REG_VIOLATION_CAPTURE);
       check_reg(REG_RAM_ERROR_CAPTURE);
@@ -941,6 +982,8 @@ module tb_rdg_csr;
       write_reg(REG_IRQ_STATUS, $urandom(), 4'($urandom_range(0, 15)));
       write_reg(16'(32'h100 + 4 * $urandom_range(0, 17)), $urandom(), 4'($urandom_range(0, 15)));
       write_reg(16'(32'h200 + 4 * $urandom_range(0, NUM_INPUTS - 1)), 0, 4'h0);
+      write_reg(shaped_address($urandom_range(0, NUM_OUTPUTS - 1)), $urandom(),
+                4'($urandom_range(0, 15)));
       if (round % 3 == 0) write_reg(REG_VIOLATION_CAPTURE, 0);
       if (round % 5 == 0) write_reg(REG_RAM_ERROR_CAPTURE, 0);
       write_reg(REG_IRQ_ENABLE, $urandom());
@@ -1216,6 +1259,359 @@ module tb_rdg_csr;
     reset_dut(1);
     init_done = 1'b0;
     check_all("second reset");
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Shaping settings and counters
+
+  // A read against a value taken from the register table, which the model must give too
+  task automatic expect_reg(logic [15:0] address, logic [31:0] expected, bit expected_error = 0);
+    logic [31:0] value;
+    logic error;
+    apb_access(address, 0, 0, 0, value, error);
+    if (error !== expected_error) begin
+      fail($sformatf("read %h: pslverr %b, expected %b", address, error, expected_error));
+    end
+    if (value !== expected) fail($sformatf("read %h: %h, expected %h", address, value, expected));
+    if (model_read(address) !== expected) begin
+      fail($sformatf("model of %h: %h, expected %h", address, model_read(address), expected));
+    end
+  endtask
+
+  task automatic shape_write_expect(logic [15:0] address, logic [31:0] data, logic [3:0] strobe,
+                                    logic [31:0] stored);
+    write_reg(address, data, strobe);
+    expect_reg(address, stored);
+  endtask
+
+  task automatic model_commit();
+    m_commit = 0;
+    foreach (m_mode[o]) begin
+      m_mode_live[o] = m_mode[o];
+      for (int unsigned c = 0; c < 8; c++) m_min_bw_live[o][c] = m_min_bw[o][c];
+    end
+    foreach (m_weight[n]) m_weight_live[n] = m_weight[n];
+    foreach (m_shape[o, b]) m_shape_live[o][b] = m_shape[o][b];
+  endtask
+
+  // With a commit pending, the live copies hold through phase 7 and follow the shadows from
+  // phase 0 on.
+  task automatic commit_at_boundary(string where);
+    @(negedge clk);
+    while (!phase[SLOT_CYCLES-1]) begin
+      check_outputs({where, ", before the boundary"});
+      @(negedge clk);
+    end
+    check_outputs({where, ", phase 7"});
+    @(negedge clk);
+    if (!phase[0]) fail("phase tracking");
+    model_commit();
+    check_outputs({where, ", phase 0"});
+  endtask
+
+  // Words with every field in range, at its ends and beyond
+  function automatic logic [31:0] random_shape_data();
+    logic [31:0] word;
+    word = $urandom();
+    case ($urandom_range(0, 5))
+      0: word[16:0] = 17'h1_0000;
+      1: word[16:0] = 17'h1_0001;
+      2: word[16:0] = 17'h0;
+      3: word[31:24] = 8'h0;
+      default: ;
+    endcase
+    return word;
+  endfunction
+
+  task automatic pulse_shaped(logic [NUM_OUTPUTS-1:0] outputs);
+    @(negedge clk);
+    shaped = outputs;
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      m_shaped_count[o] = saturate(m_shaped_count[o], outputs[o]);
+    end
+    @(negedge clk);
+    shaped = '0;
+  endtask
+
+  task automatic test_shape();
+    logic [15:0] address;
+    logic [31:0] value;
+    logic error;
+    logic [31:0] strobe_table [16] = '{
+      32'h5A10_1234, 32'h5A10_1265, 32'h5A10_8734, 32'h5A10_8765,
+      32'h5A01_0000, 32'h5A01_0000, 32'h5A01_0000, 32'h5A01_0000,
+      32'hA510_1234, 32'hA510_1265, 32'hA510_8734, 32'hA510_8765,
+      32'hA501_0000, 32'hA501_0000, 32'hA501_0000, 32'hA501_0000
+    };
+
+    reset_dut(0);
+
+    // Reset values: disabled, rate 65,536, depth 1
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      expect_reg(shaped_address(o), 0);
+      for (int unsigned b = 0; b < NUM_BUCKETS; b++) begin
+        expect_reg(shape_address(o, b), 32'h0101_0000);
+        if (shape_cfg[o][b].enable !== 1'b0 || shape_cfg[o][b].rate !== 17'h1_0000 ||
+            shape_cfg[o][b].depth !== 8'd1) begin
+          fail($sformatf("shape_cfg[%0d][%0d] after reset: %h", o, b, shape_cfg[o][b]));
+        end
+      end
+    end
+
+    // Rate clamp
+    address = shape_address($urandom_range(0, NUM_OUTPUTS - 1), $urandom_range(0, 4));
+    shape_write_expect(address, 32'h0001_0001, 4'hF, 32'h0001_0000);
+    shape_write_expect(address, 32'h0001_FFFF, 4'hF, 32'h0001_0000);
+    shape_write_expect(address, 32'h0001_0000, 4'hF, 32'h0001_0000);
+    shape_write_expect(address, 32'h0000_FFFF, 4'hF, 32'h0000_FFFF);
+    shape_write_expect(address, 32'h4010_C000, 4'hF, 32'h4010_C000);
+
+    // The strobes merge before the clamp.
+    shape_write_expect(address, 32'h0001_0000, 4'hF, 32'h0001_0000);
+    shape_write_expect(address, 32'h0000_1234, 4'b0011, 32'h0001_0000);
+    shape_write_expect(address, 32'h0000_0000, 4'b0011, 32'h0001_0000);
+    shape_write_expect(address, 32'h0000_8000, 4'hF, 32'h0000_8000);
+    shape_write_expect(address, 32'h0001_0000, 4'b0100, 32'h0001_0000);
+    shape_write_expect(address, 32'h0000_0000, 4'b0100, 32'h0000_0000);
+
+    // Rate and depth 0 are stored as 0.
+    shape_write_expect(address, 32'h0010_0000, 4'hF, 32'h0010_0000);
+    shape_write_expect(address, 32'h0000_0000, 4'hF, 32'h0000_0000);
+    shape_write_expect(address, 32'h00FF_FFFF, 4'b1000, 32'h0000_0000);
+
+    // Reserved bits
+    shape_write_expect(address, 32'hFFFF_FFFF, 4'hF, 32'hFF11_0000);
+    shape_write_expect(address, 32'h00EE_0000, 4'b0100, 32'hFF00_0000);
+    shape_write_expect(address, 32'h00EE_FFFF, 4'hF, 32'h0000_FFFF);
+
+    // Every strobe pattern over one stored word
+    for (int unsigned strobe = 0; strobe < 16; strobe++) begin
+      shape_write_expect(address, 32'h5A10_1234, 4'hF, 32'h5A10_1234);
+      shape_write_expect(address, 32'hA501_8765, 4'(strobe), strobe_table[strobe]);
+    end
+
+    // A word of its own in every bucket
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      for (int unsigned b = 0; b < NUM_BUCKETS; b++) begin
+        write_reg(shape_address(o, b), {8'(o * 8 + b + 1), 3'b111, 1'(b % 2), 3'b111,
+                                        17'(o * 1000 + b * 7)});
+      end
+    end
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      for (int unsigned b = 0; b < NUM_BUCKETS; b++) begin
+        expect_reg(shape_address(o, b), {8'(o * 8 + b + 1), 3'b000, 1'(b % 2), 3'b000,
+                                          17'(o * 1000 + b * 7)});
+      end
+    end
+
+    // Random words and strobes, and every word of the map; the live copies keep their reset
+    // values without a commit.
+    for (int unsigned n = 0; n < 800; n++) begin
+      address = shape_address($urandom_range(0, NUM_OUTPUTS - 1), $urandom_range(0, 4));
+      write_reg(address, random_shape_data(), 4'($urandom_range(0, 15)));
+      if (n % 3 == 0) check_reg(address);
+    end
+    check_all("shape words");
+
+    // Unmapped words read zero with an error, and writes to them change nothing.
+    for (int unsigned o = 0; o < (32'h1000 - 32'h900) / 32; o++) begin
+      for (int unsigned b = 0; b < 8; b++) begin
+        if (o < NUM_OUTPUTS && b < NUM_BUCKETS) continue;
+        write_reg(shape_address(o, b), 32'hFFFF_FFFF);
+        expect_reg(shape_address(o, b), 0, 1);
+      end
+    end
+    for (int unsigned o = NUM_OUTPUTS; o < 32; o++) begin
+      write_reg(shaped_address(o), 32'hFFFF_FFFF);
+      expect_reg(shaped_address(o), 0, 1);
+    end
+    check_all("shape holes");
+
+    // Accesses in the first clock after a reset
+    reset_dut(0);
+    write_reg(shape_address(NUM_OUTPUTS - 1, 4), 32'h0310_8000, 4'hF, 1);
+    expect_reg(shape_address(NUM_OUTPUTS - 1, 4), 32'h0310_8000);
+    reset_dut(0);
+    apb_access(shape_address(NUM_OUTPUTS - 1, 4), 0, 0, 0, value, error, 1);
+    if (value !== 32'h0101_0000 || error !== 1'b0) begin
+      fail($sformatf("SHAPE read in the first clock: %h, pslverr %b", value, error));
+    end
+    reset_dut(0);
+    apb_access(shaped_address(0), 0, 0, 0, value, error, 1);
+    if (value !== 32'h0 || error !== 1'b0) begin
+      fail($sformatf("CNT_SHAPED read in the first clock: %h, pslverr %b", value, error));
+    end
+    check_all("shape after reset");
+  endtask
+
+  task automatic test_shape_commit();
+    reset_dut(0);
+    init_done = 1'b1;
+    aligned = 1'b1;
+
+    // Without a commit the live copies keep their values for slots on end.
+    foreach (m_shape[o, b]) begin
+      write_reg(shape_address(o, b), random_shape_data(), 4'($urandom_range(1, 15)));
+    end
+    repeat (3 * SLOT_CYCLES) begin
+      @(negedge clk);
+      check_outputs("no commit");
+    end
+    check_all("no commit");
+
+    // A commit while unaligned waits for the alignment and then for the boundary.
+    aligned = 1'b0;
+    write_reg(REG_COMMIT, 1);
+    repeat (20) begin
+      @(negedge clk);
+      check_outputs("commit while unaligned");
+    end
+    check_reg(REG_COMMIT);
+    aligned = 1'b1;
+    commit_at_boundary("first commit");
+    check_reg(REG_COMMIT);
+    check_all("first commit");
+
+    // Commits written in every phase of the slot, with the class settings and weights
+    for (int unsigned round = 0; round < 2 * SLOT_CYCLES; round++) begin
+      repeat ($urandom_range(1, 4)) begin
+        write_reg(shape_address($urandom_range(0, NUM_OUTPUTS - 1), $urandom_range(0, 4)),
+                  random_shape_data(), 4'($urandom_range(1, 15)));
+      end
+      write_reg(16'(32'h600 + 16 * $urandom_range(0, NUM_OUTPUTS - 1) + 4 * $urandom_range(0, 2)),
+                $urandom(), 4'($urandom_range(1, 15)));
+      write_reg(16'(32'h1000 + 4 * $urandom_range(0, NUM_OUTPUTS * NUM_INPUTS / 4 - 1)),
+                random_data(), 4'($urandom_range(1, 15)));
+      repeat (round % SLOT_CYCLES) @(negedge clk);
+      write_reg(REG_COMMIT, 1);
+      commit_at_boundary($sformatf("commit round %0d", round));
+      check_reg(REG_COMMIT);
+    end
+
+    // Shadow writes after a commit wait for the next one.
+    foreach (m_shape[o, b]) write_reg(shape_address(o, b), random_shape_data());
+    repeat (2 * SLOT_CYCLES) begin
+      @(negedge clk);
+      check_outputs("written after the commit");
+    end
+    write_reg(REG_COMMIT, 1);
+    commit_at_boundary("last commit");
+    check_all("last commit");
+
+    // A reset returns shadows and live copies to the reset value.
+    reset_dut(0);
+    aligned = 1'b1;
+    check_all("reset after commits");
+  endtask
+
+  task automatic test_shaped_count();
+    reset_dut(0);
+
+    // A pulse in the first clock after the reset counts.
+    shaped = '1;
+    foreach (m_shaped_count[o]) m_shaped_count[o] = 1;
+    @(negedge clk);
+    shaped = '0;
+    settle();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) expect_reg(shaped_address(o), 1);
+
+    // Single pulses, a different number on each output
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      repeat (o + 1) pulse_shaped(NUM_OUTPUTS'(1) << o);
+    end
+    settle();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) expect_reg(shaped_address(o), o + 2);
+
+    // An input held high counts once per clock.
+    @(negedge clk);
+    shaped = '1;
+    repeat (10) @(negedge clk);
+    shaped = '0;
+    foreach (m_shaped_count[o]) m_shaped_count[o] = saturate(m_shaped_count[o], 10);
+    settle();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) expect_reg(shaped_address(o), o + 12);
+
+    // Random pulses, also back to back
+    for (int unsigned n = 0; n < 600; n++) begin
+      @(negedge clk);
+      shaped = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, (n < 300) ? 50 : 10));
+      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+        m_shaped_count[o] = saturate(m_shaped_count[o], shaped[o]);
+      end
+    end
+    settle();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) check_reg(shaped_address(o));
+
+    // A write of any value, with any strobes, clears its own counter alone.
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      write_reg(shaped_address(o), random_data(), 4'($urandom_range(0, 15)));
+      expect_reg(shaped_address(o), 0);
+      for (int unsigned k = 0; k < NUM_OUTPUTS; k++) check_reg(shaped_address(k));
+      pulse_shaped('1);
+      settle();
+    end
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) check_reg(shaped_address(o));
+
+    // Saturation and the carry into the high half, from counts preloaded near them
+    force dut.u_shape.g_counter[0].u_counter.count_o = 32'hFFFF_FFFD;
+    force dut.u_shape.g_counter[NUM_OUTPUTS-1].u_counter.count_o = 32'h0000_FFFE;
+    #0.1;
+    release dut.u_shape.g_counter[0].u_counter.count_o;
+    release dut.u_shape.g_counter[NUM_OUTPUTS-1].u_counter.count_o;
+    m_shaped_count[0] = 32'hFFFF_FFFD;
+    m_shaped_count[NUM_OUTPUTS-1] = 32'h0000_FFFE;
+    repeat (6) pulse_shaped('1);
+    settle();
+    expect_reg(shaped_address(0), 32'hFFFF_FFFF);
+    expect_reg(shaped_address(NUM_OUTPUTS - 1), 32'h0001_0004);
+    @(negedge clk);
+    shaped = '1;
+    repeat (5) @(negedge clk);
+    shaped = '0;
+    foreach (m_shaped_count[o]) m_shaped_count[o] = saturate(m_shaped_count[o], 5);
+    settle();
+    expect_reg(shaped_address(0), 32'hFFFF_FFFF);
+    expect_reg(shaped_address(NUM_OUTPUTS - 1), 32'h0001_0009);
+    write_reg(shaped_address(0), 0, 4'h0);
+    expect_reg(shaped_address(0), 0);
+    pulse_shaped(1);
+    settle();
+    expect_reg(shaped_address(0), 1);
+    check_all("shaped counters");
+  endtask
+
+  initial begin
+    string test;
+
+    rst_n = 1'b0;
+    aligned = 1'b0;
+    init_done = 1'b0;
+    grant_busy = 1'b0;
+    drain_apply = '0;
+    drain_busy = 1'b0;
+    drain_aborted = 1'b0;
+    drain_resync_pending = 1'b0;
+    stub_count = 0;
+    monitor_cycle = 0;
+    fence = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    clear_events();
+    model_reset();
+    repeat (4) @(negedge clk);
+
+    if (!$value$plusargs("test=%s", test)) test = "registers";
+    case (test)
+      "registers": test_registers();
+      "shape": test_shape();
+      "shape_commit": test_shape_commit();
+      "shaped_count": test_shaped_count();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
 
     report_result();
     $finish;
