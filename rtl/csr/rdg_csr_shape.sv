@@ -30,6 +30,7 @@ module rdg_csr_shape
   localparam int unsigned BucketSlots = 1 << BucketW;
   localparam int unsigned BlockWords = SHAPE_BLOCK_BYTES / 4;
   localparam int unsigned FirstBlock = 32'(REG_SHAPE) / SHAPE_BLOCK_BYTES;
+  localparam int unsigned ShapeEnd = 32'(REG_SHAPE) + NUM_OUTPUTS * SHAPE_BLOCK_BYTES;
   localparam shape_cfg_t ShapeReset = '{
       enable: 1'b0,
       rate: SHAPE_RATE_W'(SHAPE_RATE_MAX),
@@ -177,10 +178,10 @@ module rdg_csr_shape
               shape_write |-> 32'(write_output) < NUM_OUTPUTS && 32'(write_bucket) < NUM_BUCKETS,
               clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_shape_cfg_known, shape_cfg_o, clk_i, rst_ni)
-  `RDG_ASSERT_INIT(
-      a_shape_map,
-      NUM_BUCKETS <= BlockWords && NUM_OUTPUTS == (1 << OUTPUT_W) && 32'(REG_SHAPE) % SHAPE_BLOCK_BYTES == 0 && 32'(REG_SHAPE) + NUM_OUTPUTS * SHAPE_BLOCK_BYTES <= 32'(REG_WRR_WEIGHT) && NUM_OUTPUTS <= 32 && $bits
-      (shape_word_t) == 32)
+  `RDG_ASSERT_INIT(a_buckets_in_block, NUM_BUCKETS <= BlockWords && $bits(shape_word_t) == 32)
+  `RDG_ASSERT_INIT(a_blocks_aligned, 32'(REG_SHAPE) % SHAPE_BLOCK_BYTES == 0)
+  `RDG_ASSERT_INIT(a_blocks_below_weights, ShapeEnd <= 32'(REG_WRR_WEIGHT))
+  `RDG_ASSERT_INIT(a_counters_in_table, NUM_OUTPUTS <= 32 && NUM_OUTPUTS == (1 << OUTPUT_W))
   `RDG_ASSERT_INIT(a_shape_reset, to_word(ShapeReset) == SHAPE_RESET)
 
 endmodule
