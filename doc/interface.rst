@@ -1064,6 +1064,9 @@ revoke and credit record in one slot      The record first, then the revoke.
 grant and credit record in one slot       The record first (absorbed by the frozen
                                           domain), then the grant.
 two drain requests                        One drain at a time, in the order of the requests.
+write of a shadowed register and the      The commit moves the shadow as it was before the
+commit of the shadows in one clock        write, and the write stays in the shadow for the
+                                          next commit.
 two grants in one slot                    Cannot happen: one control record per instance per
                                           slot, and each names a domain of its own group.
 ========================================= =====================================================
