@@ -123,12 +123,18 @@ module tb_oarb_shape;
   bit           expected_discard;
   bit           expected_shaped;
   int unsigned  shaped_in_slot;
+  int unsigned  saved_turn;
+  bit           decision_pending;
+  bit           stale_allowed;
+  int unsigned  realign_permille;
+  int unsigned  realigns;
 
   // Window of a measurement
   bit           window_armed;
   bit           window_open;
   int unsigned  window_length;
   int unsigned  window_slots;
+  int unsigned  window_updates;
   int unsigned  busy_slots;
   int unsigned  idle_slots;
   int unsigned  discard_count;
@@ -360,6 +366,18 @@ module tb_oarb_shape;
     bucket_update(expected_valid, expected_discard, expected_dest);
   endfunction
 
+  // The pick in phase 1 names the destination of the coming decision
+  function automatic void check_pick();
+    if (pick.valid !== expected_valid) begin
+      fail($sformatf("pick valid %b, model %b", pick.valid, expected_valid));
+    end else if (expected_valid && (dest_of_decision('{valid: 1'b1, cell_type: pick.cell_type,
+                                                      subport: pick.subport, default: '0}) !=
+                                    expected_dest)) begin
+      fail($sformatf("pick type %0d sub-port %0d, model destination %0d", pick.cell_type,
+                     pick.subport, expected_dest));
+    end
+  endfunction
+
   // Arrivals and egress frees at the end of phase 7
   function automatic void slot_end();
     for (int row = 0; row < NUM_INPUTS; row++) begin
@@ -381,6 +399,7 @@ module tb_oarb_shape;
     window_armed = 1'b0;
     window_open = 1'b1;
     window_slots = 0;
+    window_updates = 0;
     busy_slots = 0;
     idle_slots = 0;
     discard_count = 0;
@@ -398,18 +417,46 @@ module tb_oarb_shape;
     end
   endfunction
 
+  // Held-back check of one sample, when its slot ends or is cut short by a strobe
+  function automatic void close_sample();
+    if (shaped_in_slot != 32'(expected_shaped)) begin
+      fail($sformatf("shaped_o high in %0d clocks of the slot, model %0d pulse", shaped_in_slot,
+                     expected_shaped));
+    end
+    if (expected_shaped) total_shaped++;
+    if (window_open) begin
+      if (shaped_in_slot != 0) dut_shaped_slots++;
+      if (expected_shaped) model_shaped_slots++;
+    end
+    shaped_in_slot = 0;
+    expected_shaped = 1'b0;
+  endfunction
+
   // Slot engine
+  // A slot strobe out of phase makes the next clock phase 0 or, as the slot timer of the chip
+  // does, phase 1. A decision whose phases 0 to 4 do not follow in five clocks is lost, and the
+  // turn pointer goes back to its value before the sample, but the bucket update of the next
+  // phase 4 still refills. A decision registered in phase 3 may show in the next clock, where it
+  // must be ignored.
   always @(posedge clk) begin
     if (rst_n && aligned) begin
+      bit realign;
+      bit to_phase_one;
+      realign = realign_permille != 0 && $urandom_range(999) < realign_permille;
+      to_phase_one = $urandom_range(1) == 1;
+      // Settings change at the end of phase 7, so the strobe that skips phase 0 comes earlier
+      if (phase_index == 0 || phase_index == SLOT_CYCLES - 1) realign = 1'b0;
+
       if (shaped === 1'b1) begin
         shaped_in_slot++;
         shaped_phase_seen = phase_index;
       end else if (shaped !== 1'b0) begin
         fail($sformatf("shaped_o is %b in phase %0d", shaped, phase_index));
       end
-      if (phase_index != PH_DECISION && decision.valid !== 1'b0) begin
+      if (phase_index != PH_DECISION && decision.valid !== 1'b0 && !stale_allowed) begin
         fail($sformatf("decision valid in phase %0d", phase_index));
       end
+      stale_allowed = 1'b0;
 
       case (phase_index)
         0: begin
@@ -421,26 +468,24 @@ module tb_oarb_shape;
               end
             end
           end
+          saved_turn = model_turn;
           model_decide();
+          decision_pending = 1'b1;
         end
+        1: if (decision_pending) check_pick();
         PH_DECISION: begin
           check_decision();
           drive_flags();
+          decision_pending = 1'b0;
+          expected_valid = 1'b0;
+          if (window_open) window_updates++;
         end
         SLOT_CYCLES - 1: begin
-          if (shaped_in_slot != 32'(expected_shaped)) begin
-            fail($sformatf("shaped_o high in %0d clocks of the slot, model %0d pulse", shaped_in_slot,
-                           expected_shaped));
-          end
-          if (expected_shaped) total_shaped++;
+          close_sample();
           if (window_open) begin
-            if (shaped_in_slot != 0) dut_shaped_slots++;
-            if (expected_shaped) model_shaped_slots++;
             window_slots++;
             if (window_slots == window_length) window_open = 1'b0;
           end
-          shaped_in_slot = 0;
-          expected_shaped = 1'b0;
           slot_end();
           drive_flags();
           if (next_mode != mode) mode_changes++;
@@ -452,7 +497,20 @@ module tb_oarb_shape;
         end
         default: ;
       endcase
-      phase_index <= (phase_index + 1) % SLOT_CYCLES;
+
+      if (realign) begin
+        if (decision_pending) begin
+          model_turn = saved_turn;
+          expected_valid = 1'b0;
+          decision_pending = 1'b0;
+          stale_allowed = phase_index == 3;
+        end
+        close_sample();
+        realigns++;
+        phase_index <= to_phase_one ? 1 : 0;
+      end else begin
+        phase_index <= (phase_index + 1) % SLOT_CYCLES;
+      end
     end
     if (fence_percent != 0 && $urandom_range(999) < fence_percent) begin
       fence[$urandom_range(NUM_INPUTS-1)] <= $urandom_range(1);
@@ -552,7 +610,7 @@ module tb_oarb_shape;
     end
     for (int unsigned bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
       if (!bucket_steady[bucket]) continue;
-      allowed = (bucket_start[bucket] + longint'(window_length) * rate_of(window_shape[bucket])) /
+      allowed = (bucket_start[bucket] + longint'(window_updates) * rate_of(window_shape[bucket])) /
           Cell;
       if (bucket_charges[bucket] > allowed) begin
         fail($sformatf("%s: bucket %0d charged %0d cells in %0d slots, at most %0d", label, bucket,
@@ -783,7 +841,7 @@ module tb_oarb_shape;
 
   // Settings changed in mid-traffic at slot boundaries: enables, rates, depths, the sub-port
   // mode, flushes and output disables
-  task automatic run_changes(int unsigned rounds);
+  task automatic run_changes(int unsigned rounds, bit disturb);
     int unsigned discards_before;
 
     // A full bucket of depth 255 cut to depth 1 in traffic: T is kept until the next update
@@ -829,7 +887,16 @@ module tb_oarb_shape;
       limit[area] = 2 + $urandom_range(8);
       free_percent[area] = 30 + $urandom_range(70);
     end
+    if (disturb) realign_permille = 3;
     for (int round = 0; round < rounds; round++) begin
+      // A reset in mid-traffic disables every bucket, as the registers reset
+      if (disturb && round == rounds / 2) begin
+        $display("reset in mid-traffic at slot %0d", slot);
+        boundary();
+        shaping_off();
+        shape = next_shape;
+        reset_dut();
+      end
       random_traffic(20 + $urandom_range(30));
       boundary();
       for (int unsigned bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
@@ -850,8 +917,10 @@ module tb_oarb_shape;
         next_flush = 1'b0;
       end
     end
-    $display("changes: %0d held-back slots, %0d discards, %0d mode changes", total_shaped,
-             total_discards, mode_changes);
+    realign_permille = 0;
+    $display("changes: %0d held-back slots, %0d discards, %0d mode changes, %0d strobes out of phase",
+             total_shaped, total_discards, mode_changes, realigns);
+    if (disturb && realigns == 0) fail("no strobe out of phase");
     if (total_shaped == 0 || total_discards == 0 || mode_changes == 0) begin
       fail("held-back slots, discards or mode changes never seen");
     end
@@ -876,6 +945,8 @@ module tb_oarb_shape;
     expected_valid = 1'b0;
     expected_shaped = 1'b0;
     shaped_in_slot = 0;
+    decision_pending = 1'b0;
+    stale_allowed = 1'b0;
     // Release with phase 0 in the first clock after reset
     phase_index <= 0;
     aligned <= 1'b1;
@@ -895,6 +966,8 @@ module tb_oarb_shape;
     window_open = 1'b0;
     window_length = 0;
     fence_percent = 0;
+    realign_permille = 0;
+    realigns = 0;
     total_shaped = 0;
     total_discards = 0;
     mode_changes = 0;
@@ -933,10 +1006,10 @@ module tb_oarb_shape;
       "depth1": run_depth1();
       "top_rate": run_top_rate();
       "turns": run_turns();
-      "changes": run_changes(40);
+      "changes": run_changes(40, 1'b0);
       "random": begin
         fence_percent = 2;
-        run_changes(25);
+        run_changes(30, 1'b1);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
