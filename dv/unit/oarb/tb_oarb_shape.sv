@@ -887,7 +887,8 @@ module tb_oarb_shape;
       limit[area] = 2 + $urandom_range(8);
       free_percent[area] = 30 + $urandom_range(70);
     end
-    if (disturb) realign_permille = 3;
+    // Strobes out of phase, in 1/1,000 of the clocks; +strobes=0 leaves them out
+    if (disturb && !$value$plusargs("strobes=%d", realign_permille)) realign_permille = 3;
     for (int round = 0; round < rounds; round++) begin
       // A reset in mid-traffic disables every bucket, as the registers reset
       if (disturb && round == rounds / 2) begin
@@ -917,10 +918,10 @@ module tb_oarb_shape;
         next_flush = 1'b0;
       end
     end
-    realign_permille = 0;
     $display("changes: %0d held-back slots, %0d discards, %0d mode changes, %0d strobes out of phase",
              total_shaped, total_discards, mode_changes, realigns);
-    if (disturb && realigns == 0) fail("no strobe out of phase");
+    if (realign_permille != 0 && realigns == 0) fail("no strobe out of phase");
+    realign_permille = 0;
     if (total_shaped == 0 || total_discards == 0 || mode_changes == 0) begin
       fail("held-back slots, discards or mode changes never seen");
     end
