@@ -1,0 +1,110 @@
+// Proof harness of the arbiter's picks under shaping: the class-0 queues of every destination on
+// rows 0 and 1 come and go freely, with free egress credit, and the bucket settings, the mode,
+// the flush and the output enable change freely at slot boundaries. Weights are 1, the class
+// settings are zero, and nothing is fenced or cleared and no error is injected.
+
+module formal_oarb_shaped
+  import rdg_pkg::*;
+  import rdg_oarb_pkg::*;
+#(
+    localparam int unsigned FlagRows = 2
+) (
+    input logic                                clk_i,
+    input logic       [FlagRows-1:0][NUM_AREAS-1:0] nonempty_i,
+    input logic       [NUM_AREAS-1:0]          area_credit_i,
+    input shape_cfg_t [NUM_BUCKETS-1:0]        shape_i,
+    input port_mode_e                          mode_i,
+    input logic                                flush_i,
+    input logic                                enable_i
+);
+
+  // Reset in the first clock only, then aligned from phase 1, as after the first strobe
+  logic first_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+  assign rst_n = !first_q;
+
+  logic [PHASE_W-1:0] phase_count_q;
+  logic [SLOT_CYCLES-1:0] phase;
+
+  always_ff @(posedge clk_i) phase_count_q <= first_q ? PHASE_W'(1) : phase_count_q + PHASE_W'(1);
+  assign phase = SLOT_CYCLES'(1) << phase_count_q;
+
+  // Settings change only at the start of phase 0
+  shape_cfg_t [NUM_BUCKETS-1:0] shape_q;
+  port_mode_e mode_q;
+  logic flush_q;
+  logic enable_q;
+
+  always_ff @(posedge clk_i) begin
+    if (first_q || phase[SLOT_CYCLES-1]) begin
+      shape_q <= shape_i;
+      mode_q <= mode_i;
+      flush_q <= flush_i;
+      enable_q <= enable_i;
+    end
+  end
+
+  logic [NUM_INPUTS-1:0][WEIGHT_W-1:0] weight;
+  logic [NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty;
+
+  always_comb begin
+    for (int unsigned row = 0; row < NUM_INPUTS; row++) weight[row] = WEIGHT_W'(1);
+    nonempty = '0;
+    for (int unsigned row = 0; row < FlagRows; row++) begin
+      for (int unsigned dest = 0; dest < NUM_AREAS; dest++) begin
+        nonempty[row][(dest == MC_AREA_INDEX) ? UC_QUEUES : dest * NUM_CLASSES] =
+            nonempty_i[row][dest];
+      end
+    end
+  end
+
+  decision_t decision;
+
+  rdg_oarb u_oarb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .phase_i         (phase),
+      .aligned_i       (1'b1),
+      .output_enable_i (enable_q),
+      .subport_mode_i  (mode_q),
+      .nonempty_i      (nonempty),
+      .fence_i         ('0),
+      .area_credit_i   (area_credit_i),
+      .weight_i        (weight),
+      .class_mode_i    ('0),
+      .class_min_bw_i  ('0),
+      .flush_i         (flush_q),
+      .clear_i         (1'b0),
+      .inject_i        ('0),
+      .shape_i         (shape_q),
+      .inject_done_o   (),
+      .context_parity_o(),
+      .shaped_o        (),
+      .pick_o          (),
+      .decision_o      (decision)
+  );
+
+  rdg_oarb_shaper_props #(
+      .Observed(1'b0)
+  ) u_props (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .phase_i       (phase),
+      .aligned_i     (1'b1),
+      .subport_mode_i(mode_q),
+      .cfg_i         (shape_q),
+      .decision_i    (decision),
+      .conform_i     ('0),
+      .tokens_i      ('0)
+  );
+
+  // Environment: rates as the register stores them
+  always_comb begin
+    for (int unsigned bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
+      assume (32'(shape_i[bucket].rate) <= SHAPE_RATE_MAX);
+    end
+  end
+
+endmodule

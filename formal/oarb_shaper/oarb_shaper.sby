@@ -1,0 +1,46 @@
+[tasks]
+prove
+arbiter_bmc
+cover
+
+[options]
+prove: mode prove
+prove: depth 20
+arbiter_bmc: mode bmc
+arbiter_bmc: depth 40
+cover: mode cover
+cover: depth 40
+vcd_sim on
+
+[engines]
+prove: smtbmc yices
+arbiter_bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+~arbiter_bmc: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_oarb_shaper rdg_pkg.sv rdg_oarb_shaper.sv rdg_oarb_shaper_props.sv harness.sv
+~arbiter_bmc: prep -top formal_oarb_shaper
+arbiter_bmc: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_oarb_shaped rdg_pkg.sv rdg_find_first.sv rdg_rr_arb.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_oarb_pkg.sv rdg_oarb_max4.sv rdg_oarb_wrr.sv rdg_oarb_class.sv rdg_oarb_sched.sv rdg_oarb_dest.sv rdg_oarb_shaper.sv rdg_oarb.sv rdg_oarb_shaper_props.sv arbiter_harness.sv
+arbiter_bmc: prep -top formal_oarb_shaped
+
+[files]
+../../rtl/common/rdg_assert.svh
+../../rtl/common/rdg_pkg.sv
+../../rtl/common/rdg_find_first.sv
+../../rtl/common/rdg_rr_arb.sv
+../../rtl/common/rdg_ram_1r1w.sv
+../common/rdg_regfile_model.sv
+../../rtl/macros/fakeregfile_128x64.sv
+../../rtl/macros/fakeregfile_64x64.sv
+../../rtl/macros/fakeregfile_32x46.sv
+../../rtl/oarb/rdg_oarb_pkg.sv
+../../rtl/oarb/rdg_oarb_max4.sv
+../../rtl/oarb/rdg_oarb_wrr.sv
+../../rtl/oarb/rdg_oarb_class.sv
+../../rtl/oarb/rdg_oarb_sched.sv
+../../rtl/oarb/rdg_oarb_dest.sv
+../../rtl/oarb/rdg_oarb_shaper.sv
+../../rtl/oarb/rdg_oarb.sv
+../../dv/unit/oarb/rdg_oarb_shaper_props.sv
+harness.sv
+arbiter_harness.sv
