@@ -306,8 +306,12 @@ module rdg_oarb
               clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_decision_known, decision_o, decision_o.valid, clk_i, rst_ni)
   `RDG_ASSERT(a_decision_row, decision_o.valid |-> chosen_rows[decision_o.row], clk_i, rst_ni)
+  // A strobe out of phase that restarts the counter at phase 1 leaves dest_q from an older
+  // sample with no context read behind it. That decision is dropped, so it is not checked.
   `RDG_ASSERT(a_winner_when_chosen,
-              aligned_i && phase_i[PH_DECISION-1] |-> winner_valid == (|dest_q), clk_i, rst_ni)
+              aligned_i && phase_i[PH_DECISION-1] && in_order_q[PH_DECISION-2] |->
+                  winner_valid == (|dest_q),
+              clk_i, rst_ni)
   // Class settings and flush change only at the slot boundary
   `RDG_ASSERT(a_class_mode_stable,
               aligned_i && !phase_i[PH_DECIDE_START] |-> $stable(class_mode_i), clk_i, rst_ni)
