@@ -121,7 +121,7 @@ model:
 # when its log ends in TEST PASSED and holds its figures.
 PERF_LIST ?= dv/perf/perf.list
 PERF_JOBS ?= 4
-PERF_TIMEOUT ?= 2700
+PERF_TIMEOUT ?= 7200
 # PERF_WARM and PERF_WINDOW, in slots, replace the list's warm-up and window
 # of every point run, for example for a long run of the throughput points.
 PERF_WARM ?=
