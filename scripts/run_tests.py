@@ -167,6 +167,40 @@ running_lock = threading.Lock()
 print_lock = threading.Lock()
 
 
+class Slots:
+    """Job slots of the runner that stand idle once every job has started.
+
+    A check that can use more cores, such as coverage, reads the count from
+    a file and grows into the slots that the tests leave free at the end."""
+
+    def __init__(self, path, jobs, pending):
+        self.path = path
+        self.jobs = jobs
+        self.pending = pending
+        self.active = 0
+        self.lock = threading.Lock()
+        self.write()
+
+    def write(self):
+        if not self.path:
+            return
+        spare = self.jobs - self.active if self.pending == 0 else 0
+        part = self.path.with_name(self.path.name + ".part")
+        part.write_text(f"{max(0, spare)}\n")
+        part.replace(self.path)
+
+    def start(self):
+        with self.lock:
+            self.pending -= 1
+            self.active += 1
+            self.write()
+
+    def end(self):
+        with self.lock:
+            self.active -= 1
+            self.write()
+
+
 def run_command(job, root, log_limit):
     job.log.parent.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
@@ -240,6 +274,7 @@ def judge(job, returncode, stopped, settings):
 
 
 def execute(job, settings):
+    settings.slots.start()
     if job.setup_error:
         job.category, job.reason = "setup", job.setup_error
     else:
@@ -248,6 +283,7 @@ def execute(job, settings):
             job.category, job.reason = judge(job, returncode, stopped, settings)
         except OSError as problem:
             job.category, job.reason = "setup", f"cannot run: {problem}"
+    settings.slots.end()
     known = settings.known.get(job.name)
     if job.category is None:
         if known is not None:
@@ -352,8 +388,17 @@ def build_jobs(settings):
 
 
 def order_by_history(jobs, history):
-    # Longest first, so that a slow test does not start last.
-    return sorted(jobs, key=lambda job: -history.get(job.name, float("inf")))
+    # Longest first, so that a slow test does not start last. Without the time
+    # of an earlier run, a check goes first and a test ranks by its limit,
+    # which is some four times its time.
+    def expected(job):
+        if job.name in history:
+            return history[job.name]
+        if job.kind == "check" or not job.timeout:
+            return float("inf")
+        return job.timeout / 4
+
+    return sorted(jobs, key=lambda job: -expected(job))
 
 
 def main():
@@ -378,6 +423,9 @@ def main():
     parser.add_argument("--results", help="JSON file for the results")
     parser.add_argument("--show-last-line", action="store_true",
                         help="print the last log line of a check that passes")
+    parser.add_argument("--spare-file",
+                        help="file that holds the number of idle job slots once every job has started; "
+                             "its path reaches the checks as SPARE_JOBS_FILE")
     args = parser.parse_args()
 
     args.root = Path(args.root).resolve()
@@ -404,6 +452,13 @@ def main():
         history = json.loads(history_path.read_text())
     except (OSError, ValueError):
         history = {}
+
+    spare_path = None
+    if args.spare_file:
+        spare_path = Path(args.spare_file).resolve()
+        spare_path.parent.mkdir(parents=True, exist_ok=True)
+        os.environ["SPARE_JOBS_FILE"] = str(spare_path)
+    args.slots = Slots(spare_path, max(1, args.jobs), len(jobs))
 
     try:
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
