@@ -15,9 +15,12 @@ JOBS ?= $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),$(shell nproc))
 TESTS ?=
 TEST_LIST ?= dv/tests.list
 KNOWN_FAILURES ?= dv/known_failures.txt
-TEST_TIMEOUT ?= 300
-# Coverage takes some 15 minutes on 2 cores, so checks get an hour.
-CHECK_TIMEOUT ?= 3600
+# Wall-clock limits, at least four times a run's time on an idle machine
+# (dv/tests.list gives the rule of the tests). Coverage, the longest check,
+# took 36 minutes beside the tests on a loaded 8-core machine, so a check
+# gets 90 minutes, inside the two hours that CI allows a whole run.
+TEST_TIMEOUT ?= 600
+CHECK_TIMEOUT ?= 5400
 LOG_LIMIT_MB ?= 200
 
 # Shipped builds
@@ -93,11 +96,12 @@ ELAB_CHECKS = $(foreach build,$(BUILDS),--check elab/$(build) '$(call elab_cmd,$
 .PHONY: ci lint test elab model perf mutants mutant-draw mutant-proofs check-tools clean
 
 # Coverage goes first, because it is the longest check, and runs half as many
-# jobs as the runner, beside it.
+# jobs as the runner, beside it. Once the runner has started its last job,
+# coverage takes the runner's idle slots too, up to JOBS.
 ci: COVERAGE_JOBS = $(or $(filter-out 0,$(shell expr $(JOBS) / 2)),1)
 ci:
 	@rm -rf $(BUILD_DIR)/mutants/base
-	@$(RUNNER) --results $(BUILD_DIR)/ci/results.json \
+	@$(RUNNER) --results $(BUILD_DIR)/ci/results.json --spare-file $(BUILD_DIR)/ci/spare_jobs \
 	  $(COVERAGE_CHECKS) $(LINT_CHECKS) $(TEST_ARGS) $(ELAB_CHECKS) $(FORMAL_CHECKS) \
 	  $(call mutant_checks,$(CI_MUTANT_UNITS))
 

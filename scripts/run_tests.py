@@ -412,7 +412,7 @@ def main():
     parser.add_argument("--build", default=os.environ.get("BUILD_DIR", "build"))
     parser.add_argument("--root", default=".")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=300, help="seconds a test")
+    parser.add_argument("--timeout", type=int, default=600, help="seconds a test")
     parser.add_argument("--check-timeout", type=int, default=900, help="seconds a check")
     parser.add_argument("--log-limit-mb", type=int, default=200,
                         help="stop a run whose log grows past this size")
