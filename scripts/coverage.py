@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import fnmatch
 import hashlib
+import json
 import os
 import re
 import signal
@@ -23,23 +24,29 @@ FAIL_LINE = "TEST FAILED"
 
 
 class Tokens:
-    """Cores shared by the builds and the runs; a waiting build goes first."""
+    """Cores shared by the builds and the runs; a waiting build goes first,
+    and among the runs the one of the highest rank."""
 
     def __init__(self, count):
         self.free = count
         self.total = count
         self.builds_waiting = 0
+        self.ranks = []
         self.condition = threading.Condition()
 
-    def take(self, count, build=False):
-        count = min(count, self.total)
+    def take(self, count, build=False, rank=0.0):
         with self.condition:
             if build:
                 self.builds_waiting += 1
-                self.condition.wait_for(lambda: self.free >= count)
+                self.condition.wait_for(lambda: self.free >= min(count, self.total))
                 self.builds_waiting -= 1
             else:
-                self.condition.wait_for(lambda: self.free >= count and self.builds_waiting == 0)
+                self.ranks.append(rank)
+                self.condition.wait_for(lambda: self.free >= min(count, self.total)
+                                        and self.builds_waiting == 0 and rank >= max(self.ranks))
+                self.ranks.remove(rank)
+                self.condition.notify_all()
+            count = min(count, self.total)
             self.free -= count
         return count
 
@@ -47,6 +54,26 @@ class Tokens:
         with self.condition:
             self.free += count
             self.condition.notify_all()
+
+    def grow(self, count):
+        with self.condition:
+            if count > self.total:
+                self.free += count - self.total
+                self.total = count
+                self.condition.notify_all()
+
+
+def follow_spare(tokens, path, base, done):
+    """Take the runner's idle job slots, one of which is our own, once its
+    other jobs have all started."""
+    while not done.wait(2.0):
+        try:
+            spare = int(path.read_text().split()[0])
+        except (OSError, IndexError, ValueError):
+            continue
+        if spare + 1 > tokens.total:
+            say(f"coverage: the runner has {spare} idle job slots, so {spare + 1} cores from now")
+        tokens.grow(max(base, spare + 1))
 
 
 running = set()
@@ -218,10 +245,12 @@ class Build:
         self.reason = ""
         self.seconds = 0.0
         self.done = threading.Event()
+        self.verilated = threading.Event()
+        self.digest = None
         self.library = None
 
     def common(self, settings, jobs):
-        build = [] if self.library_of else ["--build", "-j", str(jobs)]
+        build = [] if self.library_of or self.library else ["--build", "-j", str(jobs)]
         return (build + ["--assert", "--coverage-line", "--coverage-user",
                  "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
                 + settings.verilator_flags
@@ -272,12 +301,8 @@ def compile_library(build, settings, jobs):
 
 def do_build(build, settings, tokens):
     if build.library:
-        build.library.done.wait()
-        if not build.library.ok:
-            build.ok, build.reason = False, f"library {build.library.name} failed"
-            say(f"FAIL   {'build ' + build.name:<48} {0:7.1f} s  {build.reason}")
-            build.done.set()
-            return
+        do_build_on_library(build, settings, tokens)
+        return
     jobs = tokens.take(settings.build_jobs, build=True)
     start = time.monotonic()
     try:
@@ -285,8 +310,7 @@ def do_build(build, settings, tokens):
         stamp = build.folder / "stamp"
         digest = source_digest(settings.root, [word for word in command if word not in ("-j", str(jobs))],
                                ("rtl",) if build.library_of else ("rtl", "dv"))
-        if build.library:
-            digest += (build.library.folder / "stamp").read_text()
+        build.digest = digest
         if build.binary.exists() and stamp.exists() and stamp.read_text() == digest:
             build.ok = True
             build.reason = "up to date"
@@ -294,6 +318,7 @@ def do_build(build, settings, tokens):
         stamp.unlink(missing_ok=True)
         code, cpu = run_logged(command, build.log, settings.build_timeout, settings.root, "build")
         if code == 0 and build.library_of:
+            build.verilated.set()
             code, more = compile_library(build, settings, jobs)
             cpu += more
         build.reason = f"{cpu:.0f} s of processor time"
@@ -314,6 +339,64 @@ def do_build(build, settings, tokens):
         if not build.ok:
             text += f"  [{build.log}]"
         say(text)
+        build.verilated.set()
+        build.done.set()
+
+
+def do_build_on_library(build, settings, tokens):
+    """Verilate a testbench while its library compiles, then compile it.
+
+    The verilation runs on one thread and takes no token, because the
+    library's compile holds them all until it ends."""
+    library = build.library
+    library.verilated.wait()
+    start = time.monotonic()
+    jobs = 0
+    try:
+        if library.digest is None or library.ok is False:
+            library.done.wait()
+            build.ok, build.reason = False, f"library {library.name} failed"
+            return
+        command = build.command(settings, 0)
+        stamp = build.folder / "stamp"
+        digest = source_digest(settings.root, command) + library.digest
+        if build.binary.exists() and stamp.exists() and stamp.read_text() == digest:
+            library.done.wait()
+            build.ok = bool(library.ok)
+            build.reason = "up to date" if build.ok else f"library {library.name} failed"
+            return
+        stamp.unlink(missing_ok=True)
+        code, cpu = run_logged(command, build.log, settings.build_timeout, settings.root, "build")
+        library.done.wait()
+        if code == 0 and not library.ok:
+            build.ok, build.reason = False, f"library {library.name} failed"
+            return
+        if code == 0:
+            jobs = tokens.take(settings.build_jobs, build=True)
+            code, more = run_logged(["make", "-C", str(build.folder / "obj"), "-f", f"V{build.top}.mk",
+                                     "-j", str(jobs)] + settings.make_flags.split(),
+                                    build.folder / "make.log", settings.build_timeout, settings.root, "build")
+            cpu += more
+        build.reason = f"{cpu:.0f} s of processor time"
+        if code is None:
+            build.ok, build.reason = False, f"build passed its limit of {settings.build_timeout} s"
+        elif code != 0 or not build.binary.exists():
+            build.ok, build.reason = False, f"build exit code {code}, {build.reason}"
+        else:
+            build.ok = True
+            stamp.write_text(digest)
+    finally:
+        build.seconds = time.monotonic() - start
+        if jobs:
+            tokens.give(jobs)
+        word = "BUILT " if build.ok else "FAIL  "
+        text = f"{word} {'build ' + build.name:<48} {build.seconds:7.1f} s"
+        if build.reason:
+            text += f"  {build.reason}"
+        if not build.ok:
+            text += f"  [{build.log}]"
+        say(text)
+        build.verilated.set()
         build.done.set()
 
 
@@ -330,6 +413,7 @@ class Run:
         self.reason = ""
         self.seconds = 0.0
         self.cpu = 0.0
+        self.rank = 0.0
 
 
 def judge_log(path, error_re):
@@ -352,7 +436,7 @@ def do_run(run, settings, tokens):
         run.status, run.reason = "failed", f"build {run.build.name} failed"
         report_run(run, settings)
         return run
-    tokens.take(1)
+    tokens.take(1, rank=run.rank)
     start = time.monotonic()
     try:
         run.data.parent.mkdir(parents=True, exist_ok=True)
@@ -363,7 +447,9 @@ def do_run(run, settings, tokens):
         if run.test["random_init"]:
             command.append("+verilator+rand+reset+2")
         command += run.test["plusargs"] + [f"+verilator+coverage+file+{run.data.resolve()}"]
-        timeout = run.test["timeout"] or settings.timeout
+        # The list's limits are set for the simulator, so a run here gets
+        # the larger of its own limit and the list's
+        timeout = max(run.test["timeout"] or 0, settings.timeout)
         code, run.cpu = run_logged(command, run.log, timeout, settings.root, "run")
     finally:
         run.seconds = time.monotonic() - start
@@ -476,9 +562,24 @@ def main():
                     builds[name].library = builds[library_name]
             runs.append(Run(test, builds[name], settings.build))
 
+        # Runs start longest first by the times of the last run, or else in
+        # the order of the selection.
+        history_path = settings.build / "durations.json"
+        try:
+            history = json.loads(history_path.read_text())
+        except (OSError, ValueError):
+            history = {}
+        for position, run in enumerate(runs):
+            run.rank = history.get(run.name, -position / len(runs))
+
         # The builds take several cores each and go first, the largest
         # first; each run waits for its own build.
         tokens = Tokens(max(1, settings.jobs))
+        spare_done = threading.Event()
+        if os.environ.get("SPARE_JOBS_FILE"):
+            threading.Thread(target=follow_spare, daemon=True,
+                             args=(tokens, Path(os.environ["SPARE_JOBS_FILE"]), max(1, settings.jobs),
+                                   spare_done)).start()
         order = sorted(builds.values(), key=lambda build: (not build.library_of,
                                                            -sum(run.build is build for run in runs)))
         with concurrent.futures.ThreadPoolExecutor(max_workers=len(order) + len(runs)) as pool:
@@ -491,6 +592,13 @@ def main():
                     for process in running:
                         kill_tree(process.pid)
                 raise
+            finally:
+                spare_done.set()
+
+        for run in results:
+            if run.status == "passed":
+                history[run.name] = round(run.seconds, 1)
+        history_path.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
 
         failed = [run for run in results if run.status == "failed"]
         known = [run for run in results if run.status == "known"]
