@@ -3,15 +3,13 @@
 # Tests of dv/tests.list that run for coverage: chip tests only. They reach
 # every cover point of the test plan and, together, over 98% of the lines and
 # branches of the shipped RTL, while each unit testbench would be a Verilator
-# build of its own. The full-size measurement runs and mc_err_egress_overflow,
-# whose stimulus under Verilator's seed breaks one of its own assumptions,
-# stay out.
+# build of its own. The full-size measurement runs stay out.
 COVERAGE_TESTS ?= chip_regs,chip_uc_directed,chip_uc_random,chip_uc_limit1_rtt64,chip_err_crc,chip_err_disabled,\
 chip_err_malformed,chip_err_ecf,chip_err_violation,chip_err_ram_single,chip_err_slot_phase,chip_reset_mid,\
 chip_reset_mc,chip_mc_blocked,chip_mc_disabled,chip_uc_mc_areas,chip_wrr_commit,chip_quarter_disabled,\
 class_commit,class_context_parity,drain_mode_load,drain_resize_mixed,drain_disable_mc,drain_timeout,\
 drain_fence,drain_requests,drain_reset_mid,drain_mode_mc_egress,mc_resize_fence,mc_fence_resync,\
-mc_err_free_list,mc_err_pointer,review_first_strobe,cover_*
+mc_err_free_list,mc_err_egress_overflow,mc_err_pointer,review_first_strobe,cover_*
 
 COVERAGE_JOBS ?= $(JOBS)
 COVERAGE_MIN ?= 90
