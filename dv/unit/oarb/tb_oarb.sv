@@ -1498,10 +1498,12 @@ module tb_oarb;
       feed[row][queue_of(StuckDest, 0)] = FeedSaturate;
     end
     for (int value = 1; value >= 0; value--) begin
+      int unsigned errors_before;
       stuck_value = 1'(value);
       stuck_bit = StuckBit;
       wait_slots(50);
       open_window();
+      errors_before = parity_events;
       wait_slots(8 * NUM_INPUTS * 40);
       $display("bit %0d of the word stuck at %0d: %0d parity errors, %0d decisions of the context",
                StuckBit, value, parity_events, context_decisions[StuckDest][StuckClass]);
@@ -1515,7 +1517,9 @@ module tb_oarb;
           fail($sformatf("row %0d of the stuck context never served", row));
         end
       end
-      if (parity_events == 0) fail("stuck bit raised no parity error");
+      if (parity_events == errors_before) begin
+        fail($sformatf("bit stuck at %0d raised no parity error", value));
+      end
     end
 
     if (context_decisions[StuckDest][StuckClass] == 0) fail("stuck context not decided");
