@@ -150,8 +150,10 @@ export MUTANT_TABLE
 CI_MUTANT_UNITS := common,hdr_rx,dsc,ehb,mcam,qm,oarb,ecrd,icrd,fcx,csr,drain
 UNITS ?=
 COUNT ?=
-# SINCE limits a draw to the lines added since that revision, for a new feature.
+# SINCE limits a draw to the lines added since that revision, and TEST names the
+# catching test of every row drawn, for a new feature with tests of its own.
 SINCE ?=
+TEST ?=
 mutant_ids = $(shell awk -F'\t' -v units=',$(1),' \
   '!/^\#/ && $$1 != "id" && index(units, "," $$2 ",") { print $$1 }' $(MUTANT_TABLE) 2>/dev/null)
 mutant_checks = $(foreach id,$(call mutant_ids,$(1)),--check mutant/$(id) 'scripts/mutant_run.sh $(id)')
@@ -172,7 +174,7 @@ mutant-proofs:
 mutant-draw:
 	@$(if $(and $(UNITS),$(COUNT)),,echo "error: give UNITS and COUNT, for example make mutant-draw UNITS=common COUNT=4"; exit 1)
 	@$(PYTHON) scripts/mutant_draw.py --table $(MUTANT_TABLE) --tests $(TEST_LIST) \
-	  --units $(UNITS) --count $(COUNT) $(if $(SINCE),--since $(SINCE))
+	  --units $(UNITS) --count $(COUNT) $(if $(SINCE),--since $(SINCE)) $(if $(TEST),--test $(TEST))
 
 check-tools:
 	@status=0; \

@@ -239,6 +239,7 @@ def main():
     parser.add_argument("--seed", default="roding-cicq")
     parser.add_argument("--root", default=".")
     parser.add_argument("--since", help="draw only lines added since this git revision")
+    parser.add_argument("--test", help="catching test of every row, for a feature with tests of its own")
     args = parser.parse_args()
 
     root = Path(args.root)
@@ -246,6 +247,9 @@ def main():
     test_list = root / args.tests
     rows = read_table(table)
     taken = {(row["file"], row["old"]) for row in rows}
+    if args.test and not any(line.split()[:1] == [args.test]
+                             for line in test_list.read_text().splitlines()):
+        sys.exit(f"error: {args.test} is not in {args.tests}")
 
     # Candidates
     pools = {"control": [], "data": [], "reset": []}
@@ -300,7 +304,7 @@ def main():
         relative, number, unit = entry.split("\t")
         raw = (root / relative).read_text().splitlines()[int(number) - 1]
         if relative not in tests:
-            tests[relative] = catching_test(unit, relative, test_list, root)
+            tests[relative] = args.test or catching_test(unit, relative, test_list, root)
             if not tests[relative]:
                 sys.exit(f"error: no test reads {relative}; add one to TEST_OF_UNIT")
         operator, changed = pick(mutations(raw), f"{args.seed}:{relative}:{raw.strip()}")
