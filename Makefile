@@ -154,8 +154,11 @@ COUNT ?=
 # catching test of every row drawn, for a new feature with tests of its own.
 SINCE ?=
 TEST ?=
-mutant_ids = $(shell awk -F'\t' -v units=',$(1),' \
-  '!/^\#/ && $$1 != "id" && index(units, "," $$2 ",") { print $$1 }' $(MUTANT_TABLE) 2>/dev/null)
+# IDS, for example IDS=m056,m057, keeps only those rows of the units named.
+IDS ?=
+mutant_ids = $(shell awk -F'\t' -v units=',$(1),' -v ids=',$(IDS),' \
+  '!/^\#/ && $$1 != "id" && index(units, "," $$2 ",") && (ids == ",," || index(ids, "," $$1 ",")) { print $$1 }' \
+  $(MUTANT_TABLE) 2>/dev/null)
 mutant_checks = $(foreach id,$(call mutant_ids,$(1)),--check mutant/$(id) 'scripts/mutant_run.sh $(id)')
 
 mutants:
