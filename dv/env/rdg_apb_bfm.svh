@@ -20,6 +20,7 @@ localparam int REG_IRQ_TEST = 'h048;
 localparam int REG_VIOLATION_CAPTURE = 'h050;
 localparam int REG_RAM_ERROR_CAPTURE = 'h054;
 localparam int REG_COUNTERS = 'h100;
+localparam int REG_CNT_SHAPED = 'h180;
 localparam int REG_CNT_CRC_INPUT = 'h200;
 localparam int REG_MC_AREA = 'h300;
 localparam int REG_MC_LIMIT = 'h400;
@@ -28,6 +29,7 @@ localparam int REG_EG_LIMIT = 'h580;
 localparam int REG_CLASS_MODE = 'h600;
 localparam int REG_CLASS_MIN_BW = 'h604;
 localparam int REG_FENCE = 'h800;
+localparam int REG_SHAPE = 'h900;
 localparam int REG_WRR_WEIGHT = 'h1000;
 localparam logic [31:0] ID_VALUE = 32'h52444701;
 

@@ -45,6 +45,24 @@ typedef enum int {
   CORNER_FENCE_RECOVERED
 } corner_e;
 
+// Shaping buckets at the sample, at the update and at a commit
+typedef enum int {
+  SHAPE_HELD_WITH_CELLS,
+  SHAPE_SUBPORT_BLOCKS,
+  SHAPE_MC_HELD,
+  SHAPE_CHARGE_AT_DEPTH,
+  SHAPE_CLAMP_CUT,
+  SHAPE_FLUSH_HELD,
+  SHAPE_ENABLE_COMMIT,
+  SHAPE_DISABLE_COMMIT,
+  SHAPE_SETTING_COMMIT,
+  SHAPE_RATE_ZERO,
+  SHAPE_RATE_TOP,
+  SHAPE_DEPTH_ZERO,
+  SHAPE_SHAPED_SLOT,
+  SHAPE_RESET_ENABLED
+} shape_event_e;
+
 class rdg_coverage;
   covergroup grant_cg with function sample(int round_trip, int limit, bit subport_mode, bit resync);
     round_trip_cp: coverpoint round_trip {
@@ -182,8 +200,28 @@ class rdg_coverage;
     }
   endgroup
 
+  covergroup shape_cg with function sample(int kind);
+    kind_cp: coverpoint kind {
+      bins held_with_cells = {SHAPE_HELD_WITH_CELLS};
+      bins subport_blocks = {SHAPE_SUBPORT_BLOCKS};
+      bins mc_held = {SHAPE_MC_HELD};
+      bins charge_at_depth = {SHAPE_CHARGE_AT_DEPTH};
+      bins clamp_cut = {SHAPE_CLAMP_CUT};
+      bins flush_held = {SHAPE_FLUSH_HELD};
+      bins enable_commit = {SHAPE_ENABLE_COMMIT};
+      bins disable_commit = {SHAPE_DISABLE_COMMIT};
+      bins setting_commit = {SHAPE_SETTING_COMMIT};
+      bins rate_zero = {SHAPE_RATE_ZERO};
+      bins rate_top = {SHAPE_RATE_TOP};
+      bins depth_zero = {SHAPE_DEPTH_ZERO};
+      bins shaped_slot = {SHAPE_SHAPED_SLOT};
+      bins reset_enabled = {SHAPE_RESET_ENABLED};
+    }
+  endgroup
+
   function new();
     grant_cg = new();
+    shape_cg = new();
     departure_cg = new();
     arrival_cg = new();
     event_cg = new();

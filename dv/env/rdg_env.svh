@@ -9,6 +9,7 @@ class rdg_env;
   rdg_ref_model model;
   rdg_apb apb;
   rdg_regs regs;
+  rdg_shape_regs shape_regs;
 
   int cycle = -1;
   int slot;
@@ -43,6 +44,7 @@ class rdg_env;
     end
     apb = new(vif, seed * 1000 + 999);
     regs = new(apb, cfg);
+    shape_regs = new(apb, model);
     if ($test$plusargs("no_exact_schedule")) model.check_scheduling = 0;
   endfunction
 

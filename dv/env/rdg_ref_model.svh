@@ -112,9 +112,11 @@ class rdg_ref_model;
   bit eg_waiting[NUM_PORTS];
   bit [NUM_AREAS-1:0] eg_empty_seen[NUM_PORTS];
 
-  // arbiter
+  // arbiter, and the turn position of its last decision
   rdg_class_model classes;
   int turn[NUM_PORTS];
+  int turn_served[NUM_PORTS];
+  rdg_shape_model shape;
 
   // coalescer, per input and domain
   int total[NUM_INPUTS][NUM_DOMAINS];
@@ -199,6 +201,7 @@ class rdg_ref_model;
     this.cfg = cfg;
     this.slices = slices;
     coverage = new();
+    shape = new(coverage);
     for (int group = 0; group < NUM_GROUPS; group++) drains[group] = new(group, this);
     classes = new();
     dirty_limit = 2 * NUM_DOMAINS + 8;
@@ -243,6 +246,7 @@ class rdg_ref_model;
     end
     cfg.reset_registers();
     classes.reset();
+    shape.reset();
     for (int xp = 0; xp < NUM_XP; xp++) begin
       fresh[xp] = -1;
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) uc_occ[xp][subport] = 0;
@@ -402,9 +406,11 @@ class rdg_ref_model;
     eg_reported[port][area] = field.total;
   endfunction
 
-  // Arbiter of one output: destination turn, strict class, smooth WRR
-  function bit dest_ready(int port, int dest);
-    if (!area_has_credit(port, dest) && !flush_on[port]) return 0;
+  // Arbiter of one output: destination turn, strict class, smooth WRR.
+  // A flush ignores egress credit and the buckets.
+  function bit dest_ready(int port, int dest, bit buckets = 1);
+    if (!flush_on[port] && !area_has_credit(port, dest)) return 0;
+    if (!flush_on[port] && buckets && !shape.open(port, dest, cfg.subport_mode[port])) return 0;
     if (fenced_count[port] > 0) begin
       coverage.corner_cg.sample(CORNER_FENCE);
       return eligible_classes(port, dest) != '0;
@@ -422,6 +428,18 @@ class rdg_ref_model;
   function int dest_at(int port, int position);
     if (position % 2) return MC_AREA_INDEX;
     return cfg.subport_mode[port] ? position / 2 : 0;
+  endfunction
+
+  // Destinations of the output's mode with an eligible queue, by every rule
+  // but the buckets
+  function bit [NUM_AREAS-1:0] backlog_mask(int port);
+    bit [NUM_AREAS-1:0] mask = '0;
+    if (port_queued[port] == 0) return mask;
+    for (int dest = 0; dest < NUM_AREAS; dest++) begin
+      if (dest != MC_AREA_INDEX && dest != 0 && !cfg.subport_mode[port]) continue;
+      mask[dest] = dest_ready(port, dest, 0);
+    end
+    return mask;
   endfunction
 
   function void eligible_rows(int port, int dest, int cls, ref int rows[$]);
@@ -488,6 +506,7 @@ class rdg_ref_model;
       int position = (turn[port] + step_index) % positions;
       if (dest_at(port, position) == dest) begin
         turn[port] = (position + 1) % positions;
+        turn_served[port] = position;
         break;
       end
     end
@@ -687,6 +706,7 @@ class rdg_ref_model;
       weight_change_slot[group] = -1;
     end
 
+    shape.start_slot(core_slot, classes.commit_slot);
     classes.start_slot(core_slot);
 
     for (int group = 0; group < NUM_GROUPS; group++) drains[group].slot_start(core_slot);
@@ -701,11 +721,13 @@ class rdg_ref_model;
       flush_pick[port] = null;
       if (decisions_live && flush_on[port]) begin
         drains[group].flush_decision(port, retrieves[port], egress_valid[port]);
+        if (flush_pick[port] != null) shape.note_flush(port);
         continue;
       end
       if (decisions_live) begin
         predicted[port] = decide(port);
         mark_immediate(port, core_slot);
+        shape_sample(port, core_slot, predicted[port].valid);
       end
       if (retrieves[port].valid !== 1'b1) begin
         if (egress_valid[port] === 1'b1)
@@ -715,11 +737,26 @@ class rdg_ref_model;
                              port, core_slot, predicted[port].dest, predicted[port].cls, predicted[port].row));
           mismatches++;
         end
+        // work conservation under shaping, also where the schedule is not checked
+        if (predicted[port].valid && shape.any_enabled(port)) begin
+          shape.idle_open[port]++;
+          if (!check_scheduling && !sched_loose[port])
+            tb_error($sformatf("port %0d idle in slot %0d while destination %0d is open", port, core_slot,
+                               predicted[port].dest));
+        end
         continue;
       end
       departing[port] = take_departure(port, retrieves[port], egress_valid[port], egress_words[port]);
       if (departing[port] == null) continue;
       dest_seen[port] = dest_of(departing[port]);
+      if (!shape.open(port, dest_seen[port], cfg.subport_mode[port])) begin
+        shape.nonconform_departures++;
+        tb_error($sformatf("port %0d departed %s in slot %0d while its %s bucket held %0d of 65,536 tokens",
+                           port, departing[port].describe(), core_slot,
+                           shape.conforms(port, PORT_BUCKET) ? "sub-port" : "port",
+                           shape.conforms(port, PORT_BUCKET) ? shape.held(port, 1 + dest_seen[port])
+                                                             : shape.held(port, PORT_BUCKET)));
+      end
       if (!predicted[port].valid) begin
         tb_error($sformatf("port %0d departed %s in slot %0d when the model saw nothing eligible",
                            port, departing[port].describe(), core_slot));
@@ -791,6 +828,7 @@ class rdg_ref_model;
       if (item == null) continue;
       dest = dest_seen[port];
       advance_arbiter(port, dest, item.cls, item.input_port);
+      shape.window_departure(core_slot, port, dest, turn_served[port]);
       remove_from_queue(port, item);
       eg_sent[port][dest] = mod256(eg_sent[port][dest] + 1);
       counter[group][CNT_DEPARTURES]++;
@@ -814,6 +852,11 @@ class rdg_ref_model;
       if (flush_pick[port] != null) drains[port / NUM_OUTPUTS].apply_discard(port, flush_pick[port], core_slot);
     apply_fences_seen();
     releases_out(core_slot, departing);
+
+    // Buckets at the end of phase 4; a flushed decision charges nothing
+    if (!in_reset && aligned_slot >= 0 && aligned_slot <= core_slot)
+      for (int port = 0; port < NUM_PORTS; port++)
+        shape.update(core_slot, port, departing[port] != null ? dest_seen[port] : -1, cfg.subport_mode[port]);
 
     // Apply arrivals
     for (int row = 0; row < NUM_INPUTS; row++) begin
@@ -866,6 +909,18 @@ class rdg_ref_model;
     if (aligned_before(slot))
       for (int row = 0; row < NUM_INPUTS; row++) check_update(slot, row, egress_words[row]);
     check_invariant(slot);
+  endfunction
+
+  // Buckets at the phase 0 sample of an output that is not flushing:
+  // cover points, CNT_SHAPED and the measured slots
+  function void shape_sample(int port, int core_slot, bit decided);
+    bit [NUM_AREAS-1:0] backlog;
+    bit measured = shape.measuring(core_slot);
+    if (!shape.any_enabled(port) && !measured) return;
+    backlog = backlog_mask(port);
+    shape.note_sample(port, backlog, cfg.subport_mode[port]);
+    if (!decided && backlog != '0 && cfg.enabled_in(port / NUM_OUTPUTS, port)) shape.note_shaped(port);
+    shape.window_sample(core_slot, port, backlog, decided);
   endfunction
 
   // Corner cases of one arrival

@@ -19,13 +19,17 @@ module rdg_chip_tb;
     rdg_drain_test_pkg::rdg_drain_test drain_test;
     rdg_mc_test_pkg::rdg_mc_test mc_test;
     rdg_cover_test_pkg::rdg_cover_test cover_test;
+    rdg_shape_test_pkg::rdg_shape_test shape_test;
     string name;
     longint unsigned seed;
     if (!$value$plusargs("test=%s", name)) name = "chip_uc_directed";
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom();
     void'($value$plusargs("error_limit=%d", error_print_limit));
     $display("seed %0d", seed);
-    if (name.substr(0, 6) == "review_") begin
+    if (rdg_shape_test_pkg::owns(name)) begin
+      shape_test = new(bus, seed);
+      shape_test.run(name);
+    end else if (name.substr(0, 6) == "review_") begin
       review_test = new(bus, seed);
       review_test.run(name);
     end else if (name.substr(0, 5) == "drain_") begin
