@@ -60,10 +60,81 @@ Features and tests
      - reset in mid-traffic and in mid-drain, an APB access and a header in
        the first clock after reset
      - ``chip_reset_mid``, ``chip_reset_mc``, ``drain_reset_mid``
+   * - Output rate shaping
+     - every bucket of every output in the reference model: conformance at
+       the sample, the charge and refill at the end of phase 4, the clamp
+       before the refill, flushes that ignore and do not charge, commits at
+       the slot boundary and reset; departures and CNT_SHAPED equal to the
+       model's; rates, depths, turn order and class shares of shaped
+       outputs
+     - ``shape_*``
    * - Performance targets
      - latency, work conservation and shares (the README lists the figures)
      - ``chip_uc_perm_*``, ``review_perm_*``, ``oarb_shares_full``,
        ``class_*_saturated``, ``make perf``
+
+Shaping
+-------
+
+The reference model keeps the five buckets of every output of the four
+instances as the specification describes them (Departure path, Rate
+shaping): the token count T, the flag that tells whether the bucket was
+enabled at its last update, and the live and shadow settings, which a
+``COMMIT`` moves at the next slot boundary. A bucket whose flag is clear
+counts as full. The model takes the buckets into the open rule of every
+destination, charges the cell that departs and refills every bucket of
+every output once per aligned slot. A flushed decision ignores the buckets
+and charges nothing. With every bucket disabled the model makes the same
+predictions as before, which every other chip test checks.
+
+The scoreboard checks on top of the exact schedule that every departure
+left through conforming buckets, that an output with a shaping bucket
+enabled never idles while a destination is open (also in tests that do not
+check the schedule), and, at the end of every shaping test, that
+``CNT_SHAPED`` of every output equals the model's count of slots held back
+by the buckets alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - test
+     - stimulus and check
+     - figures printed
+   * - ``shape_port_rates``
+     - port mode, every output saturated, port buckets at 65,536, 49,152,
+       32,768, 16,000 and 1 with depths 1, 2 and 255, one output unshaped;
+       over 10,000 slots the departures equal the model's and lie within
+       the bucket arithmetic
+     - departures and the model's per output
+   * - ``shape_subport_turns``
+     - sub-port mode, all four sub-ports and multicast saturated; port
+       bucket alone at 32,768 and 16,384: every decision in turn order and
+       every destination within 2% of its share of the slots (1/16 and 1/4,
+       1/32 and 1/8); port bucket below the sum of the sub-port rates: no
+       bucket charged beyond its arithmetic
+     - departures per destination
+   * - ``shape_depth1``
+     - depth 1 at 65,535, 49,152, 16,000 and 65,536, saturated; departures
+       equal the model's over 10,000 slots, and 65,536 picks every slot
+     - departures and the model's per output
+   * - ``shape_class_shares``
+     - strict class 0 flooding beside weighted classes 1 to 3 with
+       minimums, the port bucket at four rates; class shares within 2% of
+       the shaped destination's decisions over 10,000 slots
+     - class shares per output
+   * - ``shape_commit``
+     - twelve commits under traffic in both modes: enables, disables, rate
+       and depth changes, rates 0, 65,536 and above, depth 0, writes of
+       single bytes; every decision as the model predicts, the shadows read
+       back as stored
+     - outputs changed per commit
+   * - ``shape_reset_mid``
+     - a shaped output disabled with cells held behind a bucket of rate 0
+       (flushed), then a reset in mid-traffic with buckets enabled and a
+       ``SHAPE`` read in the first clock after it; traffic after the reset
+       is unshaped
+     - the first read, ``CNT_SHAPED``
 
 Exchange SEC-DED errors stay in the exchange's own testbench (``fcx_*``).
 The exchange records travel only between the instances, inside the chip, so
@@ -129,6 +200,15 @@ no crosses: combinations that can happen are named bins of one value.
        a revoke, a bad egress credit field
      - ``chip_reset_mid``, ``chip_reset_mc``, ``drain_reset_mid``,
        ``chip_err_slot_phase``, ``chip_err_ecf``
+   * - ``shape_cg``
+     - a bucket not conforming at a sample while its destination had an
+       eligible queue, a sub-port bucket blocking under a conforming port
+       bucket, multicast held by the port bucket; a charge to a full bucket,
+       a clamp that cuts tokens; a flush while a bucket of the output does
+       not conform; a commit that enables, disables or changes an enabled
+       bucket; an enabled bucket at rate 0, at 65,536 and at depth 0; a slot
+       counted in ``CNT_SHAPED``; a reset with a bucket enabled
+     - ``shape_commit``, ``shape_reset_mid``
    * - ``arrival_cg``, ``departure_cg``
      - every arrival outcome for unicast and multicast; departures of every
        destination, class and latency range in both modes

@@ -299,10 +299,11 @@ package rdg_shape_test_pkg;
       start_fed("half", 2, 2);
       env.wait_slots(200);
 
-      // the first round enables buckets that no cell is charged to, so
-      // that their clamp cuts, and a deep bucket of an idle sub-port
+      // the first round enables sub-port buckets of port-mode outputs,
+      // which no cell is charged to, so that their clamp cuts
       for (int port = 0; port < NUM_PORTS; port++)
-        if (!env.cfg.subport_mode[port]) shape_regs.set(port, 1 + rng.below(NUM_SUBPORTS), 1, 30000, 3);
+        if (!env.cfg.subport_mode[port])
+          shape_regs.set(port, 1 + rng.below(NUM_SUBPORTS), 1, port % 2 ? 30000 : 65536, port % 2 ? 3 : 0);
       shape_regs.commit();
       env.wait_slots(100);
 
