@@ -133,9 +133,9 @@ package rdg_shape_test_pkg;
         most = length;
         least = length;
       end
-      tb_info($sformatf("%s: port %0d R=%0d D=%0d departures %0d model %0d (bucket allows %0d to %0d of %0d slots)",
-                        test_name, port, setting.enable ? setting.rate : 65536, setting.enable ? setting.depth : 0,
-                        seen, predicted, least, most, length));
+      tb_info($sformatf("%s: port %0d %s departures %0d model %0d (bucket allows %0d to %0d of %0d slots)",
+                        test_name, port, setting.enable ? $sformatf("R=%0d D=%0d", setting.rate, setting.depth)
+                                                        : "unshaped", seen, predicted, least, most, length));
       if (seen != predicted)
         tb_error($sformatf("port %0d: %0d departures in the measured slots, model %0d", port, seen, predicted));
       if (!backlogged(port, 0)) begin
@@ -145,6 +145,20 @@ package rdg_shape_test_pkg;
       end
       if (seen > most || seen < least)
         tb_error($sformatf("port %0d: %0d departures, bucket arithmetic allows %0d to %0d", port, seen, least, most));
+    endfunction
+
+    // A bucket that limits a backlogged destination and never reaches its
+    // clamp is charged exactly what its arithmetic allows, less what it
+    // holds at the end (D + 1 cells at most)
+    function void check_bucket_exact(int port, int bucket, string test_name);
+      shape_setting_t setting = shape.setting(port, bucket);
+      longint most = shape.bound(port, bucket);
+      longint least = most - setting.depth - 1;
+      tb_info($sformatf("%s: port %0d bucket %0d R=%0d D=%0d charged %0d (arithmetic allows %0d to %0d)", test_name,
+                        port, bucket, setting.rate, setting.depth, shape.window_charged[port][bucket], least, most));
+      if (shape.window_charged[port][bucket] > most || shape.window_charged[port][bucket] < least)
+        tb_error($sformatf("port %0d bucket %0d: %0d cells charged, arithmetic allows %0d to %0d", port, bucket,
+                           shape.window_charged[port][bucket], least, most));
     endfunction
 
     // Cells charged to every enabled bucket stay within its arithmetic
@@ -197,11 +211,14 @@ package rdg_shape_test_pkg;
     // 0 and 1 shape the port alone at R = 32,768 and 16,384, so the turns
     // run SP0, MC, SP1, MC, ... over the decisions that the bucket allows.
     // Groups 2 and 3 add sub-port buckets whose rates add up to more than
-    // the port's, and both levels must hold.
+    // the port's, and both levels must hold. Sub-port 0 gets less there
+    // than its turns would give it (1/32 against 1/16 of the slots, and
+    // 1/64 against 1/32), so its own bucket limits it, while the port
+    // bucket limits the output.
     task test_subport_turns();
       int port_rate[NUM_GROUPS] = '{32768, 16384, 32768, 16384};
       int port_depth[NUM_GROUPS] = '{1, 2, 4, 4};
-      int subport_rates[2][NUM_SUBPORTS] = '{'{8192, 4096, 16384, 32768}, '{16384, 8192, 4096, 2048}};
+      int subport_rates[2][NUM_SUBPORTS] = '{'{2048, 4096, 16384, 32768}, '{1024, 8192, 2048, 16384}};
       real worst = 0.0;
       start_fed("subport", 2, 4);
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -229,7 +246,11 @@ package rdg_shape_test_pkg;
           tb_error($sformatf("port %0d: %0d departures in the measured slots, model %0d", port,
                              shape.window_decisions[port], shape.window_predicted[port]));
         check_bucket_bounds(port);
-        if (group >= 2) continue;
+        if (group >= 2) begin
+          check_bucket_exact(port, PORT_BUCKET, name);
+          check_bucket_exact(port, 1, name);
+          continue;
+        end
 
         // the port bucket alone: turn order and shares of the slots
         if (shape.window_order_errors[port] != 0)
@@ -345,10 +366,22 @@ package rdg_shape_test_pkg;
       endcase
     endtask
 
+    // Every port bucket, and one sub-port bucket of each sub-port mode
+    // output, at a random rate and depth
+    task shape_random();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        shape_regs.set(port, PORT_BUCKET, 1, rng.range(8192, 40000), rng.range(1, 8));
+        if (env.cfg.subport_mode[port]) shape_regs.set(port, 1 + rng.below(NUM_SUBPORTS), 1, rng.range(4096, 20000), 2);
+      end
+      shape_regs.commit();
+    endtask
+
     // A shaped output disabled with cells queued behind a bucket of rate 0
     // flushes them; then a reset in mid-traffic with buckets enabled, an
     // access in the first clock after it, and traffic under the reset
-    // values, which must be unshaped
+    // values, which must be unshaped. The other outputs are unshaped during
+    // the disable, because its empty check waits for the cells of the row
+    // in every column, at the rates of their buckets.
     task test_reset_mid();
       int port = 6;
       int group = port / NUM_OUTPUTS;
@@ -366,17 +399,14 @@ package rdg_shape_test_pkg;
       bring_up();
       set_sources(SOURCE_UNIFORM, 700000, 0, 3);
       for (int row = 0; row < NUM_INPUTS; row++) env.ingress[row].multicast_ppm = 200000;
-      for (int index = 0; index < NUM_PORTS; index++) begin
-        shape_regs.set(index, PORT_BUCKET, 1, rng.range(8192, 40000), rng.range(1, 8));
-        if (env.cfg.subport_mode[index]) shape_regs.set(index, 1 + rng.below(NUM_SUBPORTS), 1, rng.range(4096, 20000), 2);
-      end
-      shape_regs.commit();
+      shape_random();
       env.sources_on = 1;
       env.wait_slots(500);
 
       // cells held behind a bucket of rate 0, then the port is disabled
+      shape_regs.disable_all();
       shape_regs.set(port, PORT_BUCKET, 1, 0, 1);
-      shape_regs.commit(4'b0001 << group);
+      shape_regs.commit();
       for (int row = 0; row < 4; row++) env.ingress[row].enqueue_unicast(port, 0, 1, 4);
       env.wait_slots(60);
       tb_info($sformatf("%s: port %0d holds %0d cells behind its bucket before the disable", name, port,
@@ -387,7 +417,8 @@ package rdg_shape_test_pkg;
       env.wait_drains_idle(3000);
       if (env.cfg.port_enable[port]) tb_error($sformatf("port %0d still enabled after its drains", port));
       for (int row = 0; row < NUM_INPUTS; row++) env.ingress[row].requeue_dead();
-      env.wait_slots(200);
+      shape_random();
+      env.wait_slots(300);
 
       // reset at a random phase, with an access in the first clock after it
       output_index = rng.below(NUM_OUTPUTS);
