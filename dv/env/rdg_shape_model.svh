@@ -70,10 +70,26 @@ class rdg_shape_model;
   int window_last_position[NUM_PORTS];
   int idle_open[NUM_PORTS];
   int nonconform_departures;
+  int cover_hits[SHAPE_RESET_ENABLED + 1];
 
   function new(rdg_coverage coverage);
     this.coverage = coverage;
     reset();
+  endfunction
+
+  function void hit(shape_event_e kind);
+    cover_hits[kind]++;
+    coverage.shape_cg.sample(kind);
+  endfunction
+
+  // Cover points of the run that have no hit yet
+  function string cover_missing();
+    string line = "";
+    for (int kind = 0; kind <= SHAPE_RESET_ENABLED; kind++) begin
+      shape_event_e value = shape_event_e'(kind);
+      if (cover_hits[kind] == 0) line = {line, " ", value.name()};
+    end
+    return line == "" ? " none" : line;
   endfunction
 
   // Reset disables every bucket and clears its flag
@@ -81,7 +97,7 @@ class rdg_shape_model;
     for (int port = 0; port < NUM_PORTS; port++) begin
       shaped[port] = 0;
       for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
-        if (live[port][bucket][20] === 1'b1) coverage.shape_cg.sample(SHAPE_RESET_ENABLED);
+        if (live[port][bucket][20] === 1'b1) hit(SHAPE_RESET_ENABLED);
         shadow[port][bucket] = SHAPE_RESET;
         live[port][bucket] = SHAPE_RESET;
         tokens[port][bucket] = 0;
@@ -139,10 +155,10 @@ class rdg_shape_model;
         for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
           shape_setting_t earlier = setting(port, bucket);
           shape_setting_t later = shape_setting(shadow[port][bucket]);
-          if (!earlier.enable && later.enable) coverage.shape_cg.sample(SHAPE_ENABLE_COMMIT);
-          if (earlier.enable && !later.enable) coverage.shape_cg.sample(SHAPE_DISABLE_COMMIT);
+          if (!earlier.enable && later.enable) hit(SHAPE_ENABLE_COMMIT);
+          if (earlier.enable && !later.enable) hit(SHAPE_DISABLE_COMMIT);
           if (earlier.enable && later.enable && (earlier.rate != later.rate || earlier.depth != later.depth))
-            coverage.shape_cg.sample(SHAPE_SETTING_COMMIT);
+            hit(SHAPE_SETTING_COMMIT);
           live[port][bucket] = shadow[port][bucket];
         end
       commit_slot[group] = -1;
@@ -155,11 +171,11 @@ class rdg_shape_model;
     for (int dest = 0; dest < NUM_AREAS; dest++) begin
       if (!ready[dest]) continue;
       if (!conforms(port, PORT_BUCKET)) begin
-        coverage.shape_cg.sample(SHAPE_HELD_WITH_CELLS);
-        if (dest == MC_AREA_INDEX) coverage.shape_cg.sample(SHAPE_MC_HELD);
+        hit(SHAPE_HELD_WITH_CELLS);
+        if (dest == MC_AREA_INDEX) hit(SHAPE_MC_HELD);
       end else if (subport_mode && dest != MC_AREA_INDEX && !conforms(port, 1 + dest)) begin
-        coverage.shape_cg.sample(SHAPE_HELD_WITH_CELLS);
-        coverage.shape_cg.sample(SHAPE_SUBPORT_BLOCKS);
+        hit(SHAPE_HELD_WITH_CELLS);
+        hit(SHAPE_SUBPORT_BLOCKS);
       end
     end
   endfunction
@@ -168,13 +184,13 @@ class rdg_shape_model;
   // eligible queue by every rule but the buckets
   function void note_shaped(int port);
     shaped[port]++;
-    coverage.shape_cg.sample(SHAPE_SHAPED_SLOT);
+    hit(SHAPE_SHAPED_SLOT);
   endfunction
 
   function void note_flush(int port);
     for (int bucket = 0; bucket < NUM_BUCKETS; bucket++)
       if (!conforms(port, bucket)) begin
-        coverage.shape_cg.sample(SHAPE_FLUSH_HELD);
+        hit(SHAPE_FLUSH_HELD);
         return;
       end
   endfunction
@@ -194,18 +210,18 @@ class rdg_shape_model;
         was_enabled[port][bucket] = 0;
         continue;
       end
-      if (live[port][bucket][16:0] == 0) coverage.shape_cg.sample(SHAPE_RATE_ZERO);
-      if (now.rate == SHAPE_RATE_MAX) coverage.shape_cg.sample(SHAPE_RATE_TOP);
-      if (live[port][bucket][31:24] == 0) coverage.shape_cg.sample(SHAPE_DEPTH_ZERO);
+      if (live[port][bucket][16:0] == 0) hit(SHAPE_RATE_ZERO);
+      if (now.rate == SHAPE_RATE_MAX) hit(SHAPE_RATE_TOP);
+      if (live[port][bucket][31:24] == 0) hit(SHAPE_DEPTH_ZERO);
       count = held(port, bucket);
-      if (charge && count >= now.depth * TOKEN_ONE) coverage.shape_cg.sample(SHAPE_CHARGE_AT_DEPTH);
+      if (charge && count >= now.depth * TOKEN_ONE) hit(SHAPE_CHARGE_AT_DEPTH);
       count -= charge ? TOKEN_ONE : 0;
       if (count < 0) begin
         tb_error($sformatf("port %0d bucket %0d charged with %0d tokens", port, bucket, count + TOKEN_ONE));
         count = 0;
       end
       if (count > now.depth * TOKEN_ONE) begin
-        coverage.shape_cg.sample(SHAPE_CLAMP_CUT);
+        hit(SHAPE_CLAMP_CUT);
         count = now.depth * TOKEN_ONE;
       end
       tokens[port][bucket] = count + now.rate;

@@ -57,6 +57,7 @@ package rdg_shape_test_pkg;
       env.report();
       tb_info($sformatf("%s: %0d departures against non-conforming buckets, %0d idle slots with an open destination",
                         name, shape.nonconform_departures, idle_open_total()));
+      tb_info($sformatf("%s: shaping cover points without a hit in this run:%s", name, shape.cover_missing()));
       if (error_count == 0) begin
         $display("TEST PASSED");
         $finish;
