@@ -54,8 +54,8 @@ class rdg_shape_model;
   int shaped[NUM_PORTS];
 
   // charges over the whole run and over the measured slots, the counts at
-  // the first sample of those slots, and the slots in which a backlogged
-  // destination was held back
+  // the first sample of those slots, and the samples at which a destination
+  // had nothing eligible by the other rules
   int charged[NUM_PORTS][NUM_BUCKETS];
   int measure_start = -1;
   int measure_end = -1;
@@ -165,8 +165,8 @@ class rdg_shape_model;
     end
   endfunction
 
-  // What the buckets did to the sample of an output that had cells. held
-  // is a mask of the destinations eligible by every rule but the buckets.
+  // What the buckets did to the sample of an output that had cells. ready
+  // holds the destinations eligible by every rule but the buckets.
   function void note_sample(int port, bit [NUM_AREAS-1:0] ready, bit subport_mode);
     for (int dest = 0; dest < NUM_AREAS; dest++) begin
       if (!ready[dest]) continue;
