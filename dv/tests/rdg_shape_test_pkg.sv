@@ -130,6 +130,7 @@ package rdg_shape_test_pkg;
       longint least = most - setting.depth - 1;
       if (most > length) most = length;
       if (least > length) least = length;
+      if (least < 0) least = 0;
       if (!setting.enable) begin
         most = length;
         least = length;
@@ -340,7 +341,7 @@ package rdg_shape_test_pkg;
         end
         shape_regs.check_shadows($sformatf("before commit %0d", round));
         shape_regs.commit(groups);
-        tb_info($sformatf("%s: commit %0d of %0d changed outputs in groups %b", name, round, changed, groups));
+        tb_info($sformatf("%s: commit %0d changed %0d outputs of groups %b", name, round, changed, groups));
         env.wait_slots(rng.range(120, 400));
       end
       stop_shaping();
