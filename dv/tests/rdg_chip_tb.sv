@@ -25,6 +25,7 @@ module rdg_chip_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom();
     void'($value$plusargs("error_limit=%d", error_print_limit));
     $display("seed %0d", seed);
+    if (rdg_shape_drain_test_pkg::owns(name)) rdg_shape_drain_test_pkg::run_test(bus, seed, name);
     if (name.substr(0, 6) == "review_") begin
       review_test = new(bus, seed);
       review_test.run(name);
