@@ -83,9 +83,10 @@ package rdg_shape_drain_test_pkg;
       env.regs.wait_commit(group);
     endtask
 
+    int shape_live[NUM_GROUPS];
+
     task commit_all();
-      int live_slot;
-      for (int group = 0; group < NUM_GROUPS; group++) commit_shapes(group, live_slot);
+      for (int group = 0; group < NUM_GROUPS; group++) commit_shapes(group, shape_live[group]);
     endtask
 
     task read_shaped(int port, output int value, output int read_slot);
@@ -136,6 +137,25 @@ package rdg_shape_drain_test_pkg;
       return count;
     endfunction
 
+    function string departure_list(int port, int first, int last);
+      string text = "";
+      for (int slot = first; slot <= last; slot++)
+        if (departed.exists(slot) && departed[slot][port]) text = {text, $sformatf(" %0d", slot)};
+      return text;
+    endfunction
+
+    // From its enable a bucket counts as holding D cells, so in the W slots
+    // after it no more than D + W R / 65,536 cells can leave
+    function void check_since_enable(int port, int enable_slot, int last);
+      int served = departures(port, enable_slot, last);
+      int allowed = depth_of(port) + int'((longint'(last - enable_slot + 1) * rate_of(port)) / 65536);
+      if (served > allowed) begin
+        tb_error($sformatf("port %0d left %0d cells in slots %0d to %0d after its bucket was enabled at R = %0d, D = %0d, at most %0d allowed",
+                           port, served, enable_slot, last, rate_of(port), depth_of(port), allowed));
+        tb_info($sformatf("departures of port %0d:%s", port, departure_list(port, enable_slot, last)));
+      end
+    endfunction
+
     function int last_departure(int port);
       int found = -1;
       foreach (departed[slot]) if (departed[slot][port]) found = slot;
@@ -146,7 +166,7 @@ package rdg_shape_drain_test_pkg;
     function int held_slots(int port, int first, int last);
       int count = 0;
       for (int slot = first; slot <= last; slot++)
-        if (waiting.exists(slot) && waiting[slot][port] && !departed[slot][port]) count++;
+        if (waiting.exists(slot) && departed.exists(slot) && waiting[slot][port] && !departed[slot][port]) count++;
       return count;
     endfunction
 
@@ -219,6 +239,7 @@ package rdg_shape_drain_test_pkg;
     int short_timeout = 100;
     int twin_ports[2] = '{2, 3};
     int twin_rows[2] = '{0, 4};
+    int shaped_from[NUM_GROUPS];
 
     task test_drain(bit expect_abort);
       int own_port = drain_row;
@@ -237,6 +258,7 @@ package rdg_shape_drain_test_pkg;
       write_shape(own_port, PORT_BUCKET, 1, 256, 1);
       if (!expect_abort) foreach (twin_ports[index]) write_shape(twin_ports[index], PORT_BUCKET, 1, 65535, 1);
       commit_all();
+      shaped_from = shape_live;
 
       if (!expect_abort) begin
         foreach (twin_rows[index]) begin
@@ -252,7 +274,10 @@ package rdg_shape_drain_test_pkg;
       foreach (shaped_port[group]) env.ingress[drain_row].enqueue_unicast(shaped_port[group], 0, 2, cells_per_port);
       env.ingress[3].enqueue_unicast(own_port, 0, 1, 6);
       env.ingress[12].enqueue_unicast(own_port, 0, 1, 6);
-      env.wait_slots(60);
+      env.wait_slots(cells_per_port * NUM_GROUPS + 20);
+      if (env.ingress[drain_row].queued != 0)
+        tb_error($sformatf("input %0d still holds %0d cells when the disable is asked for", drain_row,
+                           env.ingress[drain_row].queued));
 
       if (!expect_abort) begin
         write_shape(twin_ports[0], PORT_BUCKET, 1, 0, 1);
@@ -293,6 +318,9 @@ package rdg_shape_drain_test_pkg;
           continue;
         end
         count = departures(port, first, env.slot);
+        check_since_enable(port, shaped_from[group], first - 1);
+        figure($sformatf("instance %0d: port %0d left %0d cells of row %0d between the enable of its bucket in slot %0d and S1",
+                         group, port, departures(port, shaped_from[group], first - 1), drain_row, shaped_from[group]));
         bound = first + (65536 * count + rate_of(port) - 1) / rate_of(port) + 1;
         if (count == 0) tb_error($sformatf("instance %0d: no cell of row %0d was left at port %0d at the empty check", group,
                                            drain_row, port));
@@ -579,6 +607,10 @@ package rdg_shape_drain_test_pkg;
           tb_error($sformatf("port %0d busy in %0d of %0d slots beside shaped neighbours, below 99.5%%", worst_port[kind],
                              worst[kind], window));
       end
+
+      // the rate-0 bucket would hold its backlog for good
+      for (int port = 0; port < NUM_PORTS; port++) if (port % NUM_OUTPUTS != 0) write_shape(port, PORT_BUCKET, 0, 0, 1);
+      commit_all();
     endtask
   endclass
 
