@@ -5,9 +5,6 @@ package rdg_shape_drain_test_pkg;
   import rdg_pkg::*;
   import rdg_tb_pkg::*;
 
-  localparam int SHAPE_OFFSET = 'h900;
-  localparam int SHAPED_COUNT_OFFSET = 'h180;
-
   class rdg_shape_drain_test extends rdg_mc_test_pkg::rdg_mc_test;
     string figures[$];
 
@@ -61,26 +58,24 @@ package rdg_shape_drain_test_pkg;
     endfunction
 
     task write_shape(int port, int bucket, bit enable, int rate, int depth);
-      logic [31:0] word = {8'(depth), 3'b000, enable, 3'b000, 17'(rate)};
       logic [31:0] data;
-      int group = port / NUM_OUTPUTS;
-      int offset = SHAPE_OFFSET + 32 * (port % NUM_OUTPUTS) + 4 * bucket;
-      env.apb.write(group, offset, word);
-      env.apb.read(group, offset, data);
-      if (data !== word) tb_error($sformatf("instance %0d SHAPE[%0d][%0d] reads %h after a write of %h", group,
-                                            port % NUM_OUTPUTS, bucket, data, word));
+      env.shape_regs.set(port, bucket, enable, rate, depth);
+      env.apb.read(port / NUM_OUTPUTS, env.shape_regs.offset(port, bucket), data);
+      if (data !== shape_word(enable, rate, depth))
+        tb_error($sformatf("instance %0d SHAPE[%0d][%0d] reads %h after a write of %h", port / NUM_OUTPUTS,
+                           port % NUM_OUTPUTS, bucket, data, shape_word(enable, rate, depth)));
       shape_enable[port][bucket] = enable;
       shape_rate[port][bucket] = rate;
       shape_depth[port][bucket] = depth;
     endtask
 
-    // The write ends in phase 2, so the shadows go live at the next slot
-    // boundary
+    // The commit is written in the slot after the call, so the settings are
+    // live two slots after it
     task commit_shapes(int group, output int live_slot);
-      do @(posedge env.vif.clk); while (env.phase != 0);
-      live_slot = env.slot + 1;
-      env.apb.write(group, REG_COMMIT, 32'h1);
-      env.regs.wait_commit(group);
+      bit [NUM_GROUPS-1:0] groups = '0;
+      groups[group] = 1'b1;
+      live_slot = env.slot + 2;
+      env.shape_regs.commit(groups);
     endtask
 
     int shape_live[NUM_GROUPS];
@@ -92,7 +87,7 @@ package rdg_shape_drain_test_pkg;
     task read_shaped(int port, output int value, output int read_slot);
       logic [31:0] data;
       read_slot = env.slot;
-      env.apb.read(port / NUM_OUTPUTS, SHAPED_COUNT_OFFSET + 4 * (port % NUM_OUTPUTS), data);
+      env.apb.read(port / NUM_OUTPUTS, REG_CNT_SHAPED + 4 * (port % NUM_OUTPUTS), data);
       value = data;
     endtask
 
@@ -224,6 +219,8 @@ package rdg_shape_drain_test_pkg;
         default: $fatal(1, "unknown test %s", name);
       endcase
       settle();
+      env.wait_drained(drain_timeout);
+      env.shape_regs.check_shaped(name);
       finish();
     endtask
 
