@@ -8,7 +8,7 @@ package rdg_shape_drain_test_pkg;
   class rdg_shape_drain_test extends rdg_mc_test_pkg::rdg_mc_test;
     string figures[$];
 
-    // Seen per core slot on the watched outputs: a departure, and a
+    // Seen per core slot on every output: a departure, and a
     // destination eligible by every rule but the buckets
     bit [NUM_PORTS-1:0] departed[int];
     bit [NUM_PORTS-1:0] waiting[int];
