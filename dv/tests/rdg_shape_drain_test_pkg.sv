@@ -212,7 +212,7 @@ package rdg_shape_drain_test_pkg;
         watch();
       join_none
       case (name)
-        "shape_drain_disable": test_drain(0);
+        "shape_drain_disable": if ($test$plusargs("rate0_drain")) test_rate0_drain(); else test_drain(0);
         "shape_drain_timeout": test_drain(1);
         "shape_mc_group": test_mc_group();
         "shape_neighbours_perm": test_neighbours();
@@ -237,6 +237,7 @@ package rdg_shape_drain_test_pkg;
     int twin_ports[2] = '{2, 3};
     int twin_rows[2] = '{0, 4};
     int shaped_from[NUM_GROUPS];
+    bit [NUM_GROUPS-1:0] timed_groups = '1;
 
     task test_drain(bit expect_abort);
       int own_port = drain_row;
@@ -310,6 +311,7 @@ package rdg_shape_drain_test_pkg;
         int port = shaped_port[group];
         int first = check_slot[group];
         int count, bound;
+        if (!timed_groups[group]) continue;
         if (first < 0) begin
           tb_error($sformatf("instance %0d: the disable of port %0d never reached its empty check", group, drain_row));
           continue;
@@ -379,6 +381,32 @@ package rdg_shape_drain_test_pkg;
         tb_error($sformatf("port %0d at rate 0 waited %0d slots after a run of %0d picks, expected %0d", twin_ports[0],
                            gap_end - gap_start, run_length, run_length - 1));
     endfunction
+
+    // Rate 0 at the drain's own scale, outside the test list because it runs
+    // some 66,000 slots: of two cells of row drain_row at port 5 behind a
+    // bucket of rate 0 and depth 1, the second waits 65,534 slots, and the
+    // drain must pass its check within S1 + 65,537.
+    task test_rate0_drain();
+      int group = shaped_port[1] / NUM_OUTPUTS;
+      int long_wait = 70000;
+      set_modes("port");
+      set_delays(2, 6);
+      for (int other = 0; other < NUM_GROUPS; other++) plan.drain_time[other] = 150;
+      bring_up();
+      write_shape(shaped_port[1], PORT_BUCKET, 1, 0, 1);
+      commit_all();
+      shaped_from = shape_live;
+      timed_groups = '0;
+      timed_groups[group] = 1'b1;
+      for (int other = 0; other < NUM_GROUPS; other++) env.regs.set_drain_timeout(other, long_wait);
+      env.watchdog_slots = long_wait;
+      env.ingress[drain_row].enqueue_unicast(shaped_port[1], 0, 2, 2);
+      env.wait_slots(30);
+      request_all(DRAIN_ENABLE, drain_row, 0);
+      while (!env.drains_idle() && env.slot < shaped_from[group] + long_wait) env.wait_slots(500);
+      env.wait_drains_idle(drain_wait);
+      drain_times(0);
+    endtask
 
     // Row drain_row and column drain_row hold nothing after the disable; the
     // port comes back and a crosspoint of the row fills to its limit
