@@ -135,6 +135,33 @@ by the buckets alone.
        ``SHAPE`` read in the first clock after it; traffic after the reset
        is unshaped
      - the first read, ``CNT_SHAPED``
+   * - ``shape_drain_disable``
+     - port 9 disabled while row 9 has cells queued at one slowly shaped
+       output in each instance and cells of its own output behind a bucket;
+       the empty check passes within the drain time of the specification,
+       the own output is flushed past its bucket, no location stays live;
+       twin flows at rates 0 and 1 make the same decisions
+     - check slot and bound per instance, ``CNT_SHAPED``
+   * - ``shape_drain_rate0``
+     - ``shape_drain_disable`` with the last cell of the row behind a bucket
+       of rate 0, checked against the drain time of rate 1
+     - check slot and bound
+   * - ``shape_drain_timeout``
+     - the same disable with ``DRAIN_TIMEOUT`` below the drain time: every
+       instance aborts, keeps the port enabled, grants the row again, and
+       traffic resumes with no cell lost
+     - abort registers, cells after the abort
+   * - ``shape_mc_group``
+     - multicast from eight rows to every output of one instance, one output
+       shaped to 1/8 of a cell per slot, unicast beside it; nothing lost,
+       duplicated or reordered, every address released with its last copy,
+       the other outputs busy
+     - departures per output, held slots
+   * - ``shape_neighbours_perm``
+     - a permutation at round trip 2 with one unshaped output per instance
+       beside outputs shaped from rate 0 to 65,536: the unshaped outputs at
+       least 99.5% busy, the shaped ones at their rates
+     - busy fraction, departures per output
 
 Exchange SEC-DED errors stay in the exchange's own testbench (``fcx_*``).
 The exchange records travel only between the instances, inside the chip, so
