@@ -25,9 +25,7 @@ checks were run in part or not at all:
        Every unit was laid out alone from the same settings and constraints
        (``make pnr_units``) and met every target, and so the queue manager's
        output register stage and the wiring between the units were not laid
-       out. The ingress credit manager was laid out before its grant walker
-       changed by two terms, and was not laid out again. No KLayout DRC or
-       LVS was run.
+       out. No KLayout DRC or LVS was run.
    * - Gate-level runs
      - ``make gate`` runs one chip test (``chip_uc_perm_rtt2``) on the
        netlists, from unknown state rather than the random state of the
@@ -47,6 +45,13 @@ checks were run in part or not at all:
      - ``make coverage`` measures the chip tests only. The unit testbenches
        are not built for coverage, because each would be a Verilator build
        of its own; the chip tests alone reach the 90% targets.
+   * - Proofs of the shaping buckets
+     - The count bound, the update arithmetic and the conformance of the
+       shaper are proven for every depth by induction at the formal size,
+       but the rule that a decision leaves only through conforming buckets
+       is proven on the whole arbiter only to 40 clocks (5 slots) at the
+       chip-test size (``formal/README.rst``). Beyond that it is an
+       assertion in the arbiter and a check of the chip scoreboard.
    * - Proof of the output arbiter
      - The wait bound of a row in its crosspoint context is proven only to
        64 clocks from reset, which hold 7 decisions of the tracked context,
@@ -110,10 +115,22 @@ Design limits found
    * - Test seeds in Verilator
      - The chip tests take their stimulus seed from ``$urandom``, so the
        coverage runs in Verilator see other stimulus than ``make test``.
-       Under its Verilator seed ``mc_err_egress_overflow`` breaks one of its
-       own assumptions (an egress area meant to be idle holds cells, seen
-       with ``+seed=2092666358``, in the simulator too), so it stays out of
-       the coverage runs.
+   * - Shaping at chip level
+     - The chip-level model charges the buckets by the cells that leave, so
+       a decision whose dequeue is refused by a pointer memory double error
+       (which the specification charges) would put the model one cell
+       behind. No chip test enables shaping beside such an error. Buckets
+       beside slot strobes out of phase are tested in the arbiter's own
+       testbench only (``oarb_shape_random_*``), and ``CNT_SHAPED`` is
+       compared with the model at the end of each shaping test rather than
+       while traffic runs.
+   * - Commit beside a strobe out of phase
+     - A commit whose slot boundary meets a slot strobe out of phase in a
+       phase 7 clock changes the shadowed settings at phase 1 instead of
+       phase 0. The settings-stable assertions of the arbiter (class settings
+       and, since shaping, its buckets) would then fire. The bucket result
+       stays exact, because the clamped counts are formed again in every
+       clock, and no test makes this case.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
        are tested in the exchange's own testbench. An injected context parity
@@ -140,8 +157,11 @@ No test of the list fails at present.
 Mutants that survive
 --------------------
 
-Fifty-one mutants (deliberate one-line test bugs in copies of the RTL,
-listed in ``dv/mutants.tsv``) run in CI. Four earlier rows left the table
+Fifty-eight mutants (deliberate one-line test bugs in copies of the RTL,
+listed in ``dv/mutants.tsv``) run in CI. The last seven were drawn from the
+lines that output rate shaping added to the arbiter and the register block
+(``make mutant-draw`` with ``SINCE``), and the shaping tests and the
+register block's test kill all seven. Four earlier rows left the table
 because their lines or files were rewritten (m006, m011, m012, m034). Four
 survive and are listed in ``dv/known_failures.txt``. Two (m007, m023) are
 proven equivalent by ``make mutant-proofs``. Two are waived:
