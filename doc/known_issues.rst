@@ -45,6 +45,15 @@ checks were run in part or not at all:
      - ``make coverage`` measures the chip tests only. The unit testbenches
        are not built for coverage, because each would be a Verilator build
        of its own; the chip tests alone reach the 90% targets.
+   * - Time of a CI run
+     - The requirements aim ``make ci`` at half an hour. A run of
+       ``.ci/run`` from a clean clone, held to five cores beside three
+       full-size simulations, took 39 minutes, and coverage took 38 of them,
+       because every coverage run waits for the Verilator build of the
+       instance library and the chip testbench (some 18 minutes of processor
+       time). A run on an idle 8-core machine was not timed. The full-size
+       arbiter unit tests were not shortened, because each checks every
+       decision of its 10,000-slot or longer windows against its model.
    * - Proofs of the shaping buckets
      - The count bound, the update arithmetic and the conformance of the
        shaper are proven for every depth by induction at the formal size,
