@@ -31,11 +31,9 @@ checks were run in part or not at all:
        netlists, from unknown state rather than the random state of the
        test list, whose trial mode took 50 minutes to reach the first slot.
    * - Full-size performance points
-     - The throughput and work-conservation points of ``make perf`` ran on
-       the RTL before the crosspoint contexts and the two-slot multicast
-       share, and were not repeated after them (the throughput points at 95
-       and 98% take 52 minutes and 11 GB side by side). The multicast
-       permutation, shares and latency points ran on the final RTL.
+     - Every point of ``make perf`` ran on the RTL with output rate shaping,
+       with every bucket disabled. No full-size point runs with a bucket
+       enabled, so the shaping figures come from the chip-test size.
    * - Bounded proofs
      - The queue bank, the credit invariant, the release records of the
        multicast pool and the drain time bound are proven only to the depths
