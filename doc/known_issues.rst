@@ -43,10 +43,6 @@ checks were run in part or not at all:
      - ``make coverage`` measures the chip tests only. The unit testbenches
        are not built for coverage, because each would be a Verilator build
        of its own; the chip tests alone reach the 90% targets.
-   * - Synthesis at the layout size
-     - ``make synth_layout`` was not run again after output rate shaping. The
-       full instance (``make synth``) and the arbiter and register block
-       alone (``make synth_unit``) were, and all meet 533 MHz.
    * - Time of a CI run
      - The requirements aim ``make ci`` at half an hour. A run of
        ``.ci/run`` from a clean clone, held to five cores beside three
