@@ -294,9 +294,40 @@ def compile_library(build, settings, jobs):
             log.write(f"coverage: {wrapper} does not delete its model once, so it cannot be kept\n")
         return 1, 0.0
     wrapper.write_text(text.replace("delete handlep__V;", "// kept for the coverage write"))
+    return compile_objects(build, settings, jobs, top)
+
+
+def compile_objects(build, settings, jobs, top):
+    """Compile the verilated objects of a build with Verilator's makefile."""
     return run_logged(["make", "-C", str(build.folder / "obj"), "-f", f"V{top}.mk", "-j", str(jobs)]
                       + settings.make_flags.split(), build.folder / "make.log", settings.build_timeout,
                       settings.root, "build")
+
+
+def judge_build(build, settings, code, cpu, stamp, digest):
+    """Verdict of a finished build; a good one stamps its digest."""
+    build.reason = f"{cpu:.0f} s of processor time"
+    if code is None:
+        build.ok, build.reason = False, f"build passed its limit of {settings.build_timeout} s"
+    elif code != 0 or not build.binary.exists():
+        build.ok, build.reason = False, f"build exit code {code}, {build.reason}"
+    else:
+        build.ok = True
+        stamp.write_text(digest)
+
+
+def report_build(build, start):
+    """Print a build's line and release the runs that wait for it."""
+    build.seconds = time.monotonic() - start
+    word = "BUILT " if build.ok else "FAIL  "
+    text = f"{word} {'build ' + build.name:<48} {build.seconds:7.1f} s"
+    if build.reason:
+        text += f"  {build.reason}"
+    if not build.ok:
+        text += f"  [{build.log}]"
+    say(text)
+    build.verilated.set()
+    build.done.set()
 
 
 def do_build(build, settings, tokens):
@@ -321,26 +352,10 @@ def do_build(build, settings, tokens):
             build.verilated.set()
             code, more = compile_library(build, settings, jobs)
             cpu += more
-        build.reason = f"{cpu:.0f} s of processor time"
-        if code is None:
-            build.ok, build.reason = False, f"build passed its limit of {settings.build_timeout} s"
-        elif code != 0 or not build.binary.exists():
-            build.ok, build.reason = False, f"build exit code {code}, {build.reason}"
-        else:
-            build.ok = True
-            stamp.write_text(digest)
+        judge_build(build, settings, code, cpu, stamp, digest)
     finally:
-        build.seconds = time.monotonic() - start
         tokens.give(jobs)
-        word = "BUILT " if build.ok else "FAIL  "
-        text = f"{word} {'build ' + build.name:<48} {build.seconds:7.1f} s"
-        if build.reason:
-            text += f"  {build.reason}"
-        if not build.ok:
-            text += f"  [{build.log}]"
-        say(text)
-        build.verilated.set()
-        build.done.set()
+        report_build(build, start)
 
 
 def do_build_on_library(build, settings, tokens):
@@ -373,31 +388,13 @@ def do_build_on_library(build, settings, tokens):
             return
         if code == 0:
             jobs = tokens.take(settings.build_jobs, build=True)
-            code, more = run_logged(["make", "-C", str(build.folder / "obj"), "-f", f"V{build.top}.mk",
-                                     "-j", str(jobs)] + settings.make_flags.split(),
-                                    build.folder / "make.log", settings.build_timeout, settings.root, "build")
+            code, more = compile_objects(build, settings, jobs, build.top)
             cpu += more
-        build.reason = f"{cpu:.0f} s of processor time"
-        if code is None:
-            build.ok, build.reason = False, f"build passed its limit of {settings.build_timeout} s"
-        elif code != 0 or not build.binary.exists():
-            build.ok, build.reason = False, f"build exit code {code}, {build.reason}"
-        else:
-            build.ok = True
-            stamp.write_text(digest)
+        judge_build(build, settings, code, cpu, stamp, digest)
     finally:
-        build.seconds = time.monotonic() - start
         if jobs:
             tokens.give(jobs)
-        word = "BUILT " if build.ok else "FAIL  "
-        text = f"{word} {'build ' + build.name:<48} {build.seconds:7.1f} s"
-        if build.reason:
-            text += f"  {build.reason}"
-        if not build.ok:
-            text += f"  [{build.log}]"
-        say(text)
-        build.verilated.set()
-        build.done.set()
+        report_build(build, start)
 
 
 # Runs
