@@ -429,3 +429,80 @@ written from the fixed plan.
      - The rate holds 1 to 65,536 (17 bits), so the top rate is exactly one
        cell per slot.
      - oarb_shape_top_rate_chiptest
+
+Review of congestion marking
+----------------------------
+
+Congestion marking was reviewed in the same way before its specification
+and RTL were written. One reviewer had the requirements and the plan with its
+section on marking, and worked hotspots, classes, mode changes and flushes
+through concrete cases. The reviewer also checked the CRC arithmetic (0xFC
+over a leading zero bit gives 0xFF), the counter widths, the clock budget of
+the compares and of the 64-to-1 select, and the same-slot cases of counts,
+applies, reinits and commits, and found no fault there. The rule in the
+specification (Congestion marking) was written from the fixed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 40
+     - Two inputs send at full rate to sub-port 0 of one output with limit
+       32, one at round trip 2 and one at 64. A backlogged flow holds about
+       L - r (R - 1) cells in its crosspoint, so the near crosspoint holds 32
+       and the far one 1 at every decision. A crosspoint backlog threshold of
+       2 to 32 marks every near cell and no far cell, and with
+       L <= r (R - 1) + 1 no threshold tells a hotspot from a permutation.
+       A far input alone behind a slow egress is never marked.
+     - serious
+     - A second condition, contention: the number of the output's
+       crosspoints whose queue of the cell's destination and class holds a
+       cell, against a threshold of its own, which does not depend on round
+       trips or limits. The specification gives the formula, says when the
+       backlog condition can mark (L >= r (R - 1) + K) and advises small
+       thresholds.
+     - mark_hotspot_near_far, mark_hotspot_3to1, mark_hotspot_4to1,
+       mark_far_slow_egress, mark_far_shaped
+   * - 41
+     - Port mode, L = R = 64. Inputs A and B send class 5 at full rate to
+       output o (a 2:1 hotspot, 33 to 64 cells per crosspoint), and B and C
+       each send class 0 at 1%. The area count is shared by the classes, so
+       every class 0 cell of B would be marked and none of C, although the
+       two flows are alike.
+     - serious
+     - The backlog condition needs the cell not to be the last of its queue,
+       and the contention condition is counted per class.
+     - mark_class_light
+   * - 42
+     - A threshold of 48 set in port mode marks nothing after a change to
+       sub-port mode, and one threshold per output cannot follow rows whose
+       multicast areas differ.
+     - minor
+     - Thresholds are absolute. The specification advises small thresholds
+       near the baseline of 1, where area sizes do not matter, and says that
+       software rewrites them when areas shrink.
+     - mark_mode_change, mark_resize
+   * - 43
+     - Limit 2, round trip 2. If a measure counted the decision slot's own
+       arrival, a permutation would measure 2, as would a 2:1 hotspot held at
+       its limit, so no threshold would separate them.
+     - minor
+     - Every measure is sampled before any arrival of the decision slot and
+       after every departure decided before it, so the baseline is exactly 1.
+       The specification states the sample point.
+     - mark_perm_rtt2, mark_perm_rtt32
+   * - 44
+     - Port p is flushed with five of row i's copies queued to it. A flush
+       discard clears fan-out bits but is not a departure, so a count lowered
+       only by departures would stay at 5 and overstate every later copy of
+       row i at output p.
+     - minor
+     - The multicast count is the number of set fan-out bits of its row and
+       output, changed in exactly the clocks in which those bits change, and
+       an assertion checks it against the bits in every test.
+     - mark_disable_flush_mc, mcam_mark_counts, formal mcam_count

@@ -187,23 +187,35 @@ changed.
 Egress header (egress header ports)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An egress header port has a 32-bit header and a cell valid bit, both valid
+An egress header port has a 33-bit header and a cell valid bit, both valid
 during phase 3 of every slot from the first slot after the one in which the
 instance aligned. The header always
 carries an ingress credit update. With cell valid low it is an idle header
-and its type, class and sub-port are zero.
+and its mark, type, class and sub-port are zero.
 
 ===== ======== ==============================================================
 bits  field    meaning
 ===== ======== ==============================================================
+32    mark     the departing cell met a congestion condition (Congestion
+               marking, below)
 31    type     type of the departing cell
 30    revoke   1: the interface sets the domain's credit count to zero
 29:21 domain   the ingress domain of the update
 20:13 total    the domain's running total of returned credits, modulo 256
 12:10 class    class of the departing cell
 9:8   subport  sub-port of the departing cell (0 for multicast and port mode)
-7:0   crc      CRC-8 over bits 31:8, as for the cell header
+7:0   crc      CRC-8 over bits 32:8 with initial value 0xFC
 ===== ======== ==============================================================
+
+The CRC-8 has the polynomial of the cell header's, but it runs over the 25
+bits 32:8 from bit 32 down and starts at 0xFC. A zero first bit steps 0xFC to
+0xFF, so a header whose mark is clear, and every idle header, has the CRC
+that the cell header's definition gives over bits 31:8, and its bits 31:0 are
+those of a 32-bit header without marking. For example, a unicast header with
+the update (revoke 0, domain 0x015, total 0x2A), class 5 and sub-port 2 is
+0x0_02A5_5601 unmarked and 0x1_02A5_5617 marked. The egress interface drops
+a header whose CRC over bits 32:8 is wrong, as it drops a header with any
+other CRC error.
 
 An ingress interface has one domain per (output port, sub-port) and one
 multicast domain per group. Domain number ``p * 4 + s`` is output port p,
@@ -840,6 +852,110 @@ and at rate 0 (counted as 1) within 655,361 slots. Software sets
 ``DRAIN_TIMEOUT`` above this time, and a drain that passes its time-out
 aborts as before and keeps the old setting.
 
+Congestion marking
+~~~~~~~~~~~~~~~~~~
+
+Credits keep the fabric lossless, so a congested output shows as backlog in
+its crosspoints and in the ingress VOQs behind them. We set the mark of a
+departing cell's egress header when its output and class are congested, and
+the egress line card turns it into an ECN mark or a notification to the
+source. The mark changes no decision, credit or order.
+
+Each output o has one shadowed register ``MARK[o]`` with a class mask and
+three thresholds, each 8 bits wide and off at 0:
+
+========== ============================ ====================================
+field      name                         useful range
+========== ============================ ====================================
+class mask classes that can be marked   bit c for class c
+C          contention threshold         1 to ``NUM_INPUTS``
+K_u        unicast backlog threshold    1 to ``XP_DEPTH``
+K_m        multicast backlog threshold  1 to ``MC_AREA_MAX``
+========== ============================ ====================================
+
+A threshold is stored as written. One above its useful range is allowed and
+never marks, because its measure cannot reach it.
+
+Measures. Take the decision of output o in slot u, which sends a cell of
+class c and destination d (a sub-port, or multicast) from row i. Its three
+measures are taken at the sample point of the decision, which is the state
+after every arrival of slots before u and after every departure, flush
+discard and reinit of slots before u, and before any arrival of slot u. This
+is the state that the phase 0 sample of the queue flags sees.
+
+* The contention N is the number of rows j whose crosspoint (j, o) is not
+  fenced and whose queue of destination d and class c holds a cell. Row i
+  counts, so N is at least 1. For multicast the queue is the multicast queue
+  of class c of row j as output o reads it.
+* The unicast backlog A of a unicast cell is the occupancy of its area in
+  crosspoint (i, o): the unicast cells of every class queued there for its
+  sub-port in sub-port mode, or for the output in port mode. The cell
+  itself counts.
+* The multicast backlog B of a multicast copy is the number of addresses of
+  row i whose fan-out bit for output o is set, which is the number of copies
+  that row i holds for output o. The copy itself counts.
+* The cell is last when it is the only cell of its queue (for multicast, of
+  output o's chain of the class).
+
+With the settings of ``MARK[o]`` that are live at the phase 0 sample of slot
+u, the cell is marked when bit c of the class mask is set and at least one of
+these holds:
+
+* contention: C is not 0 and N is at least C;
+* unicast backlog: the cell is unicast, it is not last, K_u is not 0 and A is
+  at least K_u;
+* multicast backlog: the cell is multicast, it is not last, K_m is not 0 and
+  B is at least K_m.
+
+The mark leaves in bit 32 of the cell's egress header in slot u + 1, and
+``CNT_MARKED[o]`` counts every header sent with cell valid and the mark set.
+A decision with ``discard`` (a flush), a dequeue refused by a double error,
+cells lost in a reinit and idle headers are never marked. With every
+``MARK`` register at its reset value of 0 nothing is marked, and every
+egress header is bit for bit the header of a block without marking.
+
+Because every measure is taken before the arrivals of the decision slot and
+counts the departing cell, an output that serves one backlog-free flow at
+full rate measures exactly 1 on every condition. A permutation at full load,
+with any limit and round trip, therefore measures N = 1, and its cells are
+last, so thresholds of 2 or more never mark it. A threshold of 1 marks every
+cell of the masked classes for contention, and every cell that is not last
+for backlog.
+
+Which condition to use. A flow that is backlogged at its ingress VOQ, with
+credit limit L, round trip R and a share r of its output, keeps about
+r (R - 1) of its credits in flight and holds about L - r (R - 1) cells in
+its crosspoint. So the backlog condition can mark a domain only when
+L >= r (R - 1) + K, with K its threshold, and a flow from a distant input
+whose limit is near r R holds only the departing cell while its VOQ grows.
+For example, two inputs that each send at full rate to sub-port 0 of one
+output in sub-port mode, with limit 32, one at round trip 2 and one at 64,
+each get r = 1/2. The near crosspoint holds about 32 - 0.5, so 31 or 32
+cells, and the far one about 32 - 31.5, so 0 or 1. A backlog threshold of 2
+to 31 marks every near cell and no far one, while the contention count sees
+both crosspoints whenever both hold a cell and marks the two flows alike
+with C = 2. Contention does not depend on round trips or limits, and it is
+counted per class, so light flows of one class are not marked for the load
+of another. The backlog condition catches a single input that overruns a
+slow or shaped output, which contention cannot see, and it is the only
+condition that can mark a lone flow. The last-cell rule keeps a light flow of
+one class from being marked for the backlog that another class of the same
+area builds.
+
+We advise small thresholds a little above the baseline of 1, for example
+C = 2 and K_u = K_m = 4. A backlog measure never exceeds its domain's credit
+limit while the interface obeys its credits, so a backlog threshold above
+the limit never marks. Thresholds are absolute. After a sub-port mode change
+or a multicast resize that shrinks an area, software rewrites the thresholds
+if they no longer fit, because the block does not scale them.
+
+Settings. ``MARK`` is committed with the other shadowed settings, so a
+commit applies the class mask and the three thresholds from the next phase 0
+sample. The header of a decision of slot u carries the mark that the settings
+of slot u gave, although it leaves in slot u + 1. A sub-port mode change, a
+resize, an enable change and a resync keep ``MARK``. Reset clears every
+``MARK`` register and every ``CNT_MARKED`` counter.
+
 Drain and resync
 ----------------
 
@@ -1069,6 +1185,23 @@ commit of the shadows in one clock        write, and the write stays in the shad
                                           next commit.
 two grants in one slot                    Cannot happen: one control record per instance per
                                           slot, and each names a domain of its own group.
+commit of ``MARK`` and a decision in one  The decision of slot u is marked by the settings
+slot                                      live at its phase 0 sample. A commit that applies at
+                                          the start of slot u + 1 does not change the mark of
+                                          the header of slot u's decision, which leaves in
+                                          slot u + 1.
+unicast arrival and departure of one area The departure of slot u is measured without the
+in a slot                                 arrival of slot u and with itself. The decision of
+                                          slot u + 1 sees the area after both.
+multicast arrival and departure of one    The same: the copy that departs in slot u is
+row and output in a slot                  measured without the arrival of slot u, and the
+                                          decision of slot u + 1 sees the bit that the arrival
+                                          set and not the one that the departure cleared.
+reinit of a crosspoint and a departure    The departure is measured and marked as usual. Its
+from it in slot A                         crosspoint measures zero from slot A + 1.
+slot strobe out of phase and a commit     The shadows move at the start of the next phase 0
+                                          clock, never in another phase. A strobe that skips
+                                          phase 0 delays the commit to the next phase 0.
 ========================================= =====================================================
 
 Errors
@@ -1117,6 +1250,7 @@ A reset of ``rst_ni`` resets every register of the instance:
 * coalescer totals zero, every domain frozen with its revoke repeats set;
 * egress credit trackers waiting for every area to report empty;
 * every shaping bucket disabled and counted as full;
+* every ``MARK`` register 0, so no cell is marked;
 * the slot phase counter unaligned.
 
 Cells queued before a reset are lost, and the ingress interface learns of it
@@ -1137,7 +1271,7 @@ unmapped address completes with ``pslverr_o`` high and reads zero. Counters
 are 32-bit and saturate, and a write of any value clears one. Limit and weight
 fields hold 1 to 255, and a write of 0 stores 1. Shadowed registers are
 written and read at their shadow; ``COMMIT`` moves every shadow to its live
-copy at the next slot boundary.
+copy at the next slot boundary, which is the start of the next phase 0 clock.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1219,6 +1353,8 @@ offset name                counts
 0x148  CNT_CONTEXT_PARITY  arbiter context words read with a parity error
 0x180  CNT_SHAPED[o]       per local output o, at 0x180 + 4 o, slots held back by
                            the shaping buckets alone (Rate shaping)
+0x1C0  CNT_MARKED[o]       per local output o, at 0x1C0 + 4 o, egress headers sent
+                           with cell valid and the mark set (Congestion marking)
 0x200  CNT_CRC_INPUT[i]    per input i, at 0x200 + 4 i, CRC errors
 ====== =================== =====================================================
 
@@ -1239,6 +1375,11 @@ offset name                access reset fields
 0x600  CLASS_MODE[o]       RW sh  0xFF  at 0x600 + 16 o: [c] class c strict
 0x604  CLASS_MIN_BW[o]     RW sh  0     at 0x604 + 16 o and 0x608 + 16 o: one byte per
                                         class, in 1/256 of the destination's service
+0x700  MARK[o]             RW sh  0     at 0x700 + 4 o: [7:0] class mask, [15:8]
+                                        contention threshold C, [23:16] unicast
+                                        backlog threshold K_u, [31:24] multicast
+                                        backlog threshold K_m; 0 turns a threshold
+                                        off
 0x800  FENCE[o]            RO     0     at 0x800 + 8 o (rows 31 to 0) and 0x804 + 8 o
                                         (rows 63 to 32): fenced crosspoints of output o
 0x900  SHAPE[o][b]         RW sh  below at 0x900 + 32 o + 4 b, bucket b of local output
@@ -1259,7 +1400,9 @@ merges its byte strobes first and then stores a rate above 65,536 as
 65,536. The register reads back the value stored, so a rate or depth of 0
 reads 0 and counts as 1. Bits [19:17] and [23:21] are reserved and read 0.
 Offsets 0x14 to 0x1C of every 32-byte block, and the blocks and counters of
-outputs at or above ``NUM_OUTPUTS``, are not mapped.
+outputs at or above ``NUM_OUTPUTS``, are not mapped. The same holds for
+``MARK`` and ``CNT_MARKED``: their words of outputs at or above
+``NUM_OUTPUTS`` are not mapped.
 
 The C register header for software is ``sw/rdg_regs.h``.
 
@@ -1290,7 +1433,7 @@ egress_field_i     in     egress_field_t [NUM_INPUTS-1:0]
 store_cmd_o        out    store_cmd_t [NUM_INPUTS-1:0]
 retrieve_cmd_o     out    retrieve_cmd_t [NUM_OUTPUTS-1:0]
 egress_valid_o     out    logic [NUM_OUTPUTS-1:0]                 cell valid of the egress header
-egress_hdr_o       out    egress_header_t [NUM_OUTPUTS-1:0]
+egress_hdr_o       out    egress_header_t [NUM_OUTPUTS-1:0]        33 bits each
 xch_o              out    xch_bus_t
 xch_i              in     xch_bus_t [2:0]
 paddr_i            in     logic [15:0]                            APB4
@@ -1361,6 +1504,13 @@ rdg_csr             rdg_oarb             shape_cfg_t             every clock   l
                                                                                start of phase 0
 rdg_oarb            rdg_csr              shaped [NUM_OUTPUTS]    one clock     a slot held back by the
                                                                                buckets alone
+rdg_csr             rdg_oarb, rdg_qm,    mark_cfg_t              every clock   live ``MARK`` settings,
+                    rdg_mcam, rdg_ehb    [NUM_OUTPUTS]                         change at the start of
+                                                                               phase 0
+rdg_mcam            rdg_ehb              mc_backlog              7             multicast backlog compare
+                                         [NUM_OUTPUTS]                         of the slot's decided row
+rdg_ehb             rdg_csr              marked [NUM_OUTPUTS]    one clock     a header sent with the
+                                                                               mark
 rdg_drain           rdg_oarb             clear [NUM_OUTPUTS]     0 (slot A)    contexts of the output
                                                                                become not valid
 rdg_qm              rdg_dsc, rdg_ehb,    dequeue_t               7             the departing cell and its
@@ -1437,6 +1587,26 @@ for any departure, but the egress credit tracker does not count it, the
 data-slice command unit gives no retrieve command and the egress header
 builder sends an idle header. The top gives the header receiver
 ``output_enable & ~flush`` as the output enables.
+
+Marking between units. The arbiter sets ``decision_t.contended`` when C is
+not 0 and the popcount of the registered eligible rows of the chosen
+destination and class is at least C. Those rows come from the phase 0
+sample, in which the chosen destination is open, so the popcount is N. The
+queue bank copies ``contended`` into ``dequeue_t``, sets ``dequeue_t.last``
+to the queue's last-cell flag as the decision found it, and sets
+``dequeue_t.uc_backlog`` for a unicast cell that is not last when K_u is not
+0 and its area count, read before the allocations and the occupancy
+decrement at the end of phase 7, is at least K_u. The multicast address
+manager keeps one count per (row, output) of the set fan-out bits. It
+changes in exactly the clocks in which those bits change (arrival, departure,
+flush discard, reinit), and an assertion compares every count with the
+popcount of its bits. For each output it selects the decided row's count
+before the departures clear their bits at the end of phase 5, and
+``mc_backlog[o]`` is set, valid during phase 7, when K_m is not 0 and that
+count is at least K_m. The header builder takes the departure at the end of
+phase 7, with the class mask live in that slot, and marks it when its class
+is in the mask and ``contended`` is set, or the cell is not last and
+``uc_backlog`` (unicast) or ``mc_backlog`` (multicast) is set.
 
 The occupancy lookup answers with the counts before the departures of the
 slot. The unicast areas are the crosspoint's area counters (area 0 alone in

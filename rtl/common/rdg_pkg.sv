@@ -107,8 +107,9 @@ package rdg_pkg;
     logic [TOTAL_W-1:0]         total;
   } credit_update_t;
 
-  // Egress header (32 bits)
+  // Egress header (33 bits); bit 32 is the congestion mark
   typedef struct packed {
+    logic                  mark;
     cell_type_e            cell_type;
     credit_update_t        update;
     logic [CLASS_W-1:0]    cls;
@@ -118,6 +119,9 @@ package rdg_pkg;
 
   localparam logic [7:0] CRC8_POLY = 8'h07;
   localparam logic [7:0] CRC8_INIT = 8'hFF;
+  // Over the egress header's bits 32 to 8. A leading zero bit steps it to CRC8_INIT, so an
+  // unmarked header keeps the CRC of the 24 bits below.
+  localparam logic [7:0] CRC8_EGRESS_INIT = 8'hFC;
   localparam logic [3:0] CRC4_POLY = 4'h3;
   localparam logic [3:0] CRC4_INIT = 4'hF;
 
@@ -170,6 +174,7 @@ package rdg_pkg;
     logic [INPUT_W-1:0]    row;
     logic [SUBPORT_W-1:0]  subport;
     logic [CLASS_W-1:0]    cls;
+    logic                  contended;
   } decision_t;
 
   // Destination and class of the coming decision, per output, valid during phase 1 of the
@@ -197,6 +202,9 @@ package rdg_pkg;
     logic [SUBPORT_W-1:0]  subport;
     logic [CLASS_W-1:0]    cls;
     logic [ADDR_W-1:0]     addr;
+    logic                  contended;
+    logic                  last;
+    logic                  uc_backlog;
   } dequeue_t;
 
   // Credit records
@@ -319,6 +327,17 @@ package rdg_pkg;
     logic [SHAPE_RATE_W-1:0]  rate;
     logic [SHAPE_DEPTH_W-1:0] depth;
   } shape_cfg_t;
+
+  // Congestion marking settings of one output, as in the MARK register. A threshold of 0 is
+  // off, and a threshold above what its measure can reach never marks.
+  localparam int unsigned MARK_THRESHOLD_W = 8;
+
+  typedef struct packed {
+    logic [MARK_THRESHOLD_W-1:0] mc_backlog;
+    logic [MARK_THRESHOLD_W-1:0] uc_backlog;
+    logic [MARK_THRESHOLD_W-1:0] contention;
+    logic [NUM_CLASSES-1:0]      class_mask;
+  } mark_cfg_t;
 
   // Drain requests, written through DRAIN_REQ or raised by a header CRC error. The same
   // record carries an applied setting from the drain sequencer back to the registers.
