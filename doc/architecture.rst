@@ -64,25 +64,29 @@ t+1     1                 store command out; arbiter destination and class; read
 t+1     2                 multicast heads decoded; per row and address, whether
                           every copy sits at the head of a picked queue; equal
                           heads of pairs of outputs
-t+1     2 to 3            arbiter crosspoint pick (smooth weighted round robin)
+t+1     2 to 3            arbiter crosspoint pick (smooth weighted round robin);
+                          popcount of the chosen eligible rows and its compare
+                          with the contention threshold
 t+1     3                 per output and row, whether its head copy can be the
                           last one
 t+1     4                 decision; non-empty cleared from last-cell, egress credit
                           used; shaping buckets charged and refilled; the decided
                           row's last-copy answer selected;
                           unicast and multicast records encoded for the exchange;
-                          pointer memory read of the head
+                          pointer memory read of the head; the decided row's
+                          multicast count selected for the backlog compare
 t+1     5                 exchange bus out; head address decoded; multicast
                           fan-out bits of the departures cleared; round-robin
                           context written back
 t+1     6                 exchange bus in (one chip-top register); records decoded;
                           link read of the next head
 t+1     7                 records land in the coalescer counters; last-cell flag
-                          refreshed; free-list push; dequeue result to the command
-                          units
+                          refreshed; free-list push; dequeue result, with the area
+                          backlog compare and the last-cell flag, to the command
+                          units; the header builder forms the mark
 t+2     0                 coalescer picks one domain per input
 t+2     1                 picked total read
-t+2     2                 egress header built with its CRC-8
+t+2     2                 egress header built with its CRC-8 over bits 32 to 8
 t+2     3                 retrieve command and egress header out
 t+2     5                 the ingress interface spends the credit on a new header
 ======= ================= ===========================================================
@@ -257,6 +261,45 @@ credit limit equal to the round trip keeps a single sub-port busy. When an
 output is enabled, the tracker waits until every area has reported empty and
 takes the reported totals as its base.
 
+Congestion marking
+------------------
+
+Credits keep the fabric lossless, so a congested output shows up as backlog
+in its crosspoints and in the ingress VOQs behind them, and nothing tells the
+end points to slow down. We therefore set bit 32 of a departing cell's egress
+header when its output and class are congested, and the egress line card
+turns it into an ECN mark. The mark changes no decision, credit or order.
+
+Two measures decide it, each against its own threshold in ``MARK[o]``. The
+contention count is the number of crosspoints of the output whose queue of
+the cell's destination and class holds a cell. The arbiter already registers
+those eligible rows at its phase 0 sample, so it takes their popcount over
+phases 1 and 2 and compares it in phase 3, and the result rides in the
+decision. Contention sees a hotspot whatever the round trips and limits of
+its flows. A flow from a distant input with a limit near its share of the
+round trip holds only the departing cell in its crosspoint, so no
+crosspoint-local measure can see it.
+
+The backlog measure catches one fast input that overruns a slow or shaped
+output. A unicast cell is measured by the occupancy of its area, which the
+bank reads next to the departure before the occupancy changes at the end of
+phase 7, and a multicast copy by the number of copies that its row holds for
+the output. The multicast address manager keeps that number as one counter
+per (row, output), changed in the clocks in which the fan-out bits change,
+and selects the decided row's count in phase 4, before the departures clear
+their bits. The area count is shared by the classes, so backlog needs the
+cell not to be the last of its queue, which keeps a light flow of one class
+from being marked for the backlog of another.
+
+Every measure is taken before the arrivals of the decision slot and after the
+departures of earlier slots, which is the state the phase 0 sample sees. An
+uncongested output therefore measures exactly 1, and small thresholds such as
+2 separate a permutation from a hotspot. The header builder joins the three
+results with the class mask at the end of phase 7, with the settings of the
+decision's slot, and covers bit 32 with the CRC-8 by starting at 0xFC, which
+a leading zero bit steps to the old initial value 0xFF. An unmarked header is
+therefore bit for bit the header of a block without marking.
+
 Ingress credits and the exchange
 --------------------------------
 
@@ -329,7 +372,11 @@ Configuration
 
 ``rdg_csr`` is an APB4 slave with zero wait states. Weights and class
 settings have live and shadow copies, and ``COMMIT`` moves the shadows at the
-next slot boundary, so a decision never sees a half-written set. Settings
+next slot boundary, so a decision never sees a half-written set. The
+boundary is the edge into the next phase 0 clock, which the slot timer
+announces, so a strobe out of phase that skips phase 0 also delays the
+commit to the next phase 0 and the arbiter never sees settings change in
+another phase. Settings
 that change the partition of a crosspoint go through the drain sequencer.
 
 Sizes and memories
