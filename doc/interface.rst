@@ -1199,9 +1199,14 @@ row and output in a slot                  measured without the arrival of slot u
                                           set and not the one that the departure cleared.
 reinit of a crosspoint and a departure    The departure is measured and marked as usual. Its
 from it in slot A                         crosspoint measures zero from slot A + 1.
-slot strobe out of phase and a commit     The shadows move at the start of the next phase 0
-                                          clock, never in another phase. A strobe that skips
-                                          phase 0 delays the commit to the next phase 0.
+slot strobe out of phase and a commit or  The shadows move at the start of the next phase 0
+a drain step                              clock, never in another phase. A strobe that skips
+                                          phase 0 delays the commit to the next phase 0. The
+                                          drain sequencer steps at the same edges, so its
+                                          records of phase 0 (revoke, grant, apply, reload,
+                                          clear, reinit) and a change of flush wait for the
+                                          next phase 0 too, and the drain takes one slot
+                                          more.
 ========================================= =====================================================
 
 Errors
@@ -1504,6 +1509,9 @@ rdg_csr             rdg_oarb             shape_cfg_t             every clock   l
                                                                                start of phase 0
 rdg_oarb            rdg_csr              shaped [NUM_OUTPUTS]    one clock     a slot held back by the
                                                                                buckets alone
+rdg_slot_timer      rdg_csr, rdg_drain   boundary                every clock   aligned, and the next clock
+                                                                               is phase 0 (no strobe in
+                                                                               this phase 7 clock)
 rdg_csr             rdg_oarb, rdg_qm,    mark_cfg_t              every clock   live ``MARK`` settings,
                     rdg_mcam, rdg_ehb    [NUM_OUTPUTS]                         change at the start of
                                                                                phase 0
