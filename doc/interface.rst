@@ -1204,9 +1204,9 @@ a drain step                              clock, never in another phase. A strob
                                           phase 0 delays the commit to the next phase 0. The
                                           drain sequencer steps at the same edges, so its
                                           records of phase 0 (revoke, grant, apply, reload,
-                                          clear, reinit) and a change of flush wait for the
-                                          next phase 0 too, and the drain takes one slot
-                                          more.
+                                          clear) and a change of flush wait for the next
+                                          phase 0 too, the reinit follows its apply slot,
+                                          and the drain takes one slot more.
 ========================================= =====================================================
 
 Errors
