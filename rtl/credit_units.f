@@ -9,6 +9,7 @@ rtl/csr/rdg_csr_counter.sv
 rtl/csr/rdg_csr_counters.sv
 rtl/csr/rdg_csr_shadow.sv
 rtl/csr/rdg_csr_shape.sv
+rtl/csr/rdg_csr_mark.sv
 rtl/csr/rdg_csr_config.sv
 rtl/csr/rdg_csr_events.sv
 rtl/csr/rdg_csr_drain.sv

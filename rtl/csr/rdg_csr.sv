@@ -2,10 +2,10 @@
 //
 // An APB4 slave with zero wait states. The read value and the error flag are registered in
 // the setup phase and driven in the access phase, so the wide read mux has a clock of its
-// own; writes act at the end of the access phase. The registers live in five parts:
+// own; writes act at the end of the access phase. The registers live in six parts:
 // configuration, events (interrupts, captures, counters), drain requests, the shadowed
-// scheduling tables, and the shaping settings with their counters. Each decodes its own
-// words and answers a read with a hit and a word.
+// scheduling tables, the shaping settings and the marking settings with their counters.
+// Each decodes its own words and answers a read with a hit and a word.
 
 `include "rdg_assert.svh"
 
@@ -19,6 +19,7 @@ module rdg_csr
     input  logic       [         GROUP_W-1:0]                                group_id_i,
     input  logic       [     SLOT_CYCLES-1:0]                                phase_i,
     input  logic                                                             aligned_i,
+    input  logic                                                             boundary_i,
     // APB4
     input  logic       [                15:0]                                paddr_i,
     input  logic                                                             psel_i,
@@ -57,6 +58,7 @@ module rdg_csr
     input  logic                                                             err_inject_done_i,
     input  logic       [     NUM_OUTPUTS-1:0]                                context_parity_i,
     input  logic       [     NUM_OUTPUTS-1:0]                                shaped_i,
+    input  logic       [     NUM_OUTPUTS-1:0]                                marked_i,
     // Drain sequencer
     output drain_req_t                                                       drain_req_o,
     input  drain_req_t                                                       drain_apply_i,
@@ -85,7 +87,8 @@ module rdg_csr
     output logic       [     NUM_OUTPUTS-1:0][NUM_CLASSES-1:0]               class_mode_o,
     output logic       [     NUM_OUTPUTS-1:0][NUM_CLASSES-1:0][WEIGHT_W-1:0] class_min_bw_o,
     output logic       [     NUM_OUTPUTS-1:0][ NUM_INPUTS-1:0][WEIGHT_W-1:0] wrr_weight_o,
-    output shape_cfg_t [     NUM_OUTPUTS-1:0][NUM_BUCKETS-1:0]               shape_cfg_o
+    output shape_cfg_t [     NUM_OUTPUTS-1:0][NUM_BUCKETS-1:0]               shape_cfg_o,
+    output mark_cfg_t  [     NUM_OUTPUTS-1:0]                                mark_cfg_o
 );
 
   // APB phases
@@ -113,6 +116,9 @@ module rdg_csr
   end
 
   // Configuration registers
+  // The slot timer raises boundary_i in the clock before a phase 0 clock. A strobe out of
+  // phase in a phase 7 clock skips phase 0, so a commit then waits for the next slot
+  // rather than moving the shadows into phase 1, where the arbiter does not expect them.
   logic        commit;
   logic        config_hit;
   logic [31:0] config_rdata;
@@ -121,7 +127,7 @@ module rdg_csr
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .group_id_i       (group_id_i),
-      .boundary_i       (aligned_i && phase_i[SLOT_CYCLES-1]),
+      .boundary_i       (boundary_i),
       .init_done_i      (init_done_i),
       .write_i          (write),
       .write_addr_i     (write_addr_q),
@@ -249,6 +255,25 @@ module rdg_csr
       .shape_cfg_o (shape_cfg_o)
   );
 
+  // Marking settings and counters
+  logic        mark_hit;
+  logic [31:0] mark_rdata;
+
+  rdg_csr_mark u_mark (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (write),
+      .write_addr_i(write_addr_q),
+      .read_addr_i (read_addr),
+      .wdata_i     (pwdata_i),
+      .strb_i      (pstrb_i),
+      .commit_i    (commit),
+      .marked_i    (marked_i),
+      .hit_o       (mark_hit),
+      .rdata_o     (mark_rdata),
+      .mark_cfg_o  (mark_cfg_o)
+  );
+
   // Identification, status and fences
   logic        status_hit;
   logic [31:0] status_rdata;
@@ -293,8 +318,10 @@ module rdg_csr
       error_q <= 1'b0;
     end else if (setup) begin
       rdata_q <= status_rdata | config_rdata | events_rdata | drain_rdata | shadow_rdata
+          | mark_rdata
           | shape_rdata;
-      error_q <= !(status_hit || config_hit || events_hit || drain_hit || shadow_hit || shape_hit);
+      error_q <= !(status_hit || config_hit || events_hit || drain_hit || shadow_hit || shape_hit
+          || mark_hit);
     end
   end
 
@@ -302,11 +329,20 @@ module rdg_csr
   assign pslverr_o = access && (error_q || drain_refuse);
 
   // Assertions
+  logic skipped_phase_0;
+
+  assign skipped_phase_0 = aligned_i && phase_i[SLOT_CYCLES-1] && !boundary_i;
+
   `RDG_ASSERT(a_access_follows_setup, access |-> $past(psel_i), clk_i, rst_ni)
   `RDG_ASSERT(a_address_stable, access |-> $stable(paddr_i), clk_i, rst_ni)
   `RDG_ASSERT(a_write_data_stable, write |-> $stable(pwdata_i) && $stable(pstrb_i), clk_i, rst_ni)
   `RDG_ASSERT(a_one_part_hits, $onehot0({status_hit, config_hit, events_hit, drain_hit, shadow_hit,
-                                         shape_hit}), clk_i, rst_ni)
+                                         shape_hit, mark_hit}), clk_i, rst_ni)
+  `RDG_ASSERT(a_boundary_in_phase_7, boundary_i |-> aligned_i && phase_i[SLOT_CYCLES-1], clk_i,
+              rst_ni)
+  `RDG_ASSERT(a_commit_into_phase_0, commit |=> aligned_i && phase_i[0], clk_i, rst_ni)
+  `RDG_COVER(c_commit_after_skipped_phase_0, commit && $past(skipped_phase_0, SLOT_CYCLES - 1),
+             clk_i, rst_ni)
   `RDG_ASSERT(a_apply_in_phase_0, drain_apply_i.valid |-> phase_i[0] && aligned_i, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_prdata_known, prdata_o, access, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_pslverr_known, pslverr_o, access, clk_i, rst_ni)

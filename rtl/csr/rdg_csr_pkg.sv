@@ -32,12 +32,14 @@ package rdg_csr_pkg;
   // Tables
   localparam logic [15:0] REG_COUNTERS = 16'h100;
   localparam logic [15:0] REG_CNT_SHAPED = 16'h180;
+  localparam logic [15:0] REG_CNT_MARKED = 16'h1C0;
   localparam logic [15:0] REG_CNT_CRC_INPUT = 16'h200;
   localparam logic [15:0] REG_MC_AREA = 16'h300;
   localparam logic [15:0] REG_MC_LIMIT = 16'h400;
   localparam logic [15:0] REG_UC_LIMIT = 16'h500;
   localparam logic [15:0] REG_EG_LIMIT = 16'h580;
   localparam logic [15:0] REG_CLASS = 16'h600;
+  localparam logic [15:0] REG_MARK = 16'h700;
   localparam logic [15:0] REG_FENCE = 16'h800;
   localparam logic [15:0] REG_SHAPE = 16'h900;
   localparam logic [15:0] REG_WRR_WEIGHT = 16'h1000;

@@ -3,6 +3,7 @@
 // A one-hot counter walks the eight phases of a slot, and slot_sync_i marks phase 0. The
 // first strobe after reset aligns the counter without complaint. A later strobe that finds
 // the counter away from phase 0 raises phase_error_o for one clock and realigns it.
+// boundary_o marks the clock before a phase 0 clock, which a strobe in phase 7 cancels.
 
 `include "rdg_assert.svh"
 
@@ -14,6 +15,7 @@ module rdg_slot_timer
     input  logic                   slot_sync_i,
     output logic [SLOT_CYCLES-1:0] phase_o,
     output logic                   aligned_o,
+    output logic                   boundary_o,
     output logic                   phase_error_o
 );
 
@@ -54,12 +56,17 @@ module rdg_slot_timer
 
   assign phase_o = phase_q;
   assign aligned_o = aligned_q;
+  assign boundary_o = aligned_q && phase_q[SLOT_CYCLES-1] && !slot_sync_i;
   assign phase_error_o = error_q;
 
   // Assertions
   `RDG_ASSERT(a_phase_onehot, $onehot(phase_q), clk_i, rst_ni)
   `RDG_ASSERT(a_aligned_stays, aligned_q |=> aligned_q, clk_i, rst_ni)
   `RDG_ASSERT(a_error_when_aligned, error_q |-> aligned_q, clk_i, rst_ni)
+  `RDG_ASSERT(a_boundary_before_phase_0, boundary_o |=> phase_q == Phase0 && aligned_q, clk_i,
+              rst_ni)
+  `RDG_ASSERT(a_phase_0_after_boundary, aligned_q && phase_q == Phase0 |-> $past(boundary_o),
+              clk_i, rst_ni)
   `RDG_ASSERT(a_strobe_realigns, slot_sync_i |=> phase_q == Phase1, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_sync_known, slot_sync_i, clk_i, rst_ni)
 
