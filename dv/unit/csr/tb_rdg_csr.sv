@@ -18,6 +18,8 @@ module tb_rdg_csr;
   logic                                                   rst_n;
   logic        [SLOT_CYCLES-1:0]                          phase;
   logic                                                   aligned;
+  logic                                                   slot_sync;
+  logic                                                   boundary;
   logic        [15:0]                                     paddr;
   logic                                                   psel;
   logic                                                   penable;
@@ -76,6 +78,8 @@ module tb_rdg_csr;
   logic        [NUM_OUTPUTS-1:0][ NUM_INPUTS-1:0][7:0]    wrr_weight;
   logic        [NUM_OUTPUTS-1:0]                          shaped;
   shape_cfg_t  [NUM_OUTPUTS-1:0][NUM_BUCKETS-1:0]         shape_cfg;
+  logic        [NUM_OUTPUTS-1:0]                          marked;
+  mark_cfg_t   [NUM_OUTPUTS-1:0]                          mark_cfg;
 
   rdg_csr dut (
     .clk_i             (clk),
@@ -83,6 +87,7 @@ module tb_rdg_csr;
     .group_id_i        (Group),
     .phase_i           (phase),
     .aligned_i         (aligned),
+    .boundary_i        (boundary),
     .paddr_i           (paddr),
     .psel_i            (psel),
     .penable_i         (penable),
@@ -116,6 +121,7 @@ module tb_rdg_csr;
     .err_inject_done_i (err_inject_done),
     .context_parity_i  (context_parity),
     .shaped_i          (shaped),
+    .marked_i          (marked),
     .drain_req_o       (drain_req),
     .drain_apply_i     (drain_apply),
     .drain_busy_i      (drain_busy),
@@ -141,7 +147,8 @@ module tb_rdg_csr;
     .class_mode_o      (class_mode),
     .class_min_bw_o    (class_min_bw),
     .wrr_weight_o      (wrr_weight),
-    .shape_cfg_o       (shape_cfg)
+    .shape_cfg_o       (shape_cfg),
+    .mark_cfg_o        (mark_cfg)
   );
 
   initial clk = 1'b0;
@@ -166,11 +173,17 @@ module tb_rdg_csr;
     end
   endtask
 
-  // Slot phases, free running once aligned
+  // Slot timer model, from the specification's slot rules: the clock of a strobe is phase 0,
+  // so the clock after it is phase 1 whatever the phase it arrived in. The boundary is the
+  // clock whose next clock is phase 0, so a strobe in phase 7 cancels it. The tests drive
+  // the alignment themselves.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) phase <= 8'd1;
+    else if (slot_sync) phase <= 8'd2;
     else phase <= {phase[SLOT_CYCLES-2:0], phase[SLOT_CYCLES-1]};
   end
+
+  assign boundary = aligned && phase[SLOT_CYCLES-1] && !slot_sync;
 
   // ---------------------------------------------------------------------------------------
   // Drain sequencer stand-in: a queue count that takes a request at the end of the clock in
@@ -235,6 +248,9 @@ module tb_rdg_csr;
   logic [31:0] m_shape [NUM_OUTPUTS][5];
   logic [31:0] m_shape_live [NUM_OUTPUTS][5];
   logic [31:0] m_shaped_count [NUM_OUTPUTS];
+  logic [31:0] m_mark [NUM_OUTPUTS];
+  logic [31:0] m_mark_live [NUM_OUTPUTS];
+  logic [31:0] m_marked_count [NUM_OUTPUTS];
 
   task automatic model_reset();
     m_commit = 0;
@@ -276,6 +292,11 @@ module tb_rdg_csr;
       m_shape_live[o][b] = 32'h0101_0000;
     end
     foreach (m_shaped_count[o]) m_shaped_count[o] = 0;
+    foreach (m_mark[o]) begin
+      m_mark[o] = 0;
+      m_mark_live[o] = 0;
+      m_marked_count[o] = 0;
+    end
   endtask
 
   // Mapped addresses, from the register tables
@@ -287,12 +308,14 @@ module tb_rdg_csr;
     if (a == 32'h050 || a == 32'h054) return 1;
     if (a >= 32'h100 && a <= 32'h148) return 1;
     if (a >= 32'h180 && a < 32'h180 + 4 * NUM_OUTPUTS) return 1;
+    if (a >= 32'h1C0 && a < 32'h1C0 + 4 * NUM_OUTPUTS) return 1;
     if (a >= 32'h200 && a < 32'h200 + 4 * NUM_INPUTS) return 1;
     if (a >= 32'h300 && a < 32'h300 + 4 * NUM_INPUTS) return 1;
     if (a >= 32'h400 && a < 32'h400 + 4 * NUM_INPUTS) return 1;
     if (a >= 32'h500 && a < 32'h500 + 4 * NUM_OUTPUTS) return 1;
     if (a >= 32'h580 && a < 32'h580 + 8 * NUM_OUTPUTS) return 1;
     if (a >= 32'h600 && a < 32'h600 + 16 * NUM_OUTPUTS && (a % 16) != 12) return 1;
+    if (a >= 32'h700 && a < 32'h700 + 4 * NUM_OUTPUTS) return 1;
     if (a >= 32'h800 && a < 32'h800 + 8 * NUM_OUTPUTS) return 1;
     if (a >= 32'h900 && a < 32'h900 + 32 * NUM_OUTPUTS && (a % 32) < 4 * 5) return 1;
     if (a >= 32'h1000 && a < 32'h1000 + NUM_OUTPUTS * NUM_INPUTS) return 1;
@@ -323,6 +346,14 @@ module tb_rdg_csr;
 
   function automatic logic [15:0] shaped_address(int unsigned o);
     return 16'(32'h180 + 4 * o);
+  endfunction
+
+  function automatic logic [15:0] mark_address(int unsigned o);
+    return 16'(32'h700 + 4 * o);
+  endfunction
+
+  function automatic logic [15:0] marked_address(int unsigned o);
+    return 16'(32'h1C0 + 4 * o);
   endfunction
 
   function automatic logic [7:0] limit(logic [7:0] old_value, logic [7:0] new_value, bit strobe);
@@ -442,7 +473,9 @@ module tb_rdg_csr;
       n = a - 32'h1000;
       for (int unsigned b = 0; b < 4; b++) m_weight[n+b] = limit(m_weight[n+b], data[b*8+:8], strobe[b]);
     end
-    if (a >= 32'h180 && a < 32'h200) m_shaped_count[(a-32'h180)/4] = 0;
+    if (a >= 32'h180 && a < 32'h1C0) m_shaped_count[(a-32'h180)/4] = 0;
+    if (a >= 32'h1C0 && a < 32'h200) m_marked_count[(a-32'h1C0)/4] = 0;
+    if (a >= 32'h700 && a < 32'h800) m_mark[(a-32'h700)/4] = bytes(m_mark[(a-32'h700)/4], data, strobe);
     if (a >= 32'h900 && a < 32'hB00) begin
       n = (a - 32'h900) / 32;
       m_shape[n][(a%32)/4] = shape_store(m_shape[n][(a%32)/4], data, strobe);
@@ -507,7 +540,9 @@ module tb_rdg_csr;
       n = a - 32'h1000;
       value = {m_weight[n+3], m_weight[n+2], m_weight[n+1], m_weight[n]};
     end
-    if (a >= 32'h180 && a < 32'h200) value = m_shaped_count[(a-32'h180)/4];
+    if (a >= 32'h180 && a < 32'h1C0) value = m_shaped_count[(a-32'h180)/4];
+    if (a >= 32'h1C0 && a < 32'h200) value = m_marked_count[(a-32'h1C0)/4];
+    if (a >= 32'h700 && a < 32'h800) value = m_mark[(a-32'h700)/4];
     if (a >= 32'h900 && a < 32'hB00) value = m_shape[(a-32'h900)/32][(a%32)/4];
     return value;
   endfunction
@@ -579,6 +614,7 @@ module tb_rdg_csr;
     departure = 0;
     context_parity = 0;
     shaped = 0;
+    marked = 0;
     egress_overflow = 0;
     ram_single = 0;
     ram_double = '0;
@@ -639,6 +675,7 @@ module tb_rdg_csr;
     drain_abort = ($urandom_range(0, 99) < percent);
     context_parity = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
     shaped = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
+    marked = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
 
     m_counter[0] = saturate(m_counter[0], $countones(crc_error));
     m_counter[1] = saturate(m_counter[1], $countones(disabled_input));
@@ -676,6 +713,7 @@ module tb_rdg_csr;
     end
     for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
       m_shaped_count[o] = saturate(m_shaped_count[o], shaped[o]);
+      m_marked_count[o] = saturate(m_marked_count[o], marked[o]);
     end
 
     if (crc_error != 0) m_irq_status[0] = 1;
@@ -743,6 +781,14 @@ module tb_rdg_csr;
                          shape_cfg[o][b], m_shape_live[o][b]));
         end
       end
+      // MARK[o] is [7:0] class mask, [15:8] C, [23:16] K_u, [31:24] K_m.
+      if (mark_cfg[o].class_mask !== m_mark_live[o][7:0] ||
+          mark_cfg[o].contention !== m_mark_live[o][15:8] ||
+          mark_cfg[o].uc_backlog !== m_mark_live[o][23:16] ||
+          mark_cfg[o].mc_backlog !== m_mark_live[o][31:24]) begin
+        fail($sformatf("%s: mark_cfg[%0d] %h, expected word %h", where, o, mark_cfg[o],
+                       m_mark_live[o]));
+      end
       for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
         if (wrr_weight[o][i] !== m_weight_live[o*NUM_INPUTS+i]) begin
           fail($sformatf("%s: wrr_weight[%0d][%0d] %0d, expected %0d", where, o, i, wrr_weight[o][i],
@@ -774,7 +820,7 @@ module tb_rdg_csr;
   function automatic logic [15:0] random_mapped_rw();
     logic [15:0] a;
     forever begin
-      case ($urandom_range(0, 10))
+      case ($urandom_range(0, 11))
         0: a = 16'($urandom_range(4, 13) * 4);
         1: a = 16'h044;
         2: a = 16'(32'h300 + 4 * $urandom_range(0, NUM_INPUTS - 1));
@@ -783,6 +829,7 @@ module tb_rdg_csr;
         5: a = 16'(32'h580 + 4 * $urandom_range(0, 2 * NUM_OUTPUTS - 1));
         6: a = 16'(32'h600 + 16 * $urandom_range(0, NUM_OUTPUTS - 1) + 4 * $urandom_range(0, 2));
         7: a = shape_address($urandom_range(0, NUM_OUTPUTS - 1), $urandom_range(0, 4));
+        8: a = mark_address($urandom_range(0, NUM_OUTPUTS - 1));
         default: a = 16'(32'h1000 + 4 * $urandom_range(0, NUM_OUTPUTS * NUM_INPUTS / 4 - 1));
       endcase
       if (a != 16'h00C && a != 16'h02C) return a;
@@ -937,6 +984,8 @@ module tb_rdg_csr;
                 random_data(), 4'($urandom_range(1, 15)));
       write_reg(16'(32'h1000 + 4 * $urandom_range(0, NUM_OUTPUTS * NUM_INPUTS / 4 - 1)),
                 random_data(), 4'($urandom_range(1, 15)));
+      write_reg(mark_address($urandom_range(0, NUM_OUTPUTS - 1)), random_data(),
+                4'($urandom_range(1, 15)));
     end
     check_outputs("before commit");
     aligned = 1'b0;
@@ -960,6 +1009,7 @@ module tb_rdg_csr;
     end
     foreach (m_weight[n]) m_weight_live[n] = m_weight[n];
     foreach (m_shape[o, b]) m_shape_live[o][b] = m_shape[o][b];
+    foreach (m_mark[o]) m_mark_live[o] = m_mark[o];
     check_outputs("after commit");
     check_reg(REG_COMMIT);
     check_all("commit");
@@ -974,6 +1024,7 @@ module tb_rdg_csr;
       for (int unsigned a = 32'h100; a <= 32'h148; a += 4) check_reg(16'(a));
       for (int unsigned i = 0; i < NUM_INPUTS; i++) check_reg(16'(32'h200 + 4 * i));
       for (int unsigned o = 0; o < NUM_OUTPUTS; o++) check_reg(shaped_address(o));
+      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) check_reg(marked_address(o));
       check_reg(REG_IRQ_STATUS);
       check_reg(REG_VIOLATION_CAPTURE);
       check_reg(REG_RAM_ERROR_CAPTURE);
@@ -983,6 +1034,8 @@ module tb_rdg_csr;
       write_reg(16'(32'h100 + 4 * $urandom_range(0, 17)), $urandom(), 4'($urandom_range(0, 15)));
       write_reg(16'(32'h200 + 4 * $urandom_range(0, NUM_INPUTS - 1)), 0, 4'h0);
       write_reg(shaped_address($urandom_range(0, NUM_OUTPUTS - 1)), $urandom(),
+                4'($urandom_range(0, 15)));
+      write_reg(marked_address($urandom_range(0, NUM_OUTPUTS - 1)), $urandom(),
                 4'($urandom_range(0, 15)));
       if (round % 3 == 0) write_reg(REG_VIOLATION_CAPTURE, 0);
       if (round % 5 == 0) write_reg(REG_RAM_ERROR_CAPTURE, 0);
@@ -1292,6 +1345,7 @@ module tb_rdg_csr;
     end
     foreach (m_weight[n]) m_weight_live[n] = m_weight[n];
     foreach (m_shape[o, b]) m_shape_live[o][b] = m_shape[o][b];
+    foreach (m_mark[o]) m_mark_live[o] = m_mark[o];
   endtask
 
   // With a commit pending, the live copies hold through phase 7 and follow the shadows from
@@ -1421,7 +1475,8 @@ module tb_rdg_csr;
         expect_reg(shape_address(o, b), 0, 1);
       end
     end
-    for (int unsigned o = NUM_OUTPUTS; o < 32; o++) begin
+    // CNT_MARKED starts at 0x1C0, so the counter table has room for 16 outputs.
+    for (int unsigned o = NUM_OUTPUTS; o < 16; o++) begin
       write_reg(shaped_address(o), 32'hFFFF_FFFF);
       expect_reg(shaped_address(o), 0, 1);
     end
@@ -1585,6 +1640,8 @@ module tb_rdg_csr;
 
     rst_n = 1'b0;
     aligned = 1'b0;
+    slot_sync = 1'b0;
+    marked = '0;
     init_done = 1'b0;
     grant_busy = 1'b0;
     drain_apply = '0;
