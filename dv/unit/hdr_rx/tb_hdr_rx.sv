@@ -51,6 +51,7 @@ module tb_hdr_rx;
 
   logic [SLOT_CYCLES-1:0] phase;
   logic aligned;
+  logic boundary;
   logic phase_error;
 
   logic [GROUP_W-1:0] group_id;
@@ -80,6 +81,7 @@ module tb_hdr_rx;
       .slot_sync_i  (slot_sync),
       .phase_o      (phase),
       .aligned_o    (aligned),
+      .boundary_o   (boundary),
       .phase_error_o(phase_error)
   );
 
@@ -162,6 +164,8 @@ module tb_hdr_rx;
   int unsigned seen_malformed;
   int unsigned seen_report;
   int unsigned seen_ecf_error;
+  int unsigned seen_boundary;
+  int unsigned seen_boundary_cancelled;
 
   function automatic outcome_t predict_channel(input int unsigned channel, input bit valid,
                                                input logic [31:0] header);
@@ -284,6 +288,17 @@ module tb_hdr_rx;
 
   task automatic fail(input string text);
     rdg_unit_check_pkg::fail($sformatf("cycle %0d: %s", cycle, text));
+  endtask
+
+  // The boundary is combinational on the strobe, so it is checked once this clock's strobe
+  // is driven. The next clock is phase 0 only from an aligned phase 7 with no strobe.
+  task automatic check_boundary();
+    bit expected;
+    #0.1;
+    expected = model_aligned && model_phase == SLOT_CYCLES - 1 && !slot_sync;
+    if (boundary !== expected) fail($sformatf("boundary %b, expected %b", boundary, expected));
+    seen_boundary += expected;
+    seen_boundary_cancelled += model_aligned && model_phase == SLOT_CYCLES - 1 && slot_sync;
   endtask
 
   task automatic compare_outputs();
@@ -412,6 +427,7 @@ module tb_hdr_rx;
 
     slot_sync = strobe_request;
     strobe_request = 1'b0;
+    check_boundary();
     if (model_phase == 5 && plan_ready) begin
       hdr_valid = plan_valid;
       for (int i = 0; i < NUM_INPUTS; i++) begin
@@ -890,6 +906,9 @@ module tb_hdr_rx;
     $display(
         "  %0d disabled inputs, %0d disabled outputs, %0d malformed, %0d reports, %0d field errors",
         seen_disabled_input, seen_disabled_output, seen_malformed, seen_report, seen_ecf_error);
+    $display("  %0d boundaries, %0d cancelled by a strobe", seen_boundary,
+             seen_boundary_cancelled);
+    if (seen_boundary == 0 || seen_boundary_cancelled == 0) fail("a boundary outcome was never seen");
     if (seen_unicast == 0 || seen_multicast == 0 || seen_immediate == 0 || seen_crc_error == 0 ||
         seen_disabled_input == 0 || seen_disabled_output == 0 || seen_malformed == 0) begin
       fail("a header outcome was never seen");
