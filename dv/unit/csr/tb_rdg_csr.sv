@@ -1635,6 +1635,393 @@ module tb_rdg_csr;
     check_all("shaped counters");
   endtask
 
+  // ---------------------------------------------------------------------------------------
+  // Marking settings and counters
+
+  // The live MARK fields of one output against a word from the register table
+  task automatic expect_mark_live(int unsigned o, logic [31:0] word, string where);
+    if (mark_cfg[o].class_mask !== word[7:0] || mark_cfg[o].contention !== word[15:8] ||
+        mark_cfg[o].uc_backlog !== word[23:16] || mark_cfg[o].mc_backlog !== word[31:24]) begin
+      fail($sformatf("%s: mark_cfg[%0d] %h, expected word %h", where, o, mark_cfg[o], word));
+    end
+  endtask
+
+  function automatic logic [31:0] mark_word(int unsigned o, int unsigned salt);
+    return {8'(o * 4 + salt), 8'(o * 4 + salt + 1), 8'(o * 4 + salt + 2), 8'(8'h80 >> (o % 8))};
+  endfunction
+
+  task automatic test_mark();
+    logic [31:0] value;
+    logic error;
+    logic [15:0] address;
+    int unsigned o;
+    // 0x5A3C_0F81 written whole, then 0xA5C3_F07E with the strobe of the index
+    logic [31:0] strobe_table [16] = '{
+      32'h5A3C_0F81, 32'h5A3C_0F7E, 32'h5A3C_F081, 32'h5A3C_F07E,
+      32'h5AC3_0F81, 32'h5AC3_0F7E, 32'h5AC3_F081, 32'h5AC3_F07E,
+      32'hA53C_0F81, 32'hA53C_0F7E, 32'hA53C_F081, 32'hA53C_F07E,
+      32'hA5C3_0F81, 32'hA5C3_0F7E, 32'hA5C3_F081, 32'hA5C3_F07E
+    };
+
+    reset_dut(0);
+    init_done = 1'b1;
+    aligned = 1'b1;
+
+    // Reset values: every threshold off and no class marked
+    for (o = 0; o < NUM_OUTPUTS; o++) begin
+      expect_reg(mark_address(o), 0);
+      expect_reg(marked_address(o), 0);
+      expect_mark_live(o, 0, "after reset");
+    end
+
+    // Fields stored as written, with every strobe pattern; thresholds are not clamped.
+    o = $urandom_range(0, NUM_OUTPUTS - 1);
+    address = mark_address(o);
+    for (int unsigned strobe = 0; strobe < 16; strobe++) begin
+      write_reg(address, 32'h5A3C_0F81);
+      expect_reg(address, 32'h5A3C_0F81);
+      write_reg(address, 32'hA5C3_F07E, 4'(strobe));
+      expect_reg(address, strobe_table[strobe]);
+    end
+    write_reg(address, 32'hFFFF_FFFF);
+    expect_reg(address, 32'hFFFF_FFFF);
+    write_reg(address, 32'h0000_0000, 4'b0110);
+    expect_reg(address, 32'hFF00_00FF);
+    write_reg(address, 32'h0000_0000);
+    expect_reg(address, 32'h0000_0000);
+
+    // A word of its own on every output; the live copies stay at 0 without a commit.
+    for (o = 0; o < NUM_OUTPUTS; o++) write_reg(mark_address(o), mark_word(o, 1));
+    for (o = 0; o < NUM_OUTPUTS; o++) expect_reg(mark_address(o), mark_word(o, 1));
+    repeat (3 * SLOT_CYCLES) begin
+      @(negedge clk);
+      for (o = 0; o < NUM_OUTPUTS; o++) expect_mark_live(o, 0, "shadow written, no commit");
+    end
+
+    // The commit moves every word at the boundary.
+    write_reg(REG_COMMIT, 1);
+    commit_at_boundary("MARK commit");
+    for (o = 0; o < NUM_OUTPUTS; o++) expect_mark_live(o, mark_word(o, 1), "after the commit");
+    expect_reg(REG_COMMIT, 0);
+
+    // New shadows wait for the next commit, which moves them together with SHAPE.
+    for (o = 0; o < NUM_OUTPUTS; o++) write_reg(mark_address(o), mark_word(o, 2), 4'b0101);
+    write_reg(shape_address(0, 0), 32'h0210_1000);
+    repeat (2 * SLOT_CYCLES) begin
+      @(negedge clk);
+      for (o = 0; o < NUM_OUTPUTS; o++) expect_mark_live(o, mark_word(o, 1), "second shadow");
+    end
+    write_reg(REG_COMMIT, 1);
+    commit_at_boundary("second MARK commit");
+    for (o = 0; o < NUM_OUTPUTS; o++) begin
+      value = mark_word(o, 1);
+      value[7:0] = mark_word(o, 2) >> 0;
+      value[23:16] = 8'(mark_word(o, 2) >> 16);
+      expect_mark_live(o, value, "after the second commit");
+      expect_reg(mark_address(o), value);
+    end
+    if (shape_cfg[0][0].enable !== 1'b1 || shape_cfg[0][0].rate !== 17'h1000 ||
+        shape_cfg[0][0].depth !== 8'd2) begin
+      fail($sformatf("SHAPE committed with MARK: %h", shape_cfg[0][0]));
+    end
+
+    // A write whose access phase is the boundary clock stays in the shadow, and the commit
+    // moves the value before it.
+    // The commit is written in the boundary clock, so it waits a slot, and the MARK write
+    // then has its setup phase in phase 6 and its access phase in phase 7.
+    o = $urandom_range(0, NUM_OUTPUTS - 1);
+    write_reg(mark_address(o), 32'h1122_3344);
+    while (!phase[SLOT_CYCLES-2]) @(negedge clk);
+    write_reg(REG_COMMIT, 1, 4'hF, 1);
+    while (!phase[SLOT_CYCLES-2]) @(negedge clk);
+    apb_access(mark_address(o), 1, 32'h5566_7788, 4'hF, value, error, 1);
+    if (error !== 1'b0) fail("MARK write in the boundary clock: pslverr");
+    model_commit();
+    model_write(mark_address(o), 32'h5566_7788, 4'hF);
+    @(negedge clk);
+    if (!phase[0]) fail("phase tracking at the boundary write");
+    expect_mark_live(o, 32'h1122_3344, "write in the boundary clock");
+    check_outputs("write in the boundary clock");
+    expect_reg(mark_address(o), 32'h5566_7788);
+    expect_reg(REG_COMMIT, 0);
+    write_reg(REG_COMMIT, 1);
+    commit_at_boundary("commit after the boundary write");
+    expect_mark_live(o, 32'h5566_7788, "commit after the boundary write");
+
+    // Random words and strobes, and every word of the map
+    for (int unsigned n = 0; n < 400; n++) begin
+      address = mark_address($urandom_range(0, NUM_OUTPUTS - 1));
+      write_reg(address, random_data(), 4'($urandom_range(0, 15)));
+      if (n % 3 == 0) check_reg(address);
+      if (n % 50 == 0) begin
+        write_reg(REG_COMMIT, 1);
+        commit_at_boundary($sformatf("random commit %0d", n));
+      end
+    end
+    check_all("MARK words");
+
+    // Words of outputs at or above NUM_OUTPUTS are not mapped, and a write to one changes
+    // nothing.
+    for (o = NUM_OUTPUTS; o < 64; o++) begin
+      write_reg(mark_address(o), 32'hFFFF_FFFF);
+      expect_reg(mark_address(o), 0, 1);
+    end
+    for (o = NUM_OUTPUTS; o < 16; o++) begin
+      write_reg(marked_address(o), 32'hFFFF_FFFF);
+      expect_reg(marked_address(o), 0, 1);
+    end
+    write_reg(REG_COMMIT, 1);
+    commit_at_boundary("commit after the unmapped writes");
+    check_all("MARK holes");
+
+    // A reset clears shadows and live copies.
+    reset_dut(0);
+    aligned = 1'b1;
+    for (o = 0; o < NUM_OUTPUTS; o++) begin
+      expect_reg(mark_address(o), 0);
+      expect_mark_live(o, 0, "after the second reset");
+    end
+    check_all("MARK after reset");
+  endtask
+
+  task automatic pulse_marked(logic [NUM_OUTPUTS-1:0] outputs);
+    @(negedge clk);
+    marked = outputs;
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      m_marked_count[o] = saturate(m_marked_count[o], outputs[o]);
+    end
+    @(negedge clk);
+    marked = '0;
+  endtask
+
+  task automatic test_marked_count();
+    reset_dut(0);
+
+    // A pulse in the first clock after the reset counts.
+    marked = '1;
+    foreach (m_marked_count[o]) m_marked_count[o] = 1;
+    @(negedge clk);
+    marked = '0;
+    settle();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) expect_reg(marked_address(o), 1);
+
+    // Each output alone, a different number of times; no other counter moves.
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      repeat (o + 1) pulse_marked(NUM_OUTPUTS'(1) << o);
+      settle();
+      for (int unsigned k = 0; k < NUM_OUTPUTS; k++) begin
+        expect_reg(marked_address(k), (k <= o) ? k + 2 : 1);
+        expect_reg(shaped_address(k), 0);
+      end
+    end
+
+    // CNT_SHAPED events do not count here.
+    pulse_shaped('1);
+    settle();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      expect_reg(marked_address(o), o + 2);
+      expect_reg(shaped_address(o), 1);
+    end
+
+    // An input held high counts once per clock.
+    @(negedge clk);
+    marked = '1;
+    repeat (10) @(negedge clk);
+    marked = '0;
+    foreach (m_marked_count[o]) m_marked_count[o] = saturate(m_marked_count[o], 10);
+    settle();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) expect_reg(marked_address(o), o + 12);
+
+    // Random pulses, also back to back
+    for (int unsigned n = 0; n < 600; n++) begin
+      @(negedge clk);
+      marked = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, (n < 300) ? 50 : 10));
+      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+        m_marked_count[o] = saturate(m_marked_count[o], marked[o]);
+      end
+    end
+    settle();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) check_reg(marked_address(o));
+
+    // A write of any value, with any strobes, clears its own counter alone.
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      write_reg(marked_address(o), random_data(), 4'($urandom_range(0, 15)));
+      expect_reg(marked_address(o), 0);
+      for (int unsigned k = 0; k < NUM_OUTPUTS; k++) check_reg(marked_address(k));
+      pulse_marked('1);
+      settle();
+    end
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) check_reg(marked_address(o));
+
+    // Saturation and the carry into the high half, from counts preloaded near them
+    force dut.u_mark.g_counter[0].u_counter.count_o = 32'hFFFF_FFFD;
+    force dut.u_mark.g_counter[NUM_OUTPUTS-1].u_counter.count_o = 32'h0000_FFFE;
+    #0.1;
+    release dut.u_mark.g_counter[0].u_counter.count_o;
+    release dut.u_mark.g_counter[NUM_OUTPUTS-1].u_counter.count_o;
+    m_marked_count[0] = 32'hFFFF_FFFD;
+    m_marked_count[NUM_OUTPUTS-1] = 32'h0000_FFFE;
+    repeat (6) pulse_marked('1);
+    settle();
+    expect_reg(marked_address(0), 32'hFFFF_FFFF);
+    expect_reg(marked_address(NUM_OUTPUTS - 1), 32'h0001_0004);
+    @(negedge clk);
+    marked = '1;
+    repeat (5) @(negedge clk);
+    marked = '0;
+    foreach (m_marked_count[o]) m_marked_count[o] = saturate(m_marked_count[o], 5);
+    settle();
+    expect_reg(marked_address(0), 32'hFFFF_FFFF);
+    expect_reg(marked_address(NUM_OUTPUTS - 1), 32'h0001_0009);
+    write_reg(marked_address(0), 0, 4'h0);
+    expect_reg(marked_address(0), 0);
+    pulse_marked(1);
+    settle();
+    expect_reg(marked_address(0), 1);
+    check_all("marked counters");
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Commits and slot strobes out of phase
+
+  // A strobe in this clock, driven at a falling edge; the slot timer aligns on it.
+  task automatic strobe_now();
+    slot_sync = 1'b1;
+    @(negedge clk);
+    slot_sync = 1'b0;
+    aligned = 1'b1;
+  endtask
+
+  task automatic write_all_shadows();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      write_reg(mark_address(o), $urandom(), 4'($urandom_range(1, 15)));
+    end
+    repeat (2) begin
+      write_reg(shape_address($urandom_range(0, NUM_OUTPUTS - 1), $urandom_range(0, 4)),
+                random_shape_data(), 4'($urandom_range(1, 15)));
+      write_reg(16'(32'h600 + 16 * $urandom_range(0, NUM_OUTPUTS - 1) + 4 * $urandom_range(0, 2)),
+                $urandom(), 4'($urandom_range(1, 15)));
+      write_reg(16'(32'h1000 + 4 * $urandom_range(0, NUM_OUTPUTS * NUM_INPUTS / 4 - 1)),
+                random_data(), 4'($urandom_range(1, 15)));
+    end
+  endtask
+
+  // Waits for the falling edge of a clock of the given phase, checking that nothing moved.
+  task automatic hold_until_phase(int unsigned target, string where);
+    do begin
+      @(negedge clk);
+      check_outputs(where);
+    end while (!phase[target]);
+  endtask
+
+  // With a commit pending, strobes land in the given phase for a number of slots in a row;
+  // the live copies may change only at the start of the phase 0 clock that follows. The
+  // commit is written in a boundary clock, so it is pending from phase 0 to phase 7.
+  task automatic commit_across_strobes(int unsigned strobe_phase, int unsigned strobes,
+                                       string where);
+    write_all_shadows();
+    while (!phase[SLOT_CYCLES-2]) @(negedge clk);
+    write_reg(REG_COMMIT, 1, 4'hF, 1);
+    repeat (strobes) begin
+      hold_until_phase(strobe_phase, {where, ", before the strobe"});
+      strobe_now();
+      if (!phase[1]) fail($sformatf("%s: phase %b after a strobe", where, phase));
+      check_outputs({where, ", after the strobe"});
+    end
+    hold_until_phase(SLOT_CYCLES - 1, {where, ", waiting for phase 7"});
+    @(negedge clk);
+    if (!phase[0]) fail($sformatf("%s: phase %b after phase 7", where, phase));
+    model_commit();
+    check_outputs({where, ", phase 0"});
+    check_reg(REG_COMMIT);
+  endtask
+
+  task automatic test_commit_strobe();
+    int unsigned seen_commits;
+    seen_commits = 0;
+    reset_dut(0);
+    init_done = 1'b1;
+    aligned = 1'b0;
+
+    // A commit before the first strobe waits for the alignment, and the first aligned slot
+    // starts at phase 1.
+    write_all_shadows();
+    write_reg(REG_COMMIT, 1);
+    hold_until_phase(SLOT_CYCLES - 1, "unaligned, phase 7");
+    strobe_now();
+    if (!phase[1]) fail("first strobe: no phase 1");
+    hold_until_phase(SLOT_CYCLES - 1, "first aligned slot");
+    @(negedge clk);
+    model_commit();
+    check_outputs("first aligned phase 0");
+    check_all("first aligned commit");
+
+    // A strobe in phase 7 skips phase 0 once, then twice in a row.
+    commit_across_strobes(SLOT_CYCLES - 1, 1, "strobe in phase 7");
+    commit_across_strobes(SLOT_CYCLES - 1, 2, "two strobes in phase 7");
+
+    // The COMMIT bit reads 1 while the commit waits past a skipped phase 0.
+    write_all_shadows();
+    write_reg(REG_COMMIT, 1);
+    hold_until_phase(SLOT_CYCLES - 1, "COMMIT read, before the strobe");
+    strobe_now();
+    check_reg(REG_COMMIT);
+    hold_until_phase(SLOT_CYCLES - 1, "COMMIT read, after the strobe");
+    @(negedge clk);
+    model_commit();
+    check_outputs("COMMIT read, phase 0");
+    check_reg(REG_COMMIT);
+
+    // A commit written in the clock of the skipped boundary waits a whole slot as well.
+    write_all_shadows();
+    while (!phase[SLOT_CYCLES-2]) @(negedge clk);
+    fork
+      write_reg(REG_COMMIT, 1, 4'hF, 1);
+      begin
+        @(negedge clk);
+        if (!phase[SLOT_CYCLES-1]) fail("commit write not in phase 7");
+        strobe_now();
+      end
+    join
+    check_outputs("commit written in the strobe clock");
+    hold_until_phase(SLOT_CYCLES - 1, "commit written in the strobe clock, waiting");
+    @(negedge clk);
+    model_commit();
+    check_outputs("commit written in the strobe clock, phase 0");
+
+    // Strobes in the other phases, in phase or not, keep a phase 0 in the slot.
+    for (int unsigned k = 0; k < SLOT_CYCLES - 1; k++) begin
+      commit_across_strobes(k, 1, $sformatf("strobe in phase %0d", k));
+    end
+
+    // Random strobes and commits. Each step starts at a falling edge and decides the strobe
+    // of that clock; the commit follows when the clock is an aligned phase 7 without one.
+    @(negedge clk);
+    for (int unsigned n = 0; n < 1500; n++) begin
+      bit strobe;
+      bit commit_now;
+      if (!m_commit && $urandom_range(0, 7) == 0) begin
+        write_reg(mark_address($urandom_range(0, NUM_OUTPUTS - 1)), $urandom());
+        write_reg(REG_COMMIT, 1);
+        @(negedge clk);
+      end
+      strobe = ($urandom_range(0, 3) == 0);
+      slot_sync = strobe;
+      commit_now = m_commit && aligned && phase[SLOT_CYCLES-1] && !strobe;
+      @(negedge clk);
+      slot_sync = 1'b0;
+      if (commit_now) begin
+        if (!phase[0]) fail($sformatf("random strobes, step %0d: commit into phase %b", n, phase));
+        model_commit();
+        seen_commits++;
+      end
+      if (strobe && !phase[1]) fail($sformatf("random strobes, step %0d: phase %b", n, phase));
+      check_outputs($sformatf("random strobes, step %0d", n));
+    end
+    if (seen_commits == 0) fail("random strobes: no commit");
+    check_all("commit and strobes");
+  endtask
+
   initial begin
     string test;
 
@@ -1667,6 +2054,9 @@ module tb_rdg_csr;
       "shape": test_shape();
       "shape_commit": test_shape_commit();
       "shaped_count": test_shaped_count();
+      "mark": test_mark();
+      "marked_count": test_marked_count();
+      "commit_strobe": test_commit_strobe();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
