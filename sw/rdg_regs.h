@@ -163,6 +163,7 @@
 #define RDG_CNT_DEPARTURES            0x144u
 #define RDG_CNT_CONTEXT_PARITY        0x148u
 #define RDG_CNT_SHAPED(o)             (0x180u + 4u * (unsigned)(o))
+#define RDG_CNT_MARKED(o)             (0x1C0u + 4u * (unsigned)(o))
 #define RDG_CNT_CRC_INPUT(i)          (0x200u + 4u * (unsigned)(i))
 
 /* Tables */
@@ -213,6 +214,29 @@
   (((enable) ? RDG_SHAPE_ENABLE : 0u) | \
    (((unsigned)(rate) << RDG_SHAPE_RATE_SHIFT) & RDG_SHAPE_RATE_MASK) | \
    (((unsigned)(depth) << RDG_SHAPE_DEPTH_SHIFT) & RDG_SHAPE_DEPTH_MASK))
+
+/*
+ * MARK(o), shadowed: congestion marking of local output o, 0 at reset. Bit c
+ * of the class mask lets class c be marked. Each threshold is stored as
+ * written and 0 turns it off: contention C, unicast backlog K_u and multicast
+ * backlog K_m.
+ */
+#define RDG_MARK(o)                   (0x700u + 4u * (unsigned)(o))
+#define RDG_MARK_CLASS_MASK_SHIFT     0
+#define RDG_MARK_CLASS_MASK_MASK      0x000000FFu
+#define RDG_MARK_CLASS(c)             (1u << (unsigned)(c))
+#define RDG_MARK_CONTENTION_SHIFT     8
+#define RDG_MARK_CONTENTION_MASK      0x0000FF00u
+#define RDG_MARK_UC_BACKLOG_SHIFT     16
+#define RDG_MARK_UC_BACKLOG_MASK      0x00FF0000u
+#define RDG_MARK_MC_BACKLOG_SHIFT     24
+#define RDG_MARK_MC_BACKLOG_MASK      0xFF000000u
+#define RDG_MARK_RESET                0x00000000u
+#define RDG_MARK_WORD(classes, contention, uc_backlog, mc_backlog) \
+  ((((unsigned)(classes) << RDG_MARK_CLASS_MASK_SHIFT) & RDG_MARK_CLASS_MASK_MASK) | \
+   (((unsigned)(contention) << RDG_MARK_CONTENTION_SHIFT) & RDG_MARK_CONTENTION_MASK) | \
+   (((unsigned)(uc_backlog) << RDG_MARK_UC_BACKLOG_SHIFT) & RDG_MARK_UC_BACKLOG_MASK) | \
+   (((unsigned)(mc_backlog) << RDG_MARK_MC_BACKLOG_SHIFT) & RDG_MARK_MC_BACKLOG_MASK))
 
 /* Fenced crosspoints of output o, read only */
 #define RDG_FENCE_LO(o)               (0x800u + 8u * (unsigned)(o))
