@@ -11,7 +11,8 @@
 // slot. Addresses that a reinit empties, and those that the departures empty without a
 // release in phase 4, are counted per row and sent later on free lanes and on the row's
 // free immediate bit, and records_pending_o tells the drain sequencer which rows still
-// have some to send.
+// have some to send. Each row also counts its set bits per output, and the decided row's
+// count is compared with the output's multicast backlog threshold for the congestion mark.
 
 `include "rdg_assert.svh"
 
@@ -33,6 +34,7 @@ module rdg_mcam
     input  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_i,
     input  occ_query_t                                   occ_query_i,
     input  logic       [ NUM_INPUTS-1:0]                 immediate_i,
+    input  mark_cfg_t  [NUM_OUTPUTS-1:0]                 mark_cfg_i,
     output mc_alloc_t  [ NUM_INPUTS-1:0]                 mc_alloc_o,
     output violation_t [ NUM_INPUTS-1:0]                 violation_o,
     output logic       [ NUM_INPUTS-1:0]                 fence_release_o,
@@ -40,7 +42,8 @@ module rdg_mcam
     output logic       [ NUM_INPUTS-1:0]                 records_pending_o,
     output logic       [ NUM_INPUTS-1:0]                 fence_drop_o,
     output mc_record_t [NUM_OUTPUTS-1:0]                 mc_release_o,
-    output logic       [    COUNT_W-1:0]                 mc_occupancy_o
+    output logic       [    COUNT_W-1:0]                 mc_occupancy_o,
+    output logic       [NUM_OUTPUTS-1:0]                 mc_backlog_o
 );
 
   logic arrival_phase;
@@ -166,6 +169,7 @@ module rdg_mcam
   logic [NUM_INPUTS-1:0][ MC_COUNT_W-1:0]                  live_count;
   logic [NUM_INPUTS-1:0][ MC_COUNT_W-1:0]                  live_count_q;
   logic [NUM_INPUTS-1:0][ MC_COUNT_W-1:0]                  released;
+  logic [NUM_INPUTS-1:0][NUM_OUTPUTS-1:0][MC_COUNT_W-1:0]  copy_count;
   logic                                                    reinit_done_q;
 
   for (genvar row = 0; row < NUM_INPUTS; row++) begin : g_row
@@ -190,7 +194,8 @@ module rdg_mcam
         .free_valid_o    (free_valid[row]),
         .free_addr_o     (free_addr[row]),
         .live_o          (live[row]),
-        .fanout_o        (fanout[row])
+        .fanout_o        (fanout[row]),
+        .copy_count_o    (copy_count[row])
     );
   end
 
@@ -348,6 +353,43 @@ module rdg_mcam
       .occupancy_o (mc_occupancy_o)
   );
 
+  // Multicast backlog of the decided rows
+  // The registered departure selects its row's count at phase 5, while the count still holds
+  // the departing copy, because the bits and counts clear at the end of that phase.
+  localparam int unsigned BacklogW = (MC_COUNT_W > MARK_THRESHOLD_W) ? MC_COUNT_W
+                                                                     : MARK_THRESHOLD_W;
+
+  logic [NUM_OUTPUTS-1:0]                 backlog_valid_q;
+  logic [NUM_OUTPUTS-1:0][MC_COUNT_W-1:0] backlog_count_q;
+  logic [NUM_OUTPUTS-1:0]                 backlog_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_valid_q <= '0;
+      backlog_count_q <= '0;
+      backlog_q       <= '0;
+    end else begin
+      if (phase_i[PH_BACKLOG_SELECT]) begin
+        for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+          backlog_valid_q[o] <= departure_q[o].valid;
+          backlog_count_q[o] <= copy_count[departure_q[o].row][o];
+        end
+      end
+
+      // Valid during phase 7 only
+      backlog_q <= '0;
+      if (phase_i[PH_BACKLOG_COMPARE]) begin
+        for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+          backlog_q[o] <= backlog_valid_q[o] && mark_cfg_i[o].mc_backlog != '0
+                       && BacklogW'(backlog_count_q[o]) >= BacklogW'(mark_cfg_i[o].mc_backlog);
+        end
+      end
+    end
+  end
+
+  // A slot strobe out of phase can follow phase 6 with phase 1, so the flag is gated
+  assign mc_backlog_o = backlog_q & {NUM_OUTPUTS{aligned_i && phase_i[PH_ARRIVAL]}};
+
   // Assertions
 `ifndef SYNTHESIS
   // A release at phase 4 names an address that its slot's clears empty, and the head that
@@ -362,7 +404,24 @@ module rdg_mcam
     end
   end
 
+  // Flush discards among the departures, for the cover of their clears
+  logic [NUM_OUTPUTS-1:0] discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_q <= '0;
+    end else if (phase_i[PH_RELEASE]) begin
+      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+        discard_q[o] <= decision_i[o].discard;
+      end
+    end
+  end
+
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_check
+    `RDG_COVER(c_mark_mc_backlog, mc_backlog_o[o], clk_i, rst_ni)
+    `RDG_COVER(c_mark_count_cleared_by_flush,
+               departure_q[o].valid && discard_q[o]
+               && copy_count[departure_q[o].row][o] != '0, clk_i, rst_ni)
     `RDG_ASSERT(a_release_emptied,
                 clear_done_q && released_q[o] |-> !live[departure_q[o].row][departure_q[o].addr],
                 clk_i, rst_ni)
@@ -379,5 +438,6 @@ module rdg_mcam
 
   `RDG_ASSERT_KNOWN(a_alloc_known, mc_alloc_o, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_release_known, fence_release_o, clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN(a_backlog_known, mc_backlog_o, clk_i, rst_ni)
 
 endmodule

@@ -11,6 +11,12 @@ package rdg_mcam_pkg;
   localparam int unsigned PH_FREE_GROUPS = 5;
   localparam int unsigned PH_FREE_SCAN = 6;
   localparam int unsigned PH_REINIT = 3;
+  localparam int unsigned PH_BACKLOG_SELECT = 5;
+  localparam int unsigned PH_BACKLOG_COMPARE = 6;
+
+  // The RTL compares every backlog count with its bits in builds of up to this many bits
+  // (the formal, chip-test and layout sizes)
+  localparam int unsigned COUNT_CHECK_BITS = 4096;
 
   // The free-address search looks at groups of 16 addresses first
   localparam int unsigned FREE_GROUP_W = (MC_AREA_MAX < 16) ? MC_AREA_MAX : 16;

@@ -2,13 +2,14 @@
 //
 // Each multicast address of the row keeps one bit per output. The arrival that takes the
 // address sets the bits of its fan-out at the end of phase 7, and each departing copy
-// clears its own bit at the end of the following phase 0. We look for the lowest address
+// clears its own bit at the end of phase 5 of its slot. We look for the lowest address
 // that is not live in phases 5 and 6, first in each group of 16 addresses and then across
 // the groups, so the allocation in phase 7 only has to decode a registered index.
 // Addresses at or above the area are never taken and so never live, and the pool is empty
 // when the lowest free one is not below the area. A reinit clears the bits of its outputs
 // in every address, through the same clear inputs at phase 3. We count the live addresses,
-// so that the addresses a reinit emptied are the drop of that count across its clock.
+// so that the addresses a reinit emptied are the drop of that count across its clock, and
+// per output we count the set bits, which is the row's multicast backlog of that output.
 
 `include "rdg_assert.svh"
 
@@ -30,7 +31,8 @@ module rdg_mcam_row
     output logic                                    free_valid_o,
     output logic [  MC_ADDR_W-1:0]                  free_addr_o,
     output logic [MC_AREA_MAX-1:0]                  live_o,
-    output logic [MC_AREA_MAX-1:0][NUM_OUTPUTS-1:0] fanout_o
+    output logic [MC_AREA_MAX-1:0][NUM_OUTPUTS-1:0] fanout_o,
+    output logic [NUM_OUTPUTS-1:0][ MC_COUNT_W-1:0] copy_count_o
 );
 
   logic [MC_AREA_MAX-1:0][      NUM_OUTPUTS-1:0] fanout_q;
@@ -74,6 +76,40 @@ module rdg_mcam_row
       fanout_q <= fanout_d;
     end
   end
+
+  // Set bits per output
+  // An allocation only takes an address with no bit set, and a departure only clears a bit
+  // that is set (a_alloc_not_live, a_clear_only_set_bits), so each moves a count by one
+  // without reading the bits. A reinit clears the whole column at phase 3.
+  logic [NUM_OUTPUTS-1:0][MC_COUNT_W-1:0] copy_count_q;
+  logic [NUM_OUTPUTS-1:0][MC_COUNT_W-1:0] copy_count_d;
+  logic [NUM_OUTPUTS-1:0]                 copy_up;
+  logic [NUM_OUTPUTS-1:0]                 copy_down;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      copy_up[o] = take && arrival_fanout_i[o] && 32'(free_addr_q) < MC_AREA_MAX;
+      copy_down[o] = clear_i[o] && !reinit_i;
+      copy_count_d[o] = copy_count_q[o];
+      if (clear_i[o] && reinit_i) begin
+        copy_count_d[o] = MC_COUNT_W'(copy_up[o]);
+      end else if (copy_up[o] && !copy_down[o]) begin
+        copy_count_d[o] = copy_count_q[o] + 1'b1;
+      end else if (copy_down[o] && !copy_up[o]) begin
+        copy_count_d[o] = copy_count_q[o] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_count_q <= '0;
+    end else begin
+      copy_count_q <= copy_count_d;
+    end
+  end
+
+  assign copy_count_o = copy_count_q;
 
   // Free addresses
   always_comb begin
@@ -168,5 +204,23 @@ module rdg_mcam_row
   `RDG_ASSERT(a_alloc_in_area,
               take && arrival_fanout_i != '0 |-> COUNT_W'(free_addr_q) < mc_area_i, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_fanout_known, fanout_q, clk_i, rst_ni)
+
+  // Counts against the bits, in builds small enough to take the popcounts every clock
+`ifndef SYNTHESIS
+  if (NUM_INPUTS * NUM_OUTPUTS * MC_AREA_MAX <= COUNT_CHECK_BITS) begin : g_count_check
+    for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_output
+      logic [MC_COUNT_W-1:0] bits_set;
+
+      always_comb begin
+        bits_set = '0;
+        for (int unsigned addr = 0; addr < MC_AREA_MAX; addr++) begin
+          bits_set = bits_set + MC_COUNT_W'(fanout_q[addr][o]);
+        end
+      end
+
+      `RDG_ASSERT(a_count_bits, copy_count_q[o] == bits_set, clk_i, rst_ni)
+    end
+  end
+`endif
 
 endmodule

@@ -12,12 +12,14 @@ module eq_harness
   input  dequeue_t   [NUM_OUTPUTS-1:0]                 dequeue_i,
   input  logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_i,
   input  occ_query_t                                   occ_query_i,
+  input  mark_cfg_t  [NUM_OUTPUTS-1:0]                 mark_cfg_i,
   output mc_alloc_t  [ NUM_INPUTS-1:0]                 mc_alloc_o,
   output violation_t [ NUM_INPUTS-1:0]                 violation_o,
   output logic       [ NUM_INPUTS-1:0]                 fence_release_o,
   output logic       [ NUM_INPUTS-1:0]                 fence_drop_o,
   output mc_record_t [NUM_OUTPUTS-1:0]                 mc_release_o,
-  output logic       [   COUNT_W-1:0]                  mc_occupancy_o
+  output logic       [   COUNT_W-1:0]                  mc_occupancy_o,
+  output logic       [NUM_OUTPUTS-1:0]                 mc_backlog_o
 );
   logic [SLOT_CYCLES-1:0] phase;
   logic aligned;
@@ -32,6 +34,6 @@ module eq_harness
     .arrival_i(arrival_i), .fence_i(fence_i), .mc_area_i(mc_area_i), .dequeue_i(dequeue_i),
     .reinit_i(reinit_i), .occ_query_i(occ_query_i), .mc_alloc_o(mc_alloc_o), .violation_o(violation_o), .fence_release_o(fence_release_o),
     .fence_drop_o(fence_drop_o), .mc_release_o(mc_release_o),
-    .mc_occupancy_o(mc_occupancy_o)
+    .mc_occupancy_o(mc_occupancy_o), .mark_cfg_i(mark_cfg_i), .mc_backlog_o(mc_backlog_o)
   );
 endmodule

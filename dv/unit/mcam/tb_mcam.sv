@@ -52,6 +52,8 @@ module tb_mcam;
   decision_t  [         NO-1:0]              decision;
   logic       [         NI-1:0]              reinit_release;
   logic       [         NI-1:0]              records_pending;
+  mark_cfg_t  [         NO-1:0]              mark_cfg;
+  logic       [         NO-1:0]              mc_backlog;
 
   always #5 clk = ~clk;
 
@@ -77,7 +79,9 @@ module tb_mcam;
       .records_pending_o(records_pending),
       .fence_drop_o   (fence_drop),
       .mc_release_o   (mc_release),
-      .mc_occupancy_o (mc_occupancy)
+      .mc_occupancy_o (mc_occupancy),
+      .mark_cfg_i     (mark_cfg),
+      .mc_backlog_o   (mc_backlog)
   );
 
   // Slot timing as the slot timer gives it
@@ -1128,6 +1132,7 @@ module tb_mcam;
     immediate = '0;
     reinit = '0;
     occ_query = '0;
+    mark_cfg = '0;
     directed_reinit = '0;
     fence = '0;
     phase = '0;
