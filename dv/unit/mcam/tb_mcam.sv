@@ -14,6 +14,12 @@
 // needs it. The rows with records due are checked at phase 7. Every slot one row's
 // occupancy is looked up and checked against the live addresses plus the reinit records
 // not yet seen, counting those seen in that slot.
+//
+// The multicast backlog of a row and output is the number of its addresses whose bit for
+// that output is set in the pool model. Every count of the DUT is compared with it at phase
+// 4 of every slot. With +mark each output gets a new multicast backlog threshold at every
+// phase 0 (off, 1, the decided row's backlog, one above it, or random), and mc_backlog_o
+// is checked at phase 7 against the backlog of the decided row at phase 4.
 
 module tb_mcam;
 
@@ -28,6 +34,7 @@ module tb_mcam;
   localparam int unsigned ReleasePhase = 4;
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned MaxReports = 30;
+  localparam int unsigned CountW = rdg_mcam_pkg::MC_COUNT_W;
 
   // DUT
   logic                                      clk = 1'b0;
@@ -191,6 +198,21 @@ module tb_mcam;
   int unsigned                  count_immediate_blocked;
   int unsigned                  immediate_permille;
 
+  // Congestion marking: thresholds of this slot, the backlog flags due at phase 7
+  bit                           mark_test;
+  bit                           planned_early           [NO];
+  int unsigned                  threshold_kind          [NO];
+  bit                           backlog_expect          [NO];
+  int unsigned                  count_backlog_checked;
+  int unsigned                  count_backlog_set;
+  int unsigned                  count_threshold_off;
+  int unsigned                  count_threshold_one;
+  int unsigned                  count_threshold_exact;
+  int unsigned                  count_threshold_above;
+  int unsigned                  count_threshold_random;
+  int unsigned                  count_flush_clear;
+  int unsigned                  count_backlog_max;
+
   function automatic void fail(input string text);
     rdg_unit_check_pkg::fail($sformatf("cycle %0d phase %0d: %s", cycle, slot_phase, text));
   endfunction
@@ -346,12 +368,24 @@ module tb_mcam;
     end
     dep_slot_open = 1'b0;
     lookup_valid = 1'b0;
+    for (int unsigned o = 0; o < NO; o++) begin
+      backlog_expect[o] = 1'b0;
+      planned_early[o] = 1'b0;
+    end
   endtask
 
   function automatic int unsigned live_count(input int unsigned row);
     int unsigned count = 0;
     for (int unsigned addr = 0; addr < AreaMax; addr++) begin
       if (pool[row][addr] != '0) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned backlog(input int unsigned row, input int unsigned o);
+    int unsigned count = 0;
+    for (int unsigned addr = 0; addr < AreaMax; addr++) begin
+      if (pool[row][addr][o]) count++;
     end
     return count;
   endfunction
@@ -384,20 +418,57 @@ module tb_mcam;
       end
     end
 
+    // Marking settings change at phase 0 only. For the thresholds that depend on the
+    // decided row's backlog, the random departures of a mark test are planned here.
+    for (int unsigned o = 0; o < NO; o++) begin
+      if (rst_n && slot_aligned && slot_phase == 0 && mark_test) begin
+        int unsigned count;
+        plan_valid[o] = 1'b0;
+        planned_early[o] = 1'b0;
+        if (!directed && loose_slots == 0 && realign_permille == 0
+            && $urandom_range(99) < departure_percent) begin
+          plan_departure(o);
+          planned_early[o] = 1'b1;
+        end
+        count = plan_valid[o] ? backlog(plan_row[o], o) : $urandom_range(AreaMax);
+        mark_cfg[o] = mark_cfg_t'({$urandom(), $urandom()});
+        threshold_kind[o] = $urandom_range(5);
+        case (threshold_kind[o])
+          0: mark_cfg[o].mc_backlog = '0;
+          1: mark_cfg[o].mc_backlog = 8'd1;
+          2: mark_cfg[o].mc_backlog = 8'(count);
+          3: mark_cfg[o].mc_backlog = 8'(count + 1);
+          4: mark_cfg[o].mc_backlog = 8'($urandom_range(AreaMax + 1));
+          default: mark_cfg[o].mc_backlog = 8'($urandom_range(255));
+        endcase
+      end
+    end
+
     // Pick at phase 1: the plan of each output, or a pick that is not multicast. No
-    // departure is planned while strobes out of phase may cut the slot.
+    // departure is planned while strobes out of phase may cut the slot. An early plan whose
+    // crosspoint was fenced since phase 0 is made again.
     for (int unsigned o = 0; o < NO; o++) begin
       pick[o] = junk ? pick_t'($urandom()) : '0;
       pick[o].valid = 1'b0;
       if (rst_n && slot_aligned && slot_phase == 1) begin
-        plan_valid[o] = 1'b0;
         if (directed) begin
+          plan_valid[o] = 1'b0;
           if (directed_depart[o] >= 0) plan_directed(o, directed_depart[o]);
           directed_depart[o] = -1;
-        end else if (loose_slots == 0 && realign_permille == 0
-                     && $urandom_range(99) < departure_percent) begin
-          plan_departure(o);
+        end else if (mark_test) begin
+          if (!planned_early[o] || loose_slots != 0 || realign_permille != 0) begin
+            plan_valid[o] = 1'b0;
+          end else if (plan_valid[o] && fence[o][plan_row[o]]) begin
+            plan_departure(o);
+          end
+        end else begin
+          plan_valid[o] = 1'b0;
+          if (loose_slots == 0 && realign_permille == 0
+              && $urandom_range(99) < departure_percent) begin
+            plan_departure(o);
+          end
         end
+        planned_early[o] = 1'b0;
         pick[o] = '0;
         if (plan_valid[o]) begin
           pick[o].valid = 1'b1;
@@ -521,10 +592,60 @@ module tb_mcam;
     dep_slot_open = 1'b0;
   endfunction
 
+  // Every backlog count of the DUT against the pool model, at the sample point of the
+  // slot's decision
+  function automatic void check_backlog_counts();
+    if (loose_slots != 0) return;
+    for (int unsigned row = 0; row < NI; row++) begin
+      for (int unsigned o = 0; o < NO; o++) begin
+        if (u_dut.copy_count[row][o] !== CountW'(backlog(row, o))) begin
+          fail($sformatf("row %0d output %0d backlog count %0d, expected %0d", row, o,
+                         u_dut.copy_count[row][o], backlog(row, o)));
+        end
+      end
+    end
+  endfunction
+
+  // The multicast backlog flag of each output's decision of this slot, due at phase 7
+  function automatic void expect_backlog();
+    for (int unsigned o = 0; o < NO; o++) begin
+      int unsigned count;
+      int unsigned threshold;
+      backlog_expect[o] = 1'b0;
+      if (!plan_valid[o]) continue;
+      count = backlog(plan_row[o], o);
+      threshold = mark_cfg[o].mc_backlog;
+      backlog_expect[o] = threshold != 0 && count >= threshold;
+      if (count > count_backlog_max) count_backlog_max = count;
+      if (!mark_test) continue;
+      if (threshold == 0) count_threshold_off++;
+      else if (threshold == 1) count_threshold_one++;
+      else if (threshold == count) count_threshold_exact++;
+      else if (threshold == count + 1) count_threshold_above++;
+      else count_threshold_random++;
+      if (decision[o].discard && count > 0) count_flush_clear++;
+    end
+  endfunction
+
   // Checks of one clock and the model's step at the edge that ends it
   task automatic check_and_step();
     bit arrival_clock;
     arrival_clock = rst_n && slot_aligned && slot_phase == LastPhase;
+
+    // Multicast backlog flags, valid during phase 7 only
+    for (int unsigned o = 0; o < NO; o++) begin
+      if (arrival_clock && loose_slots == 0) begin
+        if (mc_backlog[o] !== backlog_expect[o]) begin
+          fail($sformatf("output %0d multicast backlog %b, expected %b (threshold %0d)", o,
+                         mc_backlog[o], backlog_expect[o], mark_cfg[o].mc_backlog));
+        end
+        count_backlog_checked++;
+        if (backlog_expect[o]) count_backlog_set++;
+      end else if (mc_backlog[o] !== 1'b0 && !(arrival_clock && backlog_expect[o])) begin
+        fail($sformatf("output %0d multicast backlog %b outside its phase 7", o, mc_backlog[o]));
+      end
+      if (arrival_clock) backlog_expect[o] = 1'b0;
+    end
 
     // Registered events of the clock after phase 7
     for (int unsigned row = 0; row < NI; row++) begin
@@ -581,6 +702,8 @@ module tb_mcam;
     for (int unsigned o = 0; o < NO; o++) expected_lane[o] = 1'b0;
     if (rst_n && slot_aligned && slot_phase == ReleasePhase) begin
       if (dep_slot_open) clear_departures();
+      check_backlog_counts();
+      expect_backlog();
       for (int unsigned o = 0; o < NO; o++) begin
         dep_valid[o] = plan_valid[o];
         if (plan_valid[o]) begin
@@ -1133,6 +1256,8 @@ module tb_mcam;
     reinit = '0;
     occ_query = '0;
     mark_cfg = '0;
+    mark_test = $test$plusargs("mark");
+    count_backlog_max = 0;
     directed_reinit = '0;
     fence = '0;
     phase = '0;
@@ -1199,6 +1324,17 @@ module tb_mcam;
              count_immediate_record, count_immediate_blocked);
     $display("releases deferred beside a reinit %0d, for a lookup of the row %0d",
              count_deferred_reinit, count_deferred_lookup);
+    $display("multicast backlog flags checked %0d, set %0d, largest backlog %0d", count_backlog_checked,
+             count_backlog_set, count_backlog_max);
+    $display("thresholds off %0d, 1 %0d, the backlog %0d, one above %0d, other %0d; flushes %0d",
+             count_threshold_off, count_threshold_one, count_threshold_exact,
+             count_threshold_above, count_threshold_random, count_flush_clear);
+    if (mark_test) begin
+      check("every marking case was seen",
+            count_backlog_set > 0 && count_threshold_off > 0 && count_threshold_one > 0 &&
+            count_threshold_exact > 0 && count_threshold_above > 0 &&
+            count_threshold_random > 0 && count_flush_clear > 0 && count_backlog_max > 2);
+    end
     check("every case was seen",
           count_alloc > 0 && count_violation > 0 && count_violation_no_area > 0 &&
           count_fence_release > 0 && count_partial_fence > 0 && count_release > 0 &&
@@ -1233,3 +1369,11 @@ module tb_mcam;
   end
 
 endmodule
+
+// Backlog counts against their bits, in every row at every size
+bind rdg_mcam_row rdg_mcam_count_props u_count_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .fanout_i    (fanout_q),
+    .copy_count_i(copy_count_q)
+);
