@@ -1,7 +1,7 @@
 # Proofs: make formal runs every task of FORMAL_TASKS, each as one check of the runner
 
 # UNIT/TASK: formal/UNIT/UNIT.sby, task TASK
-FORMAL_TASKS ?= qm_bank/bmc qm_bank/cover mcam/bmc mcam/prove mcam/cover \
+FORMAL_TASKS ?= qm_bank/bmc qm_bank/cover mcam/bmc mcam/prove mcam/cover mcam/count \
   icrd/bmc icrd/bmc_any_revoke icrd/cover drain/bmc drain/prove drain/cover \
   oarb/bmc oarb/cover oarb_shaper/prove oarb_shaper/arbiter_bmc oarb_shaper/cover
 

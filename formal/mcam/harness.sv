@@ -1,7 +1,8 @@
 // Proof harness of the multicast address manager: free arrivals and reinits, and copies
 // that depart in order from one multicast queue (class 0) per crosspoint, through the
 // arbiter's pick at phase 1, the queue bank's head copy from phase 2, the decision at phase
-// 4 and the dequeue record at phase 7. Fences are left out.
+// 4 and the dequeue record at phase 7. Fences are left out. Decisions may be flush
+// discards, and the marking settings are held for the whole run.
 
 module formal_mcam
   import rdg_pkg::*;
@@ -10,6 +11,7 @@ module formal_mcam
     input arrival_t   [ NUM_INPUTS-1:0]             arrival_i,
     input logic       [NUM_OUTPUTS-1:0]             pick_mc_i,
     input logic       [NUM_OUTPUTS-1:0][INPUT_W-1:0] decide_row_i,
+    input logic       [NUM_OUTPUTS-1:0]             discard_i,
     input logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_i
 );
 
@@ -31,15 +33,18 @@ module formal_mcam
   // Settings held for the whole run
   logic [NUM_INPUTS-1:0][COUNT_W-1:0] mc_area;
   logic [INPUT_W-1:0] track_row;
+  mark_cfg_t [NUM_OUTPUTS-1:0] mark_cfg;
 
   always_ff @(posedge clk_i) begin
     mc_area <= mc_area;
     track_row <= track_row;
+    mark_cfg <= mark_cfg;
   end
 
   mc_alloc_t [NUM_INPUTS-1:0] mc_alloc;
   violation_t [NUM_INPUTS-1:0] violation;
   mc_record_t [NUM_OUTPUTS-1:0] mc_release;
+  logic [NUM_OUTPUTS-1:0] mc_backlog;
 
   // Queues of class 0, one per crosspoint, as the queue bank holds them
   localparam int unsigned QueueDepth = MC_AREA_MAX;
@@ -49,6 +54,8 @@ module formal_mcam
   logic [NUM_OUTPUTS-1:0] picked_q;
   logic [NUM_OUTPUTS-1:0] decided_q;
   logic [NUM_OUTPUTS-1:0][INPUT_W-1:0] decided_row_q;
+  logic [NUM_OUTPUTS-1:0] discarded_q;
+  logic [NUM_OUTPUTS-1:0][QueueCountW-1:0] decided_count_q;
   pick_t [NUM_OUTPUTS-1:0] pick;
   mc_head_t [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] head;
   decision_t [NUM_OUTPUTS-1:0] decision;
@@ -66,6 +73,7 @@ module formal_mcam
       decision[o].valid = phase[4] && picked_q[o];
       decision[o].cell_type = CELL_MULTICAST;
       decision[o].row = decide_row_i[o];
+      decision[o].discard = discard_i[o];
       dequeue[o] = '0;
       dequeue[o].valid = phase[LastPhase] && decided_q[o];
       dequeue[o].cell_type = CELL_MULTICAST;
@@ -89,6 +97,8 @@ module formal_mcam
         if (phase[4]) begin
           decided_q[o] <= picked_q[o];
           decided_row_q[o] <= decide_row_i[o];
+          discarded_q[o] <= discard_i[o];
+          decided_count_q[o] <= queue_count_q[o][decide_row_i[o]];
         end
       end
       if (phase[LastPhase]) begin
@@ -137,7 +147,9 @@ module formal_mcam
       .records_pending_o(),
       .fence_drop_o   (),
       .mc_release_o   (mc_release),
-      .mc_occupancy_o ()
+      .mc_occupancy_o (),
+      .mark_cfg_i     (mark_cfg),
+      .mc_backlog_o   (mc_backlog)
   );
 
   rdg_mcam_props u_props (
@@ -176,6 +188,27 @@ module formal_mcam
   c_reuse : cover property (@(posedge clk_i) rst_n && 32'(allocations_q) > 32'(mc_area[track_row])
                                              && mc_area[track_row] > 1);
   c_record : cover property (@(posedge clk_i) rst_n && record_here);
+
+  // Multicast backlog: the copies that the decided queue held at phase 4, with the decided
+  // copy, are the fan-out bits of its row and output before the slot's clears
+  logic [NUM_OUTPUTS-1:0] backlog_expected;
+
+  always_comb begin
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      backlog_expected[o] = phase[LastPhase] && decided_q[o] && mark_cfg[o].mc_backlog != '0
+                         && 32'(decided_count_q[o]) >= 32'(mark_cfg[o].mc_backlog);
+    end
+  end
+
+`ifdef FORMAL_COUNT
+  a_mc_backlog : assert property (@(posedge clk_i) !rst_n || mc_backlog == backlog_expected);
+`endif
+
+  c_mark_mc_backlog : cover property (@(posedge clk_i) rst_n && mc_backlog[0]
+                                      && mark_cfg[0].mc_backlog > 1);
+  c_mark_count_cleared_by_flush : cover property (@(posedge clk_i)
+                                                  rst_n && phase[LastPhase] && decided_q[1]
+                                                  && discarded_q[1] && mc_backlog[1]);
 
   // Environment: class 0 only, a multicast pick only when some queue of the output holds
   // a cell, and the decided row's queue holding one

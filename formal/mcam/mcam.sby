@@ -2,11 +2,13 @@
 bmc
 prove
 cover
+count
 
 [options]
 bmc: mode bmc
 bmc: depth 64
 prove: mode prove
+count: mode prove
 cover: mode cover
 cover: depth 60
 vcd_sim on
@@ -14,11 +16,14 @@ vcd_sim on
 [engines]
 bmc: abc bmc3
 prove: abc pdr
+count: abc pdr
 cover: smtbmc yices
 
 [script]
 prove: read_slang -D FORMAL_POOL_ONLY -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
-~prove: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
+count: read_slang -D FORMAL_POOL_ONLY -D FORMAL_COUNT -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv rdg_mcam_count_props.sv harness.sv count_bind.sv
+bmc: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
 prep -top formal_mcam
 
 [files]
@@ -33,4 +38,6 @@ prep -top formal_mcam
 ../../rtl/mcam/rdg_mcam_occupancy.sv
 ../../rtl/mcam/rdg_mcam.sv
 ../../dv/unit/mcam/rdg_mcam_props.sv
+../../dv/unit/mcam/rdg_mcam_count_props.sv
 harness.sv
+count_bind.sv
