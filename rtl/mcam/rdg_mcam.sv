@@ -169,8 +169,9 @@ module rdg_mcam
   logic [NUM_INPUTS-1:0][ MC_COUNT_W-1:0]                  live_count;
   logic [NUM_INPUTS-1:0][ MC_COUNT_W-1:0]                  live_count_q;
   logic [NUM_INPUTS-1:0][ MC_COUNT_W-1:0]                  released;
-  logic [NUM_INPUTS-1:0][NUM_OUTPUTS-1:0][MC_COUNT_W-1:0]  copy_count;
   logic                                                    reinit_done_q;
+
+  logic [NUM_INPUTS-1:0][NUM_OUTPUTS-1:0][MC_COUNT_W-1:0] copy_count;
 
   for (genvar row = 0; row < NUM_INPUTS; row++) begin : g_row
     logic [NUM_OUTPUTS-1:0] row_clear;
@@ -420,8 +421,8 @@ module rdg_mcam
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_check
     `RDG_COVER(c_mark_mc_backlog, mc_backlog_o[o], clk_i, rst_ni)
     `RDG_COVER(c_mark_count_cleared_by_flush,
-               departure_q[o].valid && discard_q[o]
-               && copy_count[departure_q[o].row][o] != '0, clk_i, rst_ni)
+               departure_q[o].valid && discard_q[o] && copy_count[departure_q[o].row][o] != '0,
+               clk_i, rst_ni)
     `RDG_ASSERT(a_release_emptied,
                 clear_done_q && released_q[o] |-> !live[departure_q[o].row][departure_q[o].addr],
                 clk_i, rst_ni)

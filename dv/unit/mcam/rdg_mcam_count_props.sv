@@ -30,13 +30,16 @@ module rdg_mcam_count_props
   assign counts_right = &count_right;
 
 `ifdef FORMAL
-  a_count_bits : assert property (@(posedge clk_i) !rst_ni || counts_right);
+  a_count_bits :
+  assert property (@(posedge clk_i) !rst_ni || counts_right);
 `else
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_output
     a_count_bits :
     assert property (@(posedge clk_i) disable iff (!rst_ni) count_right[o])
-    else $error("output %0d: backlog count %0d with %0d fan-out bits set", o, copy_count_i[o],
-                bits_set[o]);
+    else
+      $error(
+          "output %0d: backlog count %0d with %0d fan-out bits set", o, copy_count_i[o], bits_set[o]
+      );
   end
 `endif
 
