@@ -5,8 +5,9 @@
 // queues every slot from S1 until they are clear, applies two slots after the first good
 // check and then waits until the ingress credit manager has sent every grant. The row's
 // grant set waits while reinit release records of the row are still to go out. States
-// change only at the end of phase 7, and every record to another unit comes from a
-// register that is loaded at the edge before its phase.
+// change only at a slot boundary (boundary_i, a phase 7 clock that the next phase 0
+// follows), and every record to another unit comes from a register that is loaded at the
+// edge before its phase.
 
 `include "rdg_assert.svh"
 
@@ -19,6 +20,7 @@ module rdg_drain_seq
     input  logic         [                   GROUP_W-1:0]                 group_id_i,
     input  logic         [               SLOT_CYCLES-1:0]                 phase_i,
     input  logic                                                          aligned_i,
+    input  logic                                                          boundary_i,
     input  logic         [                NUM_INPUTS-1:0]                 input_enable_i,
     input  logic         [               NUM_OUTPUTS-1:0]                 output_enable_i,
     input  logic         [               NUM_OUTPUTS-1:0]                 subport_mode_i,
@@ -62,8 +64,10 @@ module rdg_drain_seq
     end
   endfunction
 
+  // A strobe in a phase 7 clock cancels the boundary, so every step and phase 0 record
+  // waits for the next real phase 0.
   logic tick;
-  assign tick = aligned_i && phase_i[SLOT_CYCLES-1];
+  assign tick = boundary_i;
 
   // Judging the software candidate
   // Port p is row p when p < NUM_INPUTS and local output p mod NUM_OUTPUTS when its
@@ -161,8 +165,9 @@ module rdg_drain_seq
   logic         [DRAIN_TIMEOUT_W-1:0] timeout_q;
 
   // Counter ends, decrements and zero settings, registered so that no compare or carry
-  // chain reaches the slot-end decision. The counters change only at the end of phase 7,
-  // and the settings are registers of rdg_csr, so a one-clock lag is harmless.
+  // chain reaches the slot-end decision. The counters change only at a boundary, at least
+  // eight clocks apart, and the settings are registers of rdg_csr, so a one-clock lag is
+  // harmless.
   logic                               wait_last_q;
   logic                               timeout_last_q;
   logic                               timeout_zero_q;
@@ -186,7 +191,7 @@ module rdg_drain_seq
   end
 
   // Slot-end decisions
-  // A request finishes at the end of the slot whose phase 7 finds no grant outstanding.
+  // A request finishes at the boundary that finds no grant outstanding.
   // Nothing is live after a disable, so it finishes in slot A and its output grant, which
   // only ends the hold of the revoke, goes out in the next slot on its own.
   logic finishing;
@@ -474,12 +479,26 @@ module rdg_drain_seq
   // Reinit at phase 7 of slot A
   // A resize and a disable clear every covered crosspoint, a mode change and a resync
   // only the fenced ones, as the fence stands at phase 6.
+  // A strobe out of phase in slot A may follow phase 6 with phase 1, or repeat phases 1 to
+  // 7 before the boundary. So the reinit stays due from the apply's phase 0 until the first
+  // phase 7 clock, and the output is masked outside phase 7.
   logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_q;
+  logic                                   reinit_due_q;
   logic                                   reinit_all;
   logic                                   reinit_now;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reinit_due_q <= 1'b0;
+    end else if (tick) begin
+      reinit_due_q <= enter_apply;
+    end else if (phase_i[SLOT_CYCLES-1]) begin
+      reinit_due_q <= 1'b0;
+    end
+  end
+
   assign reinit_all = op_q == DRAIN_RESIZE || op_q == DRAIN_ENABLE;
-  assign reinit_now = aligned_i && phase_i[SLOT_CYCLES-2] && state_q == ST_APPLY;
+  assign reinit_now = aligned_i && phase_i[SLOT_CYCLES-2] && reinit_due_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -497,7 +516,7 @@ module rdg_drain_seq
     end
   end
 
-  assign reinit_o = reinit_q;
+  assign reinit_o = phase_i[SLOT_CYCLES-1] ? reinit_q : '0;
 
   // Status
   logic aborted_q;
@@ -545,9 +564,17 @@ module rdg_drain_seq
   `RDG_ASSERT(a_reload_in_phase0, |reload_o |-> phase_i[0], clk_i, rst_ni)
   `RDG_ASSERT(a_clear_in_phase0, |clear_o |-> phase_i[0], clk_i, rst_ni)
   `RDG_ASSERT(a_abort_in_phase0, abort_o |-> phase_i[0], clk_i, rst_ni)
+  `RDG_ASSERT(a_records_after_boundary,
+              (revoke_o.valid || grant_o.valid || apply_o.valid || |reload_o || |clear_o ||
+               abort_o) |-> $past(boundary_i), clk_i, rst_ni)
+  `RDG_ASSERT(a_boundary_in_phase7, boundary_i |-> aligned_i && phase_i[SLOT_CYCLES-1], clk_i,
+              rst_ni)
   `RDG_ASSERT(a_reinit_in_phase7, |reinit_o |-> phase_i[SLOT_CYCLES-1], clk_i, rst_ni)
+  `RDG_ASSERT(a_reinit_in_apply, |reinit_o |-> state_q == ST_APPLY, clk_i, rst_ni)
+  `RDG_ASSERT(a_one_reinit, |reinit_o |=> !reinit_due_q, clk_i, rst_ni)
   `RDG_ASSERT(a_one_flush, $onehot0(flush_o), clk_i, rst_ni)
   `RDG_ASSERT(a_flush_steady, !phase_i[0] |-> $stable(flush_o), clk_i, rst_ni)
+  `RDG_ASSERT(a_flush_at_boundary, !$past(boundary_i) |-> $stable(flush_o), clk_i, rst_ni)
   `RDG_ASSERT(a_one_grant_per_slot, !(second_grant_q && tick && (grant_due || row_release)),
               clk_i, rst_ni)
   `RDG_ASSERT(a_hold_after_grant_due, row_hold_q |-> state_q inside {ST_APPLY, ST_ABORT, ST_GRANT},

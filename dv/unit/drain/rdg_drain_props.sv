@@ -16,6 +16,7 @@ module rdg_drain_props
     input logic                                     rst_ni,
     input logic         [SLOT_CYCLES-1:0]           phase_i,
     input logic                                     aligned_i,
+    input logic                                     boundary_i,
     input logic         [rdg_icrd_pkg::DRAIN_TIME_W-1:0] drain_time_i,
     input logic         [rdg_drain_pkg::DRAIN_TIMEOUT_W-1:0] drain_timeout_i,
     input logic         [SLOT_COUNT_W-1:0]          grant_slots_i,
@@ -33,10 +34,9 @@ module rdg_drain_props
     input logic         [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_i
 );
 
-  localparam int unsigned LastPhase = SLOT_CYCLES - 1;
-
+  // Slots end at a boundary, so a slot that a strobe out of phase stretches counts once
   logic tick;
-  assign tick = aligned_i && phase_i[LastPhase];
+  assign tick = boundary_i;
 
   // Slots the running request has held the sequencer, counted at each slot end
   logic [SLOT_COUNT_W-1:0] held_q;

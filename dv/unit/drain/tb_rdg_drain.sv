@@ -4,7 +4,8 @@
 // record of the sequencer in every clock. The testbench plays the register block (it
 // applies the apply records to its copy of the settings), the queue flags, the fences,
 // the egress idle flags, the grant walker of the ingress credit manager and the reinit
-// records still pending in the multicast address manager.
+// records still pending in the multicast address manager. The phase, alignment and
+// boundary come from a model of the slot timer that takes a slot strobe in any clock.
 
 `timescale 1ns / 1ps
 
@@ -26,6 +27,7 @@ module tb_rdg_drain;
   logic         [        GROUP_W-1:0]                      group;
   logic         [    SLOT_CYCLES-1:0]                      phase;
   logic                                                    aligned;
+  logic                                                    boundary;
   drain_req_t                                              req;
   logic         [             NI-1:0]                      crc_error;
   logic         [             NI-1:0]                      input_enable;
@@ -43,6 +45,7 @@ module tb_rdg_drain;
   drain_scope_t                                            grant;
   drain_req_t                                              apply;
   logic         [             NO-1:0]                      reload;
+  logic         [             NO-1:0]                      clear;
   logic         [             NO-1:0]                      flush;
   logic         [             NO-1:0][     NI-1:0]         reinit;
   logic                                                    done;
@@ -59,6 +62,7 @@ module tb_rdg_drain;
       .group_id_i      (group),
       .phase_i         (phase),
       .aligned_i       (aligned),
+      .boundary_i      (boundary),
       .req_i           (req),
       .crc_error_i     (crc_error),
       .input_enable_i  (input_enable),
@@ -76,6 +80,7 @@ module tb_rdg_drain;
       .grant_o         (grant),
       .apply_o         (apply),
       .reload_o        (reload),
+      .clear_o         (clear),
       .flush_o         (flush),
       .reinit_o        (reinit),
       .done_o          (done),
@@ -103,9 +108,12 @@ module tb_rdg_drain;
     end
   endtask
 
-  // Slot counter of the testbench
+  // Slot counter of the testbench, with the strobe and boundary of the clock before
   int                         slot = 0;
   int                         phase_index = 0;
+  bit                         sync;
+  bit                         last_boundary = 1'b0;
+  logic [NO-1:0]              last_flush = '0;
 
   // Settings as the register block holds them
   logic [NI-1:0]              cfg_input_enable;
@@ -120,6 +128,7 @@ module tb_rdg_drain;
   logic [NO-1:0]              judge_output_enable;
   logic [NO-1:0]              judge_mode;
   logic [NI-1:0][COUNT_W-1:0] judge_area;
+  int                         timeout_before;
   int                         queue_before;
 
   // Reference model
@@ -149,6 +158,7 @@ module tb_rdg_drain;
   int                    m_timeout;
   int                    m_apply_slot;
   int                    m_abort_slot;
+  int                    m_reinit_slot;
   bit                    m_aborted;
   bit                    m_hardware;
   int                    m_next_input;
@@ -235,6 +245,7 @@ module tb_rdg_drain;
     m_timeout = cfg_timeout;
     m_apply_slot = -1;
     m_abort_slot = -1;
+    m_reinit_slot = -1;
     m_hold = 1'b0;
     m_row_grant_slot = -1;
     if (m_kind == KindDrain && r.op == 4) m_apply_slot = m_s1;
@@ -301,6 +312,7 @@ module tb_rdg_drain;
   drain_scope_t                  e_grant;
   drain_req_t                    e_apply;
   logic         [NO-1:0]         e_reload;
+  logic         [NO-1:0]         e_clear;
   logic         [NO-1:0]         e_flush;
   logic         [NO-1:0][NI-1:0] e_reinit;
   logic                          e_done;
@@ -322,6 +334,7 @@ module tb_rdg_drain;
     e_grant  = '0;
     e_apply  = '0;
     e_reload = '0;
+    e_clear  = '0;
     e_flush  = '0;
     e_reinit = '0;
     e_done   = 1'b0;
@@ -341,13 +354,18 @@ module tb_rdg_drain;
         e_apply.value = 8'(m_req.value);
       end
       if (phase_index == 0 && slot == m_apply_slot && m_req.op == 1) e_reload[m_column] = 1'b1;
+      if (phase_index == 0 && slot == m_apply_slot && (m_req.op == 1 || m_req.op == 3) &&
+          m_cover_column) begin
+        e_clear[m_column] = 1'b1;
+      end
       if (phase_index == 0 && slot == m_abort_slot) e_abort = 1'b1;
       if (phase_index == 0 && m_hold && slot >= grant_slot()) n_hold_slots++;
       if (m_req.op == 3 && m_cover_column && slot >= m_s1 &&
           (m_apply_slot < 0 || slot < m_apply_slot) && (m_abort_slot < 0 || slot < m_abort_slot)) begin
         e_flush[m_column] = 1'b1;
       end
-      if (phase_index == 7 && slot == m_apply_slot) begin
+      // Once, in the first phase 7 clock of slot A
+      if (phase_index == 7 && slot == m_apply_slot && m_reinit_slot != slot) begin
         for (int o = 0; o < NO; o++) begin
           for (int i = 0; i < NI; i++) begin
             bit covered;
@@ -356,19 +374,26 @@ module tb_rdg_drain;
           end
         end
       end
-      if (phase_index == 7 && g >= 0 && slot >= g + (second_counts() ? 1 : 0) && !grant_busy) begin
-        e_done = 1'b1;
-      end
     end else begin
       if (phase_index == 0 && slot == m_s0 && m_kind == KindDirect) begin
         e_apply.valid = 1'b1;
         e_apply.op = drain_op_e'(m_req.op);
         e_apply.port = PORT_W'(m_req.port);
         e_apply.value = 8'(m_req.value);
+        if ((m_req.op == 1 || m_req.op == 3) && m_owned) e_clear[m_column] = 1'b1;
       end
-      if (phase_index == 7 && slot == m_s0) e_done = 1'b1;
     end
+    e_done = boundary && done_due();
   endtask
+
+  // The running request finishes at the next boundary
+  function automatic bit done_due();
+    int g;
+    if (!m_run) return 1'b0;
+    if (m_kind != KindDrain) return slot == m_s0;
+    g = first_grant_slot();
+    return g >= 0 && slot >= g + (second_counts() ? 1 : 0) && !grant_busy;
+  endfunction
 
   function automatic bit scope_equal(drain_scope_t seen, drain_scope_t expected);
     if (seen.valid != expected.valid) return 1'b0;
@@ -385,6 +410,7 @@ module tb_rdg_drain;
       fail($sformatf("apply %p, expected %p", apply, e_apply));
     end
     if (reload !== e_reload) fail($sformatf("reload %b, expected %b", reload, e_reload));
+    if (clear !== e_clear) fail($sformatf("clear %b, expected %b", clear, e_clear));
     if (flush !== e_flush) fail($sformatf("flush %b, expected %b", flush, e_flush));
     if (reinit !== e_reinit) fail($sformatf("reinit %h, expected %h", reinit, e_reinit));
     if (done !== e_done) fail($sformatf("done %b, expected %b", done, e_done));
@@ -396,6 +422,15 @@ module tb_rdg_drain;
     end
     if (full !== (m_queue.size() == DRAIN_QUEUE_DEPTH)) fail($sformatf("full %b", full));
     if (resync_pending !== (m_pending != '0)) fail($sformatf("pending %b", resync_pending));
+
+    // Phase 0 records only in the phase 0 clock after a boundary, and flush changes there
+    if ((revoke.valid || grant.valid || apply.valid || reload != '0 || clear != '0 || abort) &&
+        !(phase_index == 0 && last_boundary)) begin
+      fail("a phase 0 record outside the phase 0 clock after a boundary");
+    end
+    if (flush !== last_flush && !last_boundary) fail("flush changed away from the start of phase 0");
+    if (reinit != '0 && phase_index != 7) fail("reinit outside a phase 7 clock");
+    if (apply.valid) n_apply_seen++;
     if (e_flush != '0 && phase_index == 0) n_flush_slots++;
     if (e_reinit != '0 && (m_req.op == 1 || m_req.op == 4) && (e_reinit & fence) != '0)
       n_reinit_fenced++;
@@ -448,7 +483,20 @@ module tb_rdg_drain;
       end
     end
 
+    if (phase_index == 7 && m_run && m_kind == KindDrain && slot == m_apply_slot) begin
+      m_reinit_slot = slot;
+    end
+
     if (phase_index != 7) return;
+
+    // CRC errors come in phase 7 clocks and wait for the boundary
+    suppress = '0;
+    if (m_run && m_hardware) suppress[m_row] = 1'b1;
+    candidates = m_pending | (crc_error & ~suppress);
+    if (!boundary) begin
+      m_pending = candidates;
+      return;
+    end
 
     // Row grant hold, decided at the end of the slot before the grant. The reinit of slot A
     // is seen as pending from the end of slot A + 1 on, so a fenced row looks first then.
@@ -474,10 +522,7 @@ module tb_rdg_drain;
       end
     end
 
-    suppress = '0;
-    if (m_run && m_hardware) suppress[m_row] = 1'b1;
-    candidates = m_pending | (crc_error & ~suppress);
-    finished   = e_done;
+    finished = e_done;
     if (finished) begin
       m_aborted = m_abort_slot >= 0;
       n_done[m_req.op][m_kind]++;
@@ -502,6 +547,10 @@ module tb_rdg_drain;
       end else if (queue_before > 0) begin
         model_start(m_queue.pop_front(), 1'b0);
       end
+    end
+    // DRAIN_TIMEOUT counts as it stands when S1 begins, its zero test a clock earlier
+    if (m_run && m_kind == KindDrain && m_req.op != 4 && slot + 1 == m_s1) begin
+      m_timeout = (timeout_before == 0) ? 0 : int'(drain_timeout);
     end
     if (m_run && m_kind == KindDrain && m_req.op != 4 && m_apply_slot < 0 &&
         m_abort_slot < 0 && slot + 1 == m_s1 + m_timeout) begin
@@ -628,6 +677,62 @@ module tb_rdg_drain;
     end
   endtask
 
+  // Slot timer
+  // A strobe marks phase 0 of its clock, so the next clock is phase 1. The boundary is an
+  // aligned phase 7 clock without a strobe, the only clock that a phase 0 follows.
+  bit strobe_next = 1'b0;
+  bit strobe_every_phase7 = 1'b0;
+  int strobe_percent[SLOT_CYCLES] = '{default: 0};
+
+  function automatic bit strobe_due();
+    if (strobe_next) return 1'b1;
+    if (!aligned) return 1'b0;
+    if (strobe_every_phase7 && phase_index == 7) return 1'b1;
+    return $urandom_range(99, 0) < strobe_percent[phase_index];
+  endfunction
+
+  task automatic align();
+    strobe_next = 1'b1;
+    clock();
+  endtask
+
+  // Strobes out of phase by what they delay, so that the strobe test can show its reach
+  int n_strobe_other = 0;
+  int n_skip = 0;
+  int n_skip_start = 0;
+  int n_skip_revoke = 0;
+  int n_skip_flush = 0;
+  int n_skip_apply = 0;
+  int n_skip_reinit = 0;
+  int n_skip_abort = 0;
+  int n_skip_done = 0;
+  int n_reinit_phase6 = 0;
+  int n_apply_seen = 0;
+
+  task automatic strobe_note();
+    if (!sync || !aligned || phase_index == 0) return;
+    if (phase_index != 7) begin
+      n_strobe_other++;
+      if (phase_index == 6 && m_run && m_kind == KindDrain && slot == m_apply_slot) n_reinit_phase6++;
+      return;
+    end
+    n_skip++;
+    if (!m_run && (m_queue.size() > 0 || m_pending != '0)) n_skip_start++;
+    if (!m_run || m_kind != KindDrain) begin
+      if (done_due()) n_skip_done++;
+      return;
+    end
+    if (slot == m_s0) n_skip_revoke++;
+    if (e_flush != '0 || (m_req.op == 3 && m_cover_column && slot + 1 == m_s1)) n_skip_flush++;
+    if (slot + 1 == m_apply_slot) n_skip_apply++;
+    if (slot == m_apply_slot) n_skip_reinit++;
+    if (m_req.op != 4 && m_apply_slot < 0 && m_abort_slot < 0 && slot >= m_s1 &&
+        slot + 1 == m_s1 + m_timeout) begin
+      n_skip_abort++;
+    end
+    if (done_due()) n_skip_done++;
+  endtask
+
   // Clock loop
   drain_req_t next_req;
   logic [NI-1:0] next_crc;
@@ -653,10 +758,14 @@ module tb_rdg_drain;
       $finish;
     end
     phase = rdg_unit_check_pkg::phase_onehot(phase_index);
+    sync = strobe_due();
+    strobe_next = 1'b0;
+    boundary = aligned && phase_index == 7 && !sync;
     judge_input_enable = input_enable;
     judge_output_enable = output_enable;
     judge_mode = subport_mode;
     judge_area = mc_area;
+    timeout_before = int'(drain_timeout);
     drive_settings();
     req = next_req;
     next_req = '0;
@@ -669,12 +778,16 @@ module tb_rdg_drain;
     #0.2;
     model_expect();
     compare();
+    strobe_note();
     order_watch();
     note_reinit_records();
     model_step();
     walker_step();
-    if (phase_index == 7 && aligned) slot++;
-    phase_index = (phase_index + 1) % SLOT_CYCLES;
+    last_boundary = boundary;
+    last_flush = flush;
+    if (boundary) slot++;
+    phase_index = sync ? 1 : (phase_index + 1) % SLOT_CYCLES;
+    if (sync) aligned = 1'b1;
   endtask
 
   // A request as the register block sends it: one clock, never into a full queue, and
@@ -715,6 +828,11 @@ module tb_rdg_drain;
   task automatic reset_all();
     rst_n = 1'b0;
     aligned = 1'b0;
+    boundary = 1'b0;
+    sync = 1'b0;
+    strobe_next = 1'b0;
+    last_boundary = 1'b0;
+    last_flush = '0;
     phase_index = 0;
     phase = SLOT_CYCLES'(1);
     next_req = '0;
@@ -1055,7 +1173,7 @@ module tb_rdg_drain;
     clock();
     if (m_queue.size() != 1) fail("the request after the reset was not queued");
     wait_slots(3);
-    aligned = 1'b1;
+    align();
     wait_idle();
   endtask
 
@@ -1110,6 +1228,40 @@ module tb_rdg_drain;
     wait_idle();
   endtask
 
+  // Slot strobes out of phase while drains of every kind run. The model counts slots in
+  // boundaries, so every step it predicts comes one slot later for each skipped phase 0.
+  task automatic test_strobe();
+    int row;
+    int applies;
+    set_enables(100);
+    cfg_time = 3;
+    cfg_timeout = 20;
+
+    // A resize of a disabled row under a strobe in every phase 7 clock applies once, at
+    // the first phase 0 after the strobes stop
+    row = $urandom_range(NI - 1, 0);
+    cfg_input_enable[row] = 1'b0;
+    applies = n_apply_seen;
+    strobe_every_phase7 = 1'b1;
+    write_request(2, row, (cfg_area[row] + 1) % (MC_AREA_MAX + 1));
+    repeat (6 * SLOT_CYCLES) clock();
+    if (n_apply_seen != applies) fail("apply under a strobe in every phase 7 clock");
+    strobe_every_phase7 = 1'b0;
+    wait_idle();
+    if (n_apply_seen != applies + 1) begin
+      fail($sformatf("%0d apply clocks for one direct resize", n_apply_seen - applies));
+    end
+
+    // Random strobes, most of them in phase 7 and phase 6
+    strobe_percent = '{4, 3, 3, 3, 3, 3, 12, 30};
+    test_operations();
+    test_noop_direct();
+    test_timeout();
+    test_fence();
+    test_random(200);
+    strobe_percent = '{default: 0};
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -1127,9 +1279,8 @@ module tb_rdg_drain;
     #0.3;
     rst_n = 1'b1;
     wait_slots(2);
-    aligned = 1'b1;
+    align();
     while (phase_index != 0) clock();
-    // Alignment comes at phase 0; the testbench counter already stands there.
     case (test_name)
       "operations": test_operations();
       "noop_direct": test_noop_direct();
@@ -1140,6 +1291,7 @@ module tb_rdg_drain;
       "fence": test_fence();
       "reset": test_reset();
       "random": test_random(400);
+      "strobe": test_strobe();
       "all": begin
         test_operations();
         test_noop_direct();
@@ -1164,6 +1316,12 @@ module tb_rdg_drain;
              n_hw, n_flush_slots, n_reinit_fenced);
     $display("row grants held %0d (after a fenced reinit %0d), slots held %0d", n_hold,
              n_hold_fenced, n_hold_slots);
+    $display("strobes in phase 7 %0d, in phases 1 to 6 %0d", n_skip, n_strobe_other);
+    $display("  delaying a start %0d, a revoke %0d, a flush change or flush slot %0d", n_skip_start,
+             n_skip_revoke, n_skip_flush);
+    $display("  an apply %0d, an abort %0d, a finish %0d, in phase 7 of slot A %0d", n_skip_apply,
+             n_skip_abort, n_skip_done, n_skip_reinit);
+    $display("  in phase 6 of slot A %0d", n_reinit_phase6);
     case (test_name)
       "operations": begin
         for (int op = 1; op <= 4; op++)
@@ -1181,6 +1339,15 @@ module tb_rdg_drain;
       "random":
       if (n_abort == 0 || n_hw == 0 || n_done[3][KindDrain] == 0 || n_hold == 0)
         fail("random run too narrow");
+      "strobe": begin
+        for (int op = 1; op <= 4; op++)
+        if (n_done[op][KindDrain] == 0) fail($sformatf("no drain of op %0d", op));
+        if (n_abort == 0 || n_hw == 0 || n_hold == 0 || n_flush_slots == 0)
+          fail("strobe run without an abort, a resync, a held grant or a flush");
+        if (n_skip_start == 0 || n_skip_revoke == 0 || n_skip_flush == 0 || n_skip_apply == 0 ||
+            n_skip_abort == 0 || n_skip_done == 0 || n_skip_reinit == 0 || n_reinit_phase6 == 0)
+          fail("a drain step was never delayed by a strobe");
+      end
       default: ;
     endcase
     rdg_unit_check_pkg::report_result();
@@ -1196,6 +1363,7 @@ module tb_rdg_drain;
       .rst_ni         (rst_n),
       .phase_i        (phase),
       .aligned_i      (aligned),
+      .boundary_i     (boundary),
       .drain_time_i   (drain_time),
       .drain_timeout_i(drain_timeout),
       .grant_slots_i  (26'(PropGrantSlots)),
