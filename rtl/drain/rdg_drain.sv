@@ -135,7 +135,9 @@ module rdg_drain
   `RDG_ASSERT(a_records_only_aligned,
               !aligned_i |-> !(revoke_o.valid || grant_o.valid || apply_o.valid || done_o), clk_i,
               rst_ni)
-  `RDG_ASSERT(a_crc_in_phase7, crc_error_i != '0 |-> phase_i[SLOT_CYCLES-1], clk_i, rst_ni)
+  // Header CRC errors come in phase 7, or in phase 1 after a strobe in phase 6. The
+  // sequencer's late guard needs only that none comes in phase 0.
+  `RDG_ASSERT(a_crc_outside_phase0, crc_error_i != '0 |-> !phase_i[0], clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_request_known, req_i.valid, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_request_fields_known, req_i, req_i.valid, clk_i, rst_ni)
 

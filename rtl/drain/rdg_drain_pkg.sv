@@ -14,7 +14,7 @@ package rdg_drain_pkg;
     KIND_DRAIN  = 2'd2
   } drain_kind_e;
 
-  // Every state lasts whole slots and changes at the end of phase 7
+  // Every state lasts whole slots and changes at a slot boundary
   typedef enum logic [2:0] {
     ST_IDLE   = 3'd0,
     ST_FINISH = 3'd1,

@@ -541,7 +541,7 @@ module rdg_drain_seq
   assign column_o = column_q;
 
   // The guard is registered a clock late to keep it off the start path. Header CRC
-  // errors come only in phase 7, so the late clock (phase 0) never sees one.
+  // errors never come in phase 0, so the late clock never sees one.
   logic [NUM_INPUTS-1:0] suppress_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

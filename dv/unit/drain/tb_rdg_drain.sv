@@ -112,6 +112,7 @@ module tb_rdg_drain;
   int                         slot = 0;
   int                         phase_index = 0;
   bit                         sync;
+  int                         last_phase = 0;
   bit                         last_boundary = 1'b0;
   logic [NO-1:0]              last_flush = '0;
 
@@ -431,6 +432,7 @@ module tb_rdg_drain;
     if (flush !== last_flush && !last_boundary) fail("flush changed away from the start of phase 0");
     if (reinit != '0 && phase_index != 7) fail("reinit outside a phase 7 clock");
     if (apply.valid) n_apply_seen++;
+    if (crc_error != '0 && phase_index == 1) n_crc_phase1++;
     if (e_flush != '0 && phase_index == 0) n_flush_slots++;
     if (e_reinit != '0 && (m_req.op == 1 || m_req.op == 4) && (e_reinit & fence) != '0)
       n_reinit_fenced++;
@@ -487,9 +489,7 @@ module tb_rdg_drain;
       m_reinit_slot = slot;
     end
 
-    if (phase_index != 7) return;
-
-    // CRC errors come in phase 7 clocks and wait for the boundary
+    // CRC errors wait in the pending set for the boundary
     suppress = '0;
     if (m_run && m_hardware) suppress[m_row] = 1'b1;
     candidates = m_pending | (crc_error & ~suppress);
@@ -708,6 +708,7 @@ module tb_rdg_drain;
   int n_skip_done = 0;
   int n_reinit_phase6 = 0;
   int n_apply_seen = 0;
+  int n_crc_phase1 = 0;
 
   task automatic strobe_note();
     if (!sync || !aligned || phase_index == 0) return;
@@ -769,8 +770,10 @@ module tb_rdg_drain;
     drive_settings();
     req = next_req;
     next_req = '0;
-    crc_error = (phase_index == 7) ? next_crc | crc_every_slot : '0;
-    if (phase_index == 7) next_crc = '0;
+    // The header receiver evaluates in phase 6, so its errors show in the next clock, which
+    // a strobe in phase 6 makes phase 1
+    crc_error = (last_phase == 6) ? next_crc | crc_every_slot : '0;
+    if (last_phase == 6) next_crc = '0;
     if (phase_index == 1) drive_flags();
     for (int o = 0; o < NO; o++) uc_idle[o] = slot >= idle_from[o];
     grant_busy = grants_ready + grants_new > 0 || enable_wait > 0;
@@ -783,6 +786,7 @@ module tb_rdg_drain;
     note_reinit_records();
     model_step();
     walker_step();
+    last_phase = phase_index;
     last_boundary = boundary;
     last_flush = flush;
     if (boundary) slot++;
@@ -821,7 +825,7 @@ module tb_rdg_drain;
   endtask
 
   task automatic raise_crc(int row);
-    while (phase_index == 7) clock();
+    while (last_phase == 6) clock();
     next_crc[row] = 1'b1;
   endtask
 
@@ -833,6 +837,7 @@ module tb_rdg_drain;
     strobe_next = 1'b0;
     last_boundary = 1'b0;
     last_flush = '0;
+    last_phase = 0;
     phase_index = 0;
     phase = SLOT_CYCLES'(1);
     next_req = '0;
@@ -1321,7 +1326,7 @@ module tb_rdg_drain;
              n_skip_revoke, n_skip_flush);
     $display("  an apply %0d, an abort %0d, a finish %0d, in phase 7 of slot A %0d", n_skip_apply,
              n_skip_abort, n_skip_done, n_skip_reinit);
-    $display("  in phase 6 of slot A %0d", n_reinit_phase6);
+    $display("  in phase 6 of slot A %0d; CRC errors in phase 1 %0d", n_reinit_phase6, n_crc_phase1);
     case (test_name)
       "operations": begin
         for (int op = 1; op <= 4; op++)
@@ -1347,6 +1352,7 @@ module tb_rdg_drain;
         if (n_skip_start == 0 || n_skip_revoke == 0 || n_skip_flush == 0 || n_skip_apply == 0 ||
             n_skip_abort == 0 || n_skip_done == 0 || n_skip_reinit == 0 || n_reinit_phase6 == 0)
           fail("a drain step was never delayed by a strobe");
+        if (n_crc_phase1 == 0) fail("no CRC error after a strobe in phase 6");
       end
       default: ;
     endcase
