@@ -18,7 +18,8 @@ cover: smtbmc yices
 
 [script]
 prove: read_slang -D FORMAL_SCOPE_ONLY -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_drain rdg_pkg.sv rdg_find_first.sv rdg_rr_arb.sv rdg_icrd_pkg.sv rdg_drain_pkg.sv rdg_drain_queue.sv rdg_drain_empty.sv rdg_drain_seq.sv rdg_drain.sv rdg_drain_props.sv harness.sv
-~prove: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_drain rdg_pkg.sv rdg_find_first.sv rdg_rr_arb.sv rdg_icrd_pkg.sv rdg_drain_pkg.sv rdg_drain_queue.sv rdg_drain_empty.sv rdg_drain_seq.sv rdg_drain.sv rdg_drain_props.sv harness.sv
+bmc: read_slang -D FORMAL_PHASES_IN_ORDER -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_drain rdg_pkg.sv rdg_find_first.sv rdg_rr_arb.sv rdg_icrd_pkg.sv rdg_drain_pkg.sv rdg_drain_queue.sv rdg_drain_empty.sv rdg_drain_seq.sv rdg_drain.sv rdg_drain_props.sv harness.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_drain rdg_pkg.sv rdg_find_first.sv rdg_rr_arb.sv rdg_icrd_pkg.sv rdg_drain_pkg.sv rdg_drain_queue.sv rdg_drain_empty.sv rdg_drain_seq.sv rdg_drain.sv rdg_drain_props.sv harness.sv
 prep -top formal_drain
 
 [files]

@@ -1,12 +1,13 @@
-// Proof harness of the drain sequencer: free requests, CRC errors and queue flags, the
-// live settings as the registers apply them, an ingress credit manager that is busy for at
-// most GrantSlots slots after a grant set, and no reinit release records pending
+// Proof harness of the drain sequencer: free requests, CRC errors, queue flags and slot
+// strobes, the live settings as the registers apply them, an ingress credit manager that is
+// busy for at most GrantSlots slots after a grant set, and no reinit release records pending
 
 module formal_drain
   import rdg_pkg::*;
   import rdg_drain_pkg::*;
 (
     input logic                                                  clk_i,
+    input logic                                                  slot_sync_i,
     input drain_req_t                                            req_i,
     input logic       [ NUM_INPUTS-1:0]                          crc_error_i,
     input logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty_i,
@@ -18,18 +19,33 @@ module formal_drain
   localparam int unsigned LastPhase = SLOT_CYCLES - 1;
   localparam int unsigned GrantSlots = 2;
 
-  // Reset in the first clock only, then aligned phases in order from phase 1
+  // Reset in the first clock only, then aligned from phase 1. A strobe may come in any
+  // clock, and the clock after it is phase 1.
+  // The time bound needs 15 slots, which the bounded task cannot reach with free strobes
+  // in its time, so that task keeps the phases in order.
   logic first_q = 1'b1;
   logic rst_n;
+  logic strobe;
 
   always_ff @(posedge clk_i) first_q <= 1'b0;
   assign rst_n = !first_q;
 
+`ifdef FORMAL_PHASES_IN_ORDER
+  assign strobe = 1'b0;
+`else
+  assign strobe = slot_sync_i;
+`endif
+
   logic [PHASE_W-1:0] phase_count_q;
   logic [SLOT_CYCLES-1:0] phase;
+  logic boundary;
 
-  always_ff @(posedge clk_i) phase_count_q <= first_q ? PHASE_W'(1) : phase_count_q + PHASE_W'(1);
+  always_ff @(posedge clk_i) begin
+    phase_count_q <= (first_q || strobe) ? PHASE_W'(1) : phase_count_q + PHASE_W'(1);
+  end
+
   assign phase = SLOT_CYCLES'(1) << phase_count_q;
+  assign boundary = rst_n && phase[LastPhase] && !strobe;
 
   // Settings held for the whole run
   logic [GROUP_W-1:0] group_id;
@@ -78,6 +94,9 @@ module formal_drain
   logic full;
   drain_scope_t revoke;
   drain_scope_t grant_set;
+  logic [NUM_OUTPUTS-1:0] reload;
+  logic [NUM_OUTPUTS-1:0] clear;
+  logic abort;
   logic [NUM_OUTPUTS-1:0] flush;
   logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit;
   drain_req_t accepted;
@@ -97,8 +116,9 @@ module formal_drain
       .group_id_i      (group_id),
       .phase_i         (phase),
       .aligned_i       (1'b1),
+      .boundary_i      (boundary),
       .req_i           (accepted),
-      .crc_error_i     (phase[LastPhase] ? crc_error_i : '0),
+      .crc_error_i     (phase[0] ? '0 : crc_error_i),
       .input_enable_i  (input_enable_q),
       .output_enable_i (output_enable_q),
       .subport_mode_i  (subport_mode_q),
@@ -113,11 +133,12 @@ module formal_drain
       .revoke_o        (revoke),
       .grant_o         (grant_set),
       .apply_o         (apply),
-      .reload_o        (),
+      .reload_o        (reload),
+      .clear_o         (clear),
       .flush_o         (flush),
       .reinit_o        (reinit),
       .done_o          (done),
-      .abort_o         (),
+      .abort_o         (abort),
       .busy_o          (busy),
       .aborted_o       (),
       .queued_o        (queued),
@@ -131,7 +152,7 @@ module formal_drain
   always_ff @(posedge clk_i) begin
     if (first_q) grant_left_q <= '0;
     else if (grant_set.valid) grant_left_q <= 2'(GrantSlots);
-    else if (phase[LastPhase] && grant_left_q != '0) grant_left_q <= grant_left_q - 2'd1;
+    else if (boundary && grant_left_q != '0) grant_left_q <= grant_left_q - 2'd1;
   end
 
   assign grant_busy = grant_busy_i && (grant_left_q != '0 || grant_set.valid);
@@ -143,6 +164,7 @@ module formal_drain
       .rst_ni         (rst_n),
       .phase_i        (phase),
       .aligned_i      (1'b1),
+      .boundary_i     (boundary),
       .drain_time_i   (drain_time),
       .drain_timeout_i(drain_timeout),
       .grant_slots_i  (6'(GrantSlots)),
@@ -169,10 +191,34 @@ module formal_drain
     end
   end
 
+  // Phase 0 records only in the clock after a boundary, flush changes only there, and one
+  // reinit per apply, in a phase 7 clock
+  logic boundary_q;
+  logic [NUM_OUTPUTS-1:0] flush_q;
+  logic reinit_seen_q;
+  logic records;
+
+  always_ff @(posedge clk_i) begin
+    boundary_q <= boundary;
+    flush_q <= flush;
+    if (first_q || boundary) reinit_seen_q <= 1'b0;
+    else if (reinit != '0) reinit_seen_q <= 1'b1;
+  end
+
+  assign records = revoke.valid || grant_set.valid || apply.valid || reload != '0 || clear != '0 ||
+      abort;
+
+  a_records_after_boundary : assert property (@(posedge clk_i) !rst_n || !records || boundary_q);
+  a_records_in_phase0 : assert property (@(posedge clk_i) !rst_n || !records || phase[0]);
+  a_flush_after_boundary : assert property (@(posedge clk_i) first_q || boundary_q || flush == flush_q);
+  a_reinit_in_phase7 : assert property (@(posedge clk_i) !rst_n || reinit == '0 || phase[LastPhase]);
+  a_one_reinit : assert property (@(posedge clk_i) !rst_n || reinit == '0 || !reinit_seen_q);
+
   // Reachability
   c_abort_then_grant : cover property (@(posedge clk_i) rst_n && grant_set.valid && u_drain.u_seq.aborting_q);
   c_disable_done : cover property (@(posedge clk_i) rst_n && done && u_drain.u_seq.op_q == DRAIN_ENABLE
                                                     && u_drain.u_seq.cover_row_q && u_drain.u_seq.cover_column_q);
   c_long : cover property (@(posedge clk_i) rst_n && u_props.held_q >= 6'd5);
+  c_reinit_after_strobe : cover property (@(posedge clk_i) rst_n && reinit != '0 && !boundary);
 
 endmodule
