@@ -1263,7 +1263,10 @@ module tb_rdg_drain;
     test_noop_direct();
     test_timeout();
     test_fence();
+    test_queue();
+    test_crc();
     test_random(200);
+    test_reset();
     strobe_percent = '{default: 0};
   endtask
 
