@@ -684,10 +684,17 @@ module tb_rdg_drain;
   bit strobe_every_phase7 = 1'b0;
   int strobe_percent[SLOT_CYCLES] = '{default: 0};
 
+  // Aborts are few, so the phase 7 clock before one takes a strobe every other time
+  function automatic bit abort_next();
+    return m_run && m_kind == KindDrain && m_req.op != 4 && m_apply_slot < 0 &&
+        m_abort_slot < 0 && slot >= m_s1 && slot + 1 == m_s1 + m_timeout;
+  endfunction
+
   function automatic bit strobe_due();
     if (strobe_next) return 1'b1;
     if (!aligned) return 1'b0;
     if (strobe_every_phase7 && phase_index == 7) return 1'b1;
+    if (strobe_percent[7] > 0 && phase_index == 7 && abort_next()) return $urandom_range(1, 0);
     return $urandom_range(99, 0) < strobe_percent[phase_index];
   endfunction
 
@@ -727,10 +734,7 @@ module tb_rdg_drain;
     if (e_flush != '0 || (m_req.op == 3 && m_cover_column && slot + 1 == m_s1)) n_skip_flush++;
     if (slot + 1 == m_apply_slot) n_skip_apply++;
     if (slot == m_apply_slot) n_skip_reinit++;
-    if (m_req.op != 4 && m_apply_slot < 0 && m_abort_slot < 0 && slot >= m_s1 &&
-        slot + 1 == m_s1 + m_timeout) begin
-      n_skip_abort++;
-    end
+    if (abort_next()) n_skip_abort++;
     if (done_due()) n_skip_done++;
   endtask
 
