@@ -7,7 +7,6 @@ module tb_oarb;
   import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned MaxWeight = 255;
-  localparam int unsigned McDest = NUM_SUBPORTS;
   localparam longint ValueBound = NUM_INPUTS * MaxWeight;
 
   // Context word layout of the specification: a field of four values and a parity bit per four
@@ -15,8 +14,6 @@ module tb_oarb;
   localparam int unsigned ValueBits = $clog2(NUM_INPUTS * MaxWeight + 1) + 1;
   localparam int unsigned FieldBits = 4 * ValueBits + 1;
   localparam int unsigned WordBits = NUM_INPUTS / 4 * FieldBits;
-  localparam int unsigned SaturateLevel = 4;
-  localparam int unsigned MaxErrors = 20;
   localparam int unsigned WatchdogCycles = 1_000_000;
 
   // Class scheduler bounds and units
@@ -31,22 +28,8 @@ module tb_oarb;
   localparam int unsigned StuckClass = 2;
   localparam int unsigned StuckBit = ValueBits + 5;
 
-  // Feed of a queue: chance in percent of one arrival per slot, or kept saturated
-  localparam byte unsigned FeedSaturate = 8'd255;
+  `include "rdg_oarb_drive.svh"
 
-  logic                                        clk;
-  logic                                        rst_n;
-  logic       [SLOT_CYCLES-1:0]                phase;
-  logic                                        aligned;
-  logic                                        output_enable;
-  port_mode_e                                  mode;
-  logic       [ NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty;
-  logic       [ NUM_INPUTS-1:0]                fence;
-  logic       [  NUM_AREAS-1:0]                area_credit;
-  logic       [ NUM_INPUTS-1:0][ WEIGHT_W-1:0] weight;
-  logic       [NUM_CLASSES-1:0]                class_mode;
-  logic       [NUM_CLASSES-1:0][          7:0] class_min_bw;
-  logic                                        flush;
   logic                                        clear;
   logic                                        next_clear;
   inject_t                                     inject;
@@ -83,15 +66,6 @@ module tb_oarb;
       .pick_o         (pick),
       .decision_o     (decision)
   );
-
-  // Queue manager and egress models
-  int unsigned  queue_count            [ NUM_INPUTS] [  XP_QUEUES];
-  byte unsigned feed                   [ NUM_INPUTS] [  XP_QUEUES];
-  int unsigned  outstanding            [  NUM_AREAS];
-  int unsigned  limit                  [  NUM_AREAS];
-  int unsigned  free_percent           [  NUM_AREAS];
-  int unsigned  fence_percent;
-  int unsigned  realign_permille;
 
   // Scheduler model
   longint       model_value            [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
@@ -135,13 +109,8 @@ module tb_oarb;
   bit           stale_allowed;
   bit           decision_pending;
   int unsigned  model_step_of_decision;
-  int unsigned  realigns;
 
   // Run state
-  string        test_name;
-  int unsigned  phase_index;
-  longint       slot;
-  longint       cycles;
   int unsigned  busy_slots;
   int unsigned  idle_slots;
   int unsigned  window_open;
@@ -157,53 +126,10 @@ module tb_oarb;
   int unsigned  window_decisions;
   int           first_watched;
 
-  // Clock, phases and watchdog
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  assign phase = phase_onehot(phase_index);
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WatchdogCycles) begin
-      $fatal(1, "watchdog: %0d cycles without the end of test %s", cycles, test_name);
-    end
-  end
-
-  function automatic void fail(string text);
-    rdg_unit_check_pkg::fail($sformatf("slot %0d: %s", slot, text));
-    if (rdg_unit_check_pkg::errors >= MaxErrors) begin
-      $fatal(1, "stopped after %0d errors", rdg_unit_check_pkg::errors);
-    end
-  endfunction
-
-  // Queue of a destination and class
-  function automatic int unsigned queue_of(int unsigned dest, int unsigned cls);
-    return (dest == McDest) ? UC_QUEUES + cls : dest * NUM_CLASSES + cls;
-  endfunction
-
   // Egress area of a queue
   function automatic int unsigned area_of(int unsigned queue);
     if (queue >= UC_QUEUES) return McDest;
     return (mode == MODE_SUBPORT) ? queue / NUM_CLASSES : 0;
-  endfunction
-
-  // Signals that the queue manager and the egress credit tracker would drive
-  function automatic void drive_flags();
-    logic [NUM_INPUTS-1:0][XP_QUEUES-1:0] flags;
-    logic [NUM_AREAS-1:0] credit;
-    for (int row = 0; row < NUM_INPUTS; row++) begin
-      for (int queue = 0; queue < XP_QUEUES; queue++) begin
-        flags[row][queue] = queue_count[row][queue] > 0;
-      end
-    end
-    for (int area = 0; area < NUM_AREAS; area++) begin
-      credit[area] = outstanding[area] < limit[area];
-    end
-    nonempty <= flags;
-    area_credit <= credit;
   endfunction
 
   // Multi-layer class pick of a destination and its accounting
@@ -543,41 +469,16 @@ module tb_oarb;
     end
   endfunction
 
-  // Arrivals and egress frees at the end of phase 7
-  function automatic void slot_end();
-    for (int row = 0; row < NUM_INPUTS; row++) begin
-      for (int queue = 0; queue < XP_QUEUES; queue++) begin
-        if (feed[row][queue] == FeedSaturate) begin
-          if (queue_count[row][queue] < SaturateLevel) queue_count[row][queue]++;
-        end else if (feed[row][queue] != 0 && $urandom_range(99) < feed[row][queue]) begin
-          queue_count[row][queue]++;
-        end
-      end
-    end
-    for (int area = 0; area < NUM_AREAS; area++) begin
-      if (outstanding[area] > 0 && $urandom_range(99) < free_percent[area]) begin
-        outstanding[area]--;
-      end
-    end
-  endfunction
-
   // Slot engine
-  // A slot strobe out of phase makes the next clock phase 0 or, as the slot timer of the chip
-  // does, phase 1. A decision whose phases 0 to 4 do not follow in five clocks is lost whole, so
-  // the model goes back to its state before the sample. A slot that starts at phase 1 has no
-  // sample and decides nothing, and a decision registered in phase 3 may show in the next clock,
-  // where it must be ignored.
+  // A decision whose phases 0 to 4 do not follow in five clocks is lost whole, so the model goes
+  // back to its state before the sample. A slot that starts at phase 1 has no sample and decides
+  // nothing, and a decision registered in phase 3 may show in the next clock, where it must be
+  // ignored.
   always @(posedge clk) begin
     if (rst_n && aligned) begin
       bit realign;
       bit to_phase_one;
-      realign = realign_permille != 0 && $urandom_range(999) < realign_permille;
-      to_phase_one = $urandom_range(1) == 1;
-      // Settings change at the end of phase 7, so the strobe that skips phase 0 comes earlier
-      if (to_phase_one ? phase_index == 0 || phase_index == SLOT_CYCLES - 1 :
-                         phase_index == SLOT_CYCLES - 1) begin
-        realign = 1'b0;
-      end
+      realign = draw_strobe(to_phase_one, 1'b1);
       if (phase_index != 4 && decision.valid !== 1'b0 && !stale_allowed) begin
         fail($sformatf("decision valid in phase %0d", phase_index));
       end
@@ -657,15 +558,10 @@ module tb_oarb;
           stale_allowed = phase_index == 3;
         end
         expected_valid = 1'b0;
-        realigns++;
-        phase_index <= to_phase_one ? 1 : 0;
-      end else begin
-        phase_index <= (phase_index + 1) % SLOT_CYCLES;
       end
+      next_phase(realign, to_phase_one);
     end
-    if (fence_percent != 0 && $urandom_range(999) < fence_percent) begin
-      fence[$urandom_range(NUM_INPUTS-1)] <= $urandom_range(1);
-    end
+    toggle_fences();
   end
 
   // Parity events, injection done and the stuck memory bit
@@ -687,25 +583,6 @@ module tb_oarb;
   end
 
   // Helpers of the scenarios
-  task automatic wait_slots(int unsigned count);
-    longint stop;
-    stop = slot + count;
-    while (slot < stop) @(posedge clk);
-  endtask
-
-  task automatic clear_traffic();
-    for (int row = 0; row < NUM_INPUTS; row++) begin
-      for (int queue = 0; queue < XP_QUEUES; queue++) feed[row][queue] = 0;
-    end
-  endtask
-
-  function automatic void open_credit();
-    for (int area = 0; area < NUM_AREAS; area++) begin
-      limit[area] = 255;
-      free_percent[area] = 100;
-    end
-  endfunction
-
   task automatic reset_dut(bit first);
     @(posedge clk);
     rst_n   <= 1'b0;
@@ -1580,6 +1457,7 @@ module tb_oarb;
     $display("test %s, %0d inputs", test_name, NUM_INPUTS);
     slot = 0;
     cycles = 0;
+    watchdog_cycles = WatchdogCycles;
     phase_index = 0;
     window_open = 0;
     masked_slots = 0;

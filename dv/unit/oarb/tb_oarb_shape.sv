@@ -6,15 +6,11 @@ module tb_oarb_shape;
   import rdg_unit_check_pkg::phase_onehot;
   import rdg_unit_check_pkg::report_result;
 
-  localparam int unsigned McDest = NUM_SUBPORTS;
   localparam int unsigned NumDests = NUM_SUBPORTS + 1;
   localparam int unsigned Turns = 2 * NUM_SUBPORTS;
   localparam longint Cell = longint'(1) << TOKEN_FRAC_W;
   localparam int unsigned TopRate = SHAPE_RATE_MAX;
   localparam int unsigned MaxDepth = 255;
-  localparam int unsigned SaturateLevel = 4;
-  localparam int unsigned MaxErrors = 20;
-  localparam byte unsigned FeedSaturate = 8'd255;
   localparam int unsigned DrainLimit = 2000;
 
   // Window lengths in slots
@@ -27,19 +23,8 @@ module tb_oarb_shape;
   localparam int unsigned TurnWindow = 10_000;
   localparam int unsigned OffWindow = 1000;
 
-  logic                                        clk;
-  logic                                        rst_n;
-  logic       [SLOT_CYCLES-1:0]                phase;
-  logic                                        aligned;
-  logic                                        output_enable;
-  port_mode_e                                  mode;
-  logic       [ NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty;
-  logic       [ NUM_INPUTS-1:0]                fence;
-  logic       [  NUM_AREAS-1:0]                area_credit;
-  logic       [ NUM_INPUTS-1:0][ WEIGHT_W-1:0] weight;
-  logic       [NUM_CLASSES-1:0]                class_mode;
-  logic       [NUM_CLASSES-1:0][          7:0] class_min_bw;
-  logic                                        flush;
+  `include "rdg_oarb_drive.svh"
+
   shape_cfg_t [NUM_BUCKETS-1:0]                shape;
   logic                                        shaped;
   logic                                        inject_done;
@@ -104,14 +89,6 @@ module tb_oarb_shape;
       .tokens_i      ('0)
   );
 
-  // Queue manager and egress models
-  int unsigned  queue_count  [NUM_INPUTS][XP_QUEUES];
-  byte unsigned feed         [NUM_INPUTS][XP_QUEUES];
-  int unsigned  outstanding  [ NUM_AREAS];
-  int unsigned  limit        [ NUM_AREAS];
-  int unsigned  free_percent [ NUM_AREAS];
-  int unsigned  fence_percent;
-
   // Bucket and turn model
   longint       bucket_count [NUM_BUCKETS];
   bit           bucket_flag  [NUM_BUCKETS];
@@ -126,8 +103,6 @@ module tb_oarb_shape;
   int unsigned  saved_turn;
   bit           decision_pending;
   bit           stale_allowed;
-  int unsigned  realign_permille;
-  int unsigned  realigns;
 
   // Window of a measurement
   bit           window_armed;
@@ -149,42 +124,11 @@ module tb_oarb_shape;
   int unsigned  shaped_phase_seen;
 
   // Run state
-  string        test_name;
-  int unsigned  phase_index;
-  longint       slot;
-  longint       cycles;
-  longint       watchdog_cycles;
   int unsigned  total_shaped;
   int unsigned  total_discards;
   int unsigned  mode_changes;
 
-  // Clock, phases and watchdog
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  assign phase = phase_onehot(phase_index);
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > watchdog_cycles) begin
-      $fatal(1, "watchdog: %0d cycles without the end of test %s", cycles, test_name);
-    end
-  end
-
-  function automatic void fail(string text);
-    rdg_unit_check_pkg::fail($sformatf("slot %0d: %s", slot, text));
-    if (rdg_unit_check_pkg::errors >= MaxErrors) begin
-      $fatal(1, "stopped after %0d errors", rdg_unit_check_pkg::errors);
-    end
-  endfunction
-
-  // Queues, areas and buckets of a destination
-  function automatic int unsigned queue_of(int unsigned dest, int unsigned cls);
-    return (dest == McDest) ? UC_QUEUES + cls : dest * NUM_CLASSES + cls;
-  endfunction
-
+  // Areas and buckets of a destination
   function automatic int unsigned dest_of_queue(int unsigned queue);
     return (queue >= UC_QUEUES) ? McDest : queue / NUM_CLASSES;
   endfunction
@@ -242,20 +186,6 @@ module tb_oarb_shape;
     longint cells;
     cells = (Cell * (depth - 1) + (slots - 1) * rate) / Cell + 1;
     return (cells < slots) ? cells : slots;
-  endfunction
-
-  // Signals that the queue manager and the egress credit tracker would drive
-  function automatic void drive_flags();
-    logic [NUM_INPUTS-1:0][XP_QUEUES-1:0] flags;
-    logic [NUM_AREAS-1:0] credit;
-    for (int row = 0; row < NUM_INPUTS; row++) begin
-      for (int queue = 0; queue < XP_QUEUES; queue++) begin
-        flags[row][queue] = queue_count[row][queue] > 0;
-      end
-    end
-    for (int area = 0; area < NUM_AREAS; area++) credit[area] = outstanding[area] < limit[area];
-    nonempty <= flags;
-    area_credit <= credit;
   endfunction
 
   // Phase 0 sample: open destinations and the turn rule
@@ -378,22 +308,6 @@ module tb_oarb_shape;
     end
   endfunction
 
-  // Arrivals and egress frees at the end of phase 7
-  function automatic void slot_end();
-    for (int row = 0; row < NUM_INPUTS; row++) begin
-      for (int queue = 0; queue < XP_QUEUES; queue++) begin
-        if (feed[row][queue] == FeedSaturate) begin
-          if (queue_count[row][queue] < SaturateLevel) queue_count[row][queue]++;
-        end else if (feed[row][queue] != 0 && $urandom_range(99) < feed[row][queue]) begin
-          queue_count[row][queue]++;
-        end
-      end
-    end
-    for (int area = 0; area < NUM_AREAS; area++) begin
-      if (outstanding[area] > 0 && $urandom_range(99) < free_percent[area]) outstanding[area]--;
-    end
-  endfunction
-
   // Window start at a phase 0 sample: T' of every bucket and its settings
   function automatic void start_window();
     window_armed = 1'b0;
@@ -433,19 +347,15 @@ module tb_oarb_shape;
   endfunction
 
   // Slot engine
-  // A slot strobe out of phase makes the next clock phase 0 or, as the slot timer of the chip
-  // does, phase 1. A decision whose phases 0 to 4 do not follow in five clocks is lost, and the
-  // turn pointer goes back to its value before the sample, but the bucket update of the next
-  // phase 4 still refills. A decision registered in phase 3 may show in the next clock, where it
-  // must be ignored.
+  // A decision whose phases 0 to 4 do not follow in five clocks is lost, and the turn pointer
+  // goes back to its value before the sample, but the bucket update of the next phase 4 still
+  // refills. A decision registered in phase 3 may show in the next clock, where it must be
+  // ignored.
   always @(posedge clk) begin
     if (rst_n && aligned) begin
       bit realign;
       bit to_phase_one;
-      realign = realign_permille != 0 && $urandom_range(999) < realign_permille;
-      to_phase_one = $urandom_range(1) == 1;
-      // Settings change at the end of phase 7, so the strobe that skips phase 0 comes earlier
-      if (phase_index == 0 || phase_index == SLOT_CYCLES - 1) realign = 1'b0;
+      realign = draw_strobe(to_phase_one, 1'b0);
 
       if (shaped === 1'b1) begin
         shaped_in_slot++;
@@ -506,24 +416,13 @@ module tb_oarb_shape;
           stale_allowed = phase_index == 3;
         end
         close_sample();
-        realigns++;
-        phase_index <= to_phase_one ? 1 : 0;
-      end else begin
-        phase_index <= (phase_index + 1) % SLOT_CYCLES;
       end
+      next_phase(realign, to_phase_one);
     end
-    if (fence_percent != 0 && $urandom_range(999) < fence_percent) begin
-      fence[$urandom_range(NUM_INPUTS-1)] <= $urandom_range(1);
-    end
+    toggle_fences();
   end
 
   // Helpers of the scenarios
-  task automatic wait_slots(int unsigned count);
-    longint stop;
-    stop = slot + count;
-    while (slot < stop) @(posedge clk);
-  endtask
-
   // Settings written after this take effect at the next slot boundary
   task automatic boundary();
     @(posedge clk iff phase_index == 2);
@@ -555,19 +454,6 @@ module tb_oarb_shape;
   function automatic void shaping_off();
     for (int unsigned bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
       next_shape[bucket] = bucket_cfg(1'b0, TopRate, 1);
-    end
-  endfunction
-
-  function automatic void clear_traffic();
-    for (int row = 0; row < NUM_INPUTS; row++) begin
-      for (int queue = 0; queue < XP_QUEUES; queue++) feed[row][queue] = 0;
-    end
-  endfunction
-
-  function automatic void open_credit();
-    for (int area = 0; area < NUM_AREAS; area++) begin
-      limit[area] = 255;
-      free_percent[area] = 100;
     end
   endfunction
 
