@@ -8,6 +8,8 @@
 // of that destination is worked out. A decision whose phases 0 to 4 did not run in five clocks in
 // a row is dropped whole, and otherwise all scheduler state and the buckets are updated at the
 // end of phase 4, when it is taken elsewhere, and the context is written back in the clock after.
+// Beside the search, phases 1 and 2 count the eligible rows of the chosen destination and class,
+// and phase 3 compares the count with the contention threshold for the decision's contended bit.
 
 `include "rdg_assert.svh"
 
@@ -33,6 +35,7 @@ module rdg_oarb
     input  logic                                        clear_i,
     input  inject_t                                     inject_i,
     input  shape_cfg_t [NUM_BUCKETS-1:0]                shape_i,
+    input  mark_cfg_t                                   mark_cfg_i,
     output logic                                        inject_done_o,
     output logic                                        context_parity_o,
     output logic                                        shaped_o,
@@ -75,6 +78,21 @@ module rdg_oarb
   logic      [    INPUT_W-1:0]                                  winner_row;
   decision_t                                                    decision_q;
   logic                                                         served;
+
+  // Contention count in four groups of rows
+  localparam int unsigned CountGroups = 4;
+  localparam int unsigned GroupRows = NUM_INPUTS / CountGroups;
+  localparam int unsigned GroupCountWidth = $clog2(GroupRows + 1);
+  localparam int unsigned CountWidth = $clog2(NUM_INPUTS + 1);
+  localparam int unsigned CompareWidth =
+      (CountWidth > MARK_THRESHOLD_W) ? CountWidth : MARK_THRESHOLD_W;
+
+  logic      [ CountGroups-1:0][GroupCountWidth-1:0]            group_count;
+  logic      [ CountGroups-1:0][GroupCountWidth-1:0]            group_count_q;
+  logic      [  CountWidth-1:0]                                 contention;
+  logic      [  CountWidth-1:0]                                 contention_q;
+  logic      [MARK_THRESHOLD_W-1:0]                             threshold_q;
+  logic                                                         contended;
 
   // Shaping buckets
   // The token counts are for the testbenches.
@@ -222,10 +240,11 @@ module rdg_oarb
 
   always_ff @(posedge clk_i) begin
     if (sample) begin
-      class_q    <= class_index;
-      rows_q     <= rows;
-      backlog_q  <= backlog;
-      weighted_q <= class_weighted;
+      class_q     <= class_index;
+      rows_q      <= rows;
+      backlog_q   <= backlog;
+      weighted_q  <= class_weighted;
+      threshold_q <= mark_cfg_i.contention;
     end
   end
 
@@ -276,6 +295,37 @@ module rdg_oarb
       .parity_error_o(context_parity_o)
   );
 
+  // Contention
+  // The popcount of the chosen rows is split over phases 1 and 2 to keep it off the mux of
+  // phase 1, and phase 3 compares it in time for the decision register.
+  for (genvar group = 0; group < CountGroups; group++) begin : g_count
+    rdg_popcount #(
+        .N(GroupRows)
+    ) u_popcount (
+        .in_i   (chosen_rows[group*GroupRows+:GroupRows]),
+        .count_o(group_count[group])
+    );
+  end
+
+  always_comb begin
+    contention = '0;
+    for (int unsigned group = 0; group < CountGroups; group++) begin
+      contention = contention + CountWidth'(group_count_q[group]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phase_i[1]) begin
+      group_count_q <= group_count;
+    end
+    if (phase_i[2]) begin
+      contention_q <= contention;
+    end
+  end
+
+  assign contended = threshold_q != '0 &&
+      CompareWidth'(contention_q) >= CompareWidth'(threshold_q);
+
   // Decision
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,6 +339,7 @@ module rdg_oarb
         decision_q.row       <= winner_row;
         decision_q.subport   <= chosen_subport;
         decision_q.cls       <= chosen_class;
+        decision_q.contended <= contended;
       end
     end
   end
@@ -319,6 +370,8 @@ module rdg_oarb
               aligned_i && !phase_i[PH_DECIDE_START] |-> $stable(class_min_bw_i), clk_i, rst_ni)
   `RDG_ASSERT(a_flush_stable, aligned_i && !phase_i[PH_DECIDE_START] |-> $stable(flush_i), clk_i,
               rst_ni)
+  `RDG_ASSERT(a_mark_stable, aligned_i && !phase_i[PH_DECIDE_START] |-> $stable(mark_cfg_i), clk_i,
+              rst_ni)
   for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_class_check
     `RDG_ASSERT(a_class_onehot, $onehot(class_onehot[dest]) == dest_backlog[dest], clk_i, rst_ni)
     `RDG_ASSERT(a_class_eligible, (class_onehot[dest] & ~backlog[dest]) == '0, clk_i, rst_ni)
@@ -330,6 +383,20 @@ module rdg_oarb
   `RDG_ASSERT(a_flush_discards, served |-> decision_o.discard == flush_i, clk_i, rst_ni)
   `RDG_ASSERT(a_shaped_idle, shaped_o |=> dest_q == '0, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_shaped_known, shaped_o, clk_i, rst_ni)
+  // Contention
+  `RDG_ASSERT_INIT(a_count_groups, GroupRows * CountGroups == NUM_INPUTS && PH_DECISION == 4)
+  `RDG_ASSERT(a_contention_count, served |-> contention_q == CountWidth'($countones(chosen_rows)),
+              clk_i, rst_ni)
+  `RDG_ASSERT(a_contention_positive, served |-> contention_q != '0, clk_i, rst_ni)
+  `RDG_ASSERT(a_contended_threshold,
+              served && decision_o.contended |->
+                  threshold_q != '0 && CompareWidth'(contention_q) >= CompareWidth'(threshold_q),
+              clk_i, rst_ni)
+  `RDG_ASSERT(a_contended_settings,
+              served |-> decision_o.contended == (mark_cfg_i.contention != '0 &&
+                  CompareWidth'(contention_q) >= CompareWidth'(mark_cfg_i.contention)),
+              clk_i, rst_ni)
+  `RDG_COVER(c_mark_contended, served && decision_o.contended, clk_i, rst_ni)
   `RDG_ASSERT(a_port_mode_subport,
               decision_o.valid && subport_mode_i == MODE_PORT |-> decision_o.subport == '0, clk_i,
               rst_ni)

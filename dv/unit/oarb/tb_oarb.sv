@@ -60,6 +60,7 @@ module tb_oarb;
       .clear_i        (clear),
       .inject_i       (inject),
       .shape_i        ('0),
+      .mark_cfg_i     (mark_cfg),
       .inject_done_o  (inject_done),
       .context_parity_o(context_parity),
       .shaped_o       (),
@@ -1473,6 +1474,7 @@ module tb_oarb;
     class_mode = '1;
     class_min_bw = '0;
     flush = 1'b0;
+    mark_cfg = '0;
     clear = 1'b0;
     next_clear = 1'b0;
     inject = '0;

@@ -55,6 +55,7 @@ module tb_oarb_shape;
       .clear_i         (1'b0),
       .inject_i        ('0),
       .shape_i         (shape),
+      .mark_cfg_i      (mark_cfg),
       .inject_done_o   (inject_done),
       .context_parity_o(context_parity),
       .shaped_o        (shaped),
@@ -869,6 +870,7 @@ module tb_oarb_shape;
     class_mode = '1;
     class_min_bw = '0;
     flush = 1'b0;
+    mark_cfg = '0;
     next_flush = 1'b0;
     for (int unsigned bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
       shape[bucket] = bucket_cfg(1'b0, TopRate, 1);
