@@ -1,7 +1,7 @@
 // Proof harness of the output arbiter: one tracked destination and class whose queues of rows 0
 // to 3 come and go freely, with the tracked row's queue non-empty throughout, and every other
 // queue empty. Weights are fixed, every area has credit, and nothing is fenced, flushed or
-// cleared, and no error is injected.
+// cleared, and no error is injected. The marking settings change freely at slot boundaries.
 
 module formal_oarb
   import rdg_pkg::*;
@@ -10,7 +10,8 @@ module formal_oarb
     localparam int unsigned FlagRows = 4
 ) (
     input logic                                  clk_i,
-    input logic [FlagRows-1:0]                   nonempty_i
+    input logic [FlagRows-1:0]                   nonempty_i,
+    input mark_cfg_t                             mark_cfg_i
 );
 
   // Reset in the first clock only, then aligned from phase 1, as after the first strobe
@@ -40,6 +41,13 @@ module formal_oarb
 
   assign class_mode = '0;
   assign class_min_bw = '0;
+
+  // Marking settings, changed only at the start of phase 0
+  mark_cfg_t mark_cfg_q;
+
+  always_ff @(posedge clk_i) begin
+    if (first_q || phase[SLOT_CYCLES-1]) mark_cfg_q <= mark_cfg_i;
+  end
 
   // Mode and tracked queue, chosen freely and held for the whole run
   port_mode_e mode;
@@ -84,6 +92,7 @@ module formal_oarb
       .clear_i         (1'b0),
       .inject_i        ('0),
       .shape_i         ('0),
+      .mark_cfg_i      (mark_cfg_q),
       .inject_done_o   (),
       .context_parity_o(context_parity),
       .shaped_o        (),
@@ -109,6 +118,21 @@ module formal_oarb
       .track_dest_i    (track_dest),
       .track_class_i   (track_class)
   );
+
+  // Contention: the rows whose tracked queue held a cell at the phase 0 sample
+  logic [FlagRows-1:0] sample_q;
+
+  always_ff @(posedge clk_i) begin
+    if (phase[PH_DECIDE_START]) sample_q <= nonempty_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n && decision.valid) begin
+      a_contended : assert (decision.contended == (mark_cfg_q.contention != '0 &&
+          MARK_THRESHOLD_W'($countones(sample_q)) >= mark_cfg_q.contention));
+      c_contended : cover (decision.contended && mark_cfg_q.contention > MARK_THRESHOLD_W'(1));
+    end
+  end
 
   // Environment: a destination that the mode has, and the tracked queue non-empty
   always_comb begin

@@ -1,7 +1,8 @@
 // Proof harness of the arbiter's picks under shaping: the class-0 queues of every destination on
 // rows 0 and 1 come and go freely, with free egress credit, and the bucket settings, the mode,
 // the flush and the output enable change freely at slot boundaries. Weights are 1, the class
-// settings are zero, and nothing is fenced or cleared and no error is injected.
+// settings are zero, and nothing is fenced or cleared and no error is injected. The marking
+// settings change freely at slot boundaries too.
 
 module formal_oarb_shaped
   import rdg_pkg::*;
@@ -15,7 +16,8 @@ module formal_oarb_shaped
     input shape_cfg_t [NUM_BUCKETS-1:0]        shape_i,
     input port_mode_e                          mode_i,
     input logic                                flush_i,
-    input logic                                enable_i
+    input logic                                enable_i,
+    input mark_cfg_t                           mark_cfg_i
 );
 
   // Reset in the first clock only, then aligned from phase 1, as after the first strobe
@@ -36,6 +38,7 @@ module formal_oarb_shaped
   port_mode_e mode_q;
   logic flush_q;
   logic enable_q;
+  mark_cfg_t mark_cfg_q;
 
   always_ff @(posedge clk_i) begin
     if (first_q || phase[SLOT_CYCLES-1]) begin
@@ -43,6 +46,7 @@ module formal_oarb_shaped
       mode_q <= mode_i;
       flush_q <= flush_i;
       enable_q <= enable_i;
+      mark_cfg_q <= mark_cfg_i;
     end
   end
 
@@ -79,6 +83,7 @@ module formal_oarb_shaped
       .clear_i         (1'b0),
       .inject_i        ('0),
       .shape_i         (shape_q),
+      .mark_cfg_i      (mark_cfg_q),
       .inject_done_o   (),
       .context_parity_o(),
       .shaped_o        (),
@@ -99,6 +104,28 @@ module formal_oarb_shaped
       .conform_i     ('0),
       .tokens_i      ('0)
   );
+
+  // Contention: the rows whose class-0 queue of the decided destination held a cell at the phase
+  // 0 sample
+  logic [FlagRows-1:0][NUM_AREAS-1:0] sample_q;
+  logic [NUM_AREAS-1:0] decided;
+
+  always_ff @(posedge clk_i) begin
+    if (phase[PH_DECIDE_START]) sample_q <= nonempty_i;
+  end
+
+  always_comb begin
+    decided = '0;
+    decided[(decision.cell_type == CELL_MULTICAST) ? MC_AREA_INDEX : 32'(decision.subport)] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n && decision.valid) begin
+      a_contended : assert (decision.contended == (mark_cfg_q.contention != '0 &&
+          MARK_THRESHOLD_W'($countones(sample_q[0] & decided) + $countones(sample_q[1] & decided)) >=
+          mark_cfg_q.contention));
+    end
+  end
 
   // Environment: rates as the register stores them
   always_comb begin
