@@ -42,6 +42,7 @@ module tb_oarb;
   logic       [NUM_CLASSES-1:0]                next_class_mode;
   logic       [NUM_CLASSES-1:0][          7:0] next_class_min_bw;
   logic                                        next_flush;
+  mark_cfg_t                                   next_mark_cfg;
 
   rdg_oarb dut (
       .clk_i          (clk),
@@ -126,6 +127,16 @@ module tb_oarb;
   bit           watched_row            [ NUM_INPUTS];
   int unsigned  window_decisions;
   int           first_watched;
+
+  // Contention of the decisions: the count at the sample, and how it stood to the threshold
+  int unsigned  expected_count;
+  int unsigned  contended_count;
+  int unsigned  mark_at_threshold;
+  int unsigned  mark_below_threshold;
+  int unsigned  mark_off_contended;
+  int unsigned  mark_above_inputs;
+  int unsigned  mark_discards;
+  int unsigned  mark_changes;
 
   // Egress area of a queue
   function automatic int unsigned area_of(int unsigned queue);
@@ -357,6 +368,13 @@ module tb_oarb;
     expected.row = INPUT_W'(best_row);
     expected.subport = (chosen_dest == McDest) ? '0 : SUBPORT_W'(chosen_dest);
     expected.cls = CLASS_W'(chosen_class);
+
+    // Contention: rows whose queue of the decided destination and class holds a cell, unfenced
+    expected_count = 0;
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      if (nonempty[row][queue_of(chosen_dest, chosen_class)] && !fence[row]) expected_count++;
+    end
+    expected.contended = mark_cfg.contention != 0 && expected_count >= mark_cfg.contention;
   endfunction
 
   function automatic void model_reset();
@@ -389,23 +407,29 @@ module tb_oarb;
     if (decision !== expected) begin
       fail($sformatf(
            {
-             "decision type %0d row %0d sub-port %0d class %0d discard %0d, ",
-             "model type %0d row %0d sub-port %0d class %0d discard %0d"
+             "decision type %0d row %0d sub-port %0d class %0d discard %0d contended %0d, ",
+             "model type %0d row %0d sub-port %0d class %0d discard %0d contended %0d ",
+             "(%0d rows, threshold %0d)"
            },
            decision.cell_type,
            decision.row,
            decision.subport,
            decision.cls,
            decision.discard,
+           decision.contended,
            expected.cell_type,
            expected.row,
            expected.subport,
            expected.cls,
-           expected.discard
+           expected.discard,
+           expected.contended,
+           expected_count,
+           mark_cfg.contention
            ));
       return;
     end
     busy_slots++;
+    count_contention();
     queue = (decision.cell_type == CELL_MULTICAST) ? UC_QUEUES + decision.cls :
         decision.subport * NUM_CLASSES + decision.cls;
     area = area_of(queue);
@@ -448,6 +472,19 @@ module tb_oarb;
         end
       end
     end
+  endfunction
+
+  // How the count of a checked decision stood to its threshold
+  function automatic void count_contention();
+    int unsigned threshold;
+    threshold = mark_cfg.contention;
+    if (expected_count == 0) fail("decision with no eligible row in the model's count");
+    if (decision.contended) contended_count++;
+    if (threshold != 0 && expected_count == threshold) mark_at_threshold++;
+    if (threshold != 0 && expected_count + 1 == threshold) mark_below_threshold++;
+    if (threshold == 0 && expected_count >= 2) mark_off_contended++;
+    if (threshold > NUM_INPUTS) mark_above_inputs++;
+    if (decision.discard && decision.contended) mark_discards++;
   endfunction
 
   // The pick in phase 1 names the destination and class of the decision
@@ -539,6 +576,8 @@ module tb_oarb;
           class_mode   <= next_class_mode;
           class_min_bw <= next_class_min_bw;
           flush        <= next_flush;
+          if (next_mark_cfg != mark_cfg) mark_changes++;
+          mark_cfg     <= next_mark_cfg;
           slot++;
         end
         default: ;
@@ -1453,6 +1492,161 @@ module tb_oarb;
     check_shares(programmed, selected, 10_000);
   endtask
 
+  // Contention
+  // Contention settings of the output, applied at the next slot boundary. The backlog
+  // thresholds and the class mask are not the arbiter's, so they take random values.
+  function automatic void set_contention(int unsigned threshold);
+    next_mark_cfg = '{
+        contention: MARK_THRESHOLD_W'(threshold),
+        uc_backlog: MARK_THRESHOLD_W'($urandom),
+        mc_backlog: MARK_THRESHOLD_W'($urandom),
+        class_mask: NUM_CLASSES'($urandom)
+    };
+  endfunction
+
+  // Contended decisions of one fixed threshold over a window: none, every one, or not checked
+  typedef enum {
+    CONTENDED_NONE,
+    CONTENDED_ALL,
+    CONTENDED_SOME
+  } contended_share_e;
+
+  task automatic mark_window(string label, int unsigned threshold, int unsigned slots,
+                             contended_share_e share);
+    set_contention(threshold);
+    wait_slots(2);
+    open_window();
+    contended_count = 0;
+    wait_slots(slots);
+    window_open = 0;
+    $display("%s, threshold %0d: %0d contended of %0d decisions", label, threshold,
+             contended_count, busy_slots);
+    if (busy_slots == 0) fail($sformatf("%s: no decision", label));
+    if ((share == CONTENDED_NONE && contended_count != 0) ||
+        (share == CONTENDED_ALL && contended_count != busy_slots)) begin
+      fail($sformatf("%s, threshold %0d: %0d contended of %0d decisions, expected %s", label,
+                     threshold, contended_count, busy_slots,
+                     (share == CONTENDED_NONE) ? "none" : "every one"));
+    end
+  endtask
+
+  function automatic int unsigned queued_cells();
+    int unsigned cells = 0;
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      for (int queue = 0; queue < XP_QUEUES; queue++) cells += queue_count[row][queue];
+    end
+    return cells;
+  endfunction
+
+  // A few hot queues, each fed by a random set of rows at random rates
+  function automatic void hot_traffic(int unsigned queues);
+    int unsigned dest;
+    int unsigned cls;
+    int unsigned rows;
+    clear_traffic();
+    for (int pick = 0; pick < queues; pick++) begin
+      dest = $urandom_range(NUM_AREAS - 1);
+      cls = $urandom_range(NUM_CLASSES - 1);
+      rows = 1 + $urandom_range(NUM_INPUTS - 1);
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        if ($urandom_range(NUM_INPUTS - 1) < rows) begin
+          feed[row][queue_of(dest, cls)] = ($urandom_range(2) == 0) ? FeedSaturate :
+              byte'(5 + $urandom_range(60));
+        end
+      end
+    end
+  endfunction
+
+  task automatic run_mark();
+    int unsigned hot_rows;
+    int unsigned low_rows;
+    int unsigned choice;
+    int unsigned threshold;
+    int unsigned minimum[NUM_CLASSES] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    mode <= MODE_SUBPORT;
+    open_credit();
+    set_classes('0, minimum);
+
+    // One saturated queue on a fixed set of rows: the count is that set at every sample
+    hot_rows = NUM_INPUTS / 2 + 1;
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      if (row < hot_rows) feed[(row + 3) % NUM_INPUTS][queue_of(1, 4)] = FeedSaturate;
+    end
+    wait_slots(4);
+    mark_window("one queue", 0, 100, CONTENDED_NONE);
+    mark_window("one queue", 1, 100, CONTENDED_ALL);
+    mark_window("one queue", hot_rows - 1, 100, CONTENDED_ALL);
+    mark_window("one queue", hot_rows, 100, CONTENDED_ALL);
+    mark_window("one queue", hot_rows + 1, 100, CONTENDED_NONE);
+    mark_window("one queue", NUM_INPUTS, 100, CONTENDED_NONE);
+
+    // Every row: the count reaches NUM_INPUTS and never a threshold above it
+    for (int row = 0; row < NUM_INPUTS; row++) feed[row][queue_of(1, 4)] = FeedSaturate;
+    wait_slots(4);
+    mark_window("every row", NUM_INPUTS, 100, CONTENDED_ALL);
+    mark_window("every row", NUM_INPUTS + 1, 100, CONTENDED_NONE);
+    mark_window("every row", 255, 100, CONTENDED_NONE);
+
+    // Two classes and multicast beside each other, each counted on its own rows, once the queues
+    // of the last window have drained
+    clear_traffic();
+    wait_slots(1);
+    for (int waited = 0; waited < 4 * NUM_INPUTS * SaturateLevel && queued_cells() != 0; waited++) begin
+      wait_slots(1);
+    end
+    if (queued_cells() != 0) fail("queues not drained after the feed stopped");
+    low_rows = 2;
+    for (int row = 0; row < hot_rows; row++) feed[row][queue_of(0, 2)] = FeedSaturate;
+    for (int row = 0; row < low_rows; row++) feed[NUM_INPUTS - 1 - row][queue_of(0, 5)] = FeedSaturate;
+    for (int row = 0; row <= low_rows; row++) feed[2 * row + 1][queue_of(McDest, 6)] = FeedSaturate;
+    wait_slots(8);
+    mark_window("classes 2 and 5 and multicast", low_rows + 1, 400, CONTENDED_SOME);
+    if (contended_count != busy_slots - class_count[5] || class_count[5] == 0 ||
+        dest_count[McDest] == 0) begin
+      fail($sformatf("threshold %0d: %0d contended of %0d decisions, %0d of them of class 5",
+                     low_rows + 1, contended_count, busy_slots, class_count[5]));
+    end
+
+    // Random thresholds changed at slot boundaries over random traffic, fences and strobes
+    fence_percent = 20;
+    realign_permille = 2;
+    open_window();
+    for (int round = 0; round < 40; round++) begin
+      if (round % 5 == 0) hot_traffic(2 + $urandom_range(3));
+      if (round == 27) next_flush = 1'b1;
+      if (round == 29) next_flush = 1'b0;
+      for (int change = 0; change < 10; change++) begin
+        choice = $urandom_range(7);
+        case (choice)
+          0: threshold = 0;
+          1: threshold = 1;
+          2: threshold = 2 + $urandom_range(2);
+          3: threshold = NUM_INPUTS;
+          4: threshold = NUM_INPUTS + 1 + $urandom_range(255 - NUM_INPUTS - 1);
+          default: threshold = 1 + $urandom_range(NUM_INPUTS - 1);
+        endcase
+        set_contention(threshold);
+        wait_slots(1 + $urandom_range(6));
+      end
+    end
+    window_open = 0;
+    fence_percent = 0;
+    realign_permille = 0;
+    fence <= '0;
+    set_contention(0);
+    wait_slots(4);
+    $display("contention: %0d contended decisions, %0d at the threshold, %0d one below it",
+             contended_count, mark_at_threshold, mark_below_threshold);
+    $display("contention: %0d of two rows or more with the threshold at 0, %0d above NUM_INPUTS",
+             mark_off_contended, mark_above_inputs);
+    $display("contention: %0d flush discards contended, %0d changes of the settings, %0d strobes",
+             mark_discards, mark_changes, realigns);
+    if (mark_at_threshold == 0 || mark_below_threshold == 0 || mark_off_contended == 0 ||
+        mark_above_inputs == 0 || contended_count == 0 || mark_discards == 0 || realigns == 0) begin
+      fail("a case of the contention compare was never reached");
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random_subport";
     $display("test %s, %0d inputs", test_name, NUM_INPUTS);
@@ -1489,6 +1683,15 @@ module tb_oarb;
     next_class_mode = '1;
     next_class_min_bw = '0;
     next_flush = 1'b0;
+    next_mark_cfg = '0;
+    expected_count = 0;
+    contended_count = 0;
+    mark_at_threshold = 0;
+    mark_below_threshold = 0;
+    mark_off_contended = 0;
+    mark_above_inputs = 0;
+    mark_discards = 0;
+    mark_changes = 0;
     discard_count = 0;
     owed_ceiling_hits = 0;
     for (int row = 0; row < NUM_INPUTS; row++) watched_row[row] = 1'b0;
@@ -1535,6 +1738,7 @@ module tb_oarb;
       "context_stuck": run_context_stuck();
       "context_inject": run_context_inject();
       "subport_saturated": run_subport_saturated();
+      "mark": run_mark();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -237,6 +237,7 @@ module tb_oarb_shape;
     int unsigned dest;
     int unsigned queue;
     int unsigned area;
+    int unsigned count;
 
     if (decision.valid !== expected_valid) begin
       fail($sformatf("decision valid %b, model %b (destination %0d)", decision.valid,
@@ -254,6 +255,12 @@ module tb_oarb_shape;
       if (!sample_eligible[decision.row][queue]) begin
         fail($sformatf("decision names queue %0d of row %0d, not eligible at the sample", queue,
                        decision.row));
+      end
+      count = 0;
+      for (int row = 0; row < NUM_INPUTS; row++) count += sample_eligible[row][queue];
+      if (decision.contended !== (mark_cfg.contention != 0 && count >= mark_cfg.contention)) begin
+        fail($sformatf("decision contended %b with %0d rows at the sample, threshold %0d",
+                       decision.contended, count, mark_cfg.contention));
       end
       for (int unsigned bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
         if (charged_to(bucket, 1'b1, decision.discard, dest) && !sample_conform[bucket]) begin
