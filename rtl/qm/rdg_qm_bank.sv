@@ -30,6 +30,8 @@ module rdg_qm_bank
     // The bank reads only the destination and class of the pick
     // verilator lint_off UNUSEDSIGNAL
     input  pick_t                                                       pick_i,
+    // The bank reads only the unicast backlog threshold of its output
+    input  mark_cfg_t                                                   mark_cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic       [  BANK_ROWS-1:0]                                reinit_i,
     input  logic                                                        scrub_enable_i,
@@ -138,6 +140,8 @@ module rdg_qm_bank
   cell_type_e                                     dec_type_q;
   logic       [   SUBPORT_W-1:0]                  dec_subport_q;
   logic       [     CLASS_W-1:0]                  dec_cls_q;
+  logic                                           dec_contended_q;
+  logic                                           deq_backlog_q;
   logic                                           deq_ok_q;
   logic                                           deq_ptr_single_q;
   logic       [      ADDR_W-1:0]                  deq_head_q;
@@ -419,6 +423,19 @@ module rdg_qm_bank
       .link_scrub_addr_o (link_scrub_addr)
   );
 
+  // Unicast backlog of the decided cell's area
+  // The area counts change only at the end of phase 7, so in phase 5 they still hold the
+  // state at the decision's sample point, before this slot's allocations and departure. A
+  // multicast decision reads area 0 here, and its record drops the compare.
+  localparam int unsigned BacklogWidth = (COUNT_W > MARK_THRESHOLD_W) ? COUNT_W : MARK_THRESHOLD_W;
+
+  logic [COUNT_W-1:0] backlog_count;
+  logic               backlog_reached;
+
+  assign backlog_count = area_count_o[dec_row_q][dec_subport_q];
+  assign backlog_reached = mark_cfg_i.uc_backlog != '0
+      && BacklogWidth'(backlog_count) >= BacklogWidth'(mark_cfg_i.uc_backlog);
+
   // Pipeline registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -434,6 +451,8 @@ module rdg_qm_bank
       dec_type_q <= CELL_UNICAST;
       dec_subport_q <= '0;
       dec_cls_q <= '0;
+      dec_contended_q <= 1'b0;
+      deq_backlog_q <= 1'b0;
       enq_link_valid_q <= 1'b0;
       enq_link_row_q <= '0;
       enq_link_addr_q <= '0;
@@ -469,6 +488,7 @@ module rdg_qm_bank
         dec_type_q <= decision_i.cell_type;
         dec_subport_q <= (decision_i.cell_type == CELL_MULTICAST) ? '0 : decide_subport;
         dec_cls_q <= decision_i.cls;
+        dec_contended_q <= decision_i.contended;
       end
 
       if (phase_i[5]) begin
@@ -476,6 +496,7 @@ module rdg_qm_bank
         deq_ptr_single_q <= ptr_single[dec_row_q];
         deq_head_q <= ptr_head[dec_row_q];
         deq_tail_q <= ptr_tail[dec_row_q];
+        deq_backlog_q <= backlog_reached;
       end
 
       // Dequeue record, valid during phase 7
@@ -489,6 +510,9 @@ module rdg_qm_bank
           dequeue_q.subport <= dec_subport_q;
           dequeue_q.cls <= dec_cls_q;
           dequeue_q.addr <= deq_head_q;
+          dequeue_q.contended <= dec_contended_q;
+          dequeue_q.last <= dec_last_q;
+          dequeue_q.uc_backlog <= dec_type_q == CELL_UNICAST && !dec_last_q && deq_backlog_q;
         end
       end else if (phase_i[LastPhase]) begin
         dequeue_q <= '0;
@@ -717,5 +741,10 @@ module rdg_qm_bank
   `RDG_COVER(c_ptr_scrub_fix, ptr_scrub_write && |ptr_single, clk_i, rst_ni)
   `RDG_COVER(c_link_scrub_fix, link_scrub_write && |link_single, clk_i, rst_ni)
   `RDG_COVER(c_discard, dequeue_q.valid && dequeue_q.discard, clk_i, rst_ni)
+  `RDG_COVER(c_mark_uc_backlog, dequeue_q.valid && dequeue_q.uc_backlog, clk_i, rst_ni)
+  `RDG_COVER(
+      c_mark_last_blocks,
+      dequeue_q.valid && dequeue_q.cell_type == CELL_UNICAST && dequeue_q.last && deq_backlog_q,
+      clk_i, rst_ni)
 
 endmodule

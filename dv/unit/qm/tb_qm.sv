@@ -28,6 +28,7 @@ module tb_qm;
   port_mode_e [ NUM_OUTPUTS-1:0]                                mode;
   logic       [  NUM_INPUTS-1:0][   COUNT_W-1:0]                mc_area;
   decision_t  [ NUM_OUTPUTS-1:0]                                decision;
+  mark_cfg_t  [ NUM_OUTPUTS-1:0]                                mark_cfg;
   logic                                                         inject_done;
   logic                                                         init_done;
   logic       [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty;
@@ -55,6 +56,7 @@ module tb_qm;
       .mc_area_i     (mc_area),
       .decision_i    (decision),
       .pick_i        ('0),
+      .mark_cfg_i    (mark_cfg),
       .reinit_i      (reinit),
       .scrub_enable_i(1'b1),
       .occ_query_i   (occ_query),
@@ -410,6 +412,7 @@ module tb_qm;
     arrival = '0;
     mc_alloc = '0;
     decision = '0;
+    mark_cfg = '0;
     reinit = '0;
     slot_reinit = '0;
     occ_query = '0;

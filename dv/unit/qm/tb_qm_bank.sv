@@ -35,6 +35,7 @@ module tb_qm_bank;
   logic       [  BANK_ROWS-1:0][     COUNT_W-1:0]              mc_area;
   decision_t                                                   decision;
   pick_t                                                       pick;
+  mark_cfg_t                                                   mark_cfg;
   mc_head_t   [  BANK_ROWS-1:0]                                mc_head;
   logic       [  BANK_ROWS-1:0]                                reinit;
   logic       [    COUNT_W+1:0]                                cells_lost;
@@ -68,6 +69,7 @@ module tb_qm_bank;
       .mc_area_i       (mc_area),
       .decision_i      (decision),
       .pick_i          (pick),
+      .mark_cfg_i      (mark_cfg),
       .reinit_i        (reinit),
       .scrub_enable_i  (scrub_enable),
       .inject_i        (inject),
@@ -698,6 +700,7 @@ module tb_qm_bank;
     mc_alloc = '0;
     decision = '0;
     pick = '0;
+    mark_cfg = '0;
     slot_pick = '0;
     head_checks = 0;
     phase = '0;
