@@ -8,6 +8,7 @@ module formal_qm_bank
     input arrival_t   [    BANK_ROWS-1:0] arrival_i,
     input mc_alloc_t  [    BANK_ROWS-1:0] mc_alloc_i,
     input decision_t                      decision_i,
+    input mark_cfg_t                      mark_cfg_i,
     input logic       [    BANK_ROWS-1:0] reinit_i,
     input logic                           track_pick_i
 );
@@ -66,6 +67,7 @@ module formal_qm_bank
       .mc_area_i       (mc_area),
       .decision_i      (decision_i),
       .pick_i          ('0),
+      .mark_cfg_i      (mark_cfg_i),
       .reinit_i        (reinit_i),
       .scrub_enable_i  (scrub_enable),
       .inject_i        ('0),
@@ -130,6 +132,46 @@ module formal_qm_bank
     end
   end
 
+  // Unicast area counts and the decision's contended bit, for the marking fields of the
+  // dequeue record
+  logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] uc_count_q, uc_count_d;
+  logic contended_q;
+  mark_cfg_t mark_cfg_q;
+
+  always_comb begin
+    uc_count_d = uc_count_q;
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      if (enqueue[row] && arrival_i[row].cell_type == CELL_UNICAST) begin
+        uc_count_d[row][(mode == MODE_SUBPORT) ? arrival_i[row].subport : SUBPORT_W'(0)] += 1;
+      end
+      if (phase[LastPhase] && dequeue.valid && dequeue.cell_type == CELL_UNICAST
+          && BANK_ROW_W'(dequeue.row) == BANK_ROW_W'(row)) begin
+        uc_count_d[row][dequeue.subport] -= 1;
+      end
+      if (reinit_i[row]) uc_count_d[row] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mark_cfg_q <= mark_cfg_i;
+    if (phase[4]) contended_q <= decision_i.contended;
+    uc_count_q <= first_q ? '0 : uc_count_d;
+  end
+
+  logic [COUNT_W-1:0] departing_count;
+  logic backlog_expected;
+  logic record_ok;
+
+  assign departing_count = uc_count_q[BANK_ROW_W'(dequeue.row)][dequeue.subport];
+  assign backlog_expected = dequeue.cell_type == CELL_UNICAST && !dequeue.last
+                         && mark_cfg_i.uc_backlog != '0
+                         && 32'(departing_count) >= 32'(mark_cfg_i.uc_backlog);
+  assign record_ok = !(phase[LastPhase] && dequeue.valid
+                       && (dequeue.uc_backlog != backlog_expected
+                           || dequeue.contended != contended_q));
+
+  a_mark_record : assert property (@(posedge clk_i) !rst_n || record_ok);
+
   // Environment
   logic [BANK_ROWS-1:0] mc_ok;
   logic [QUEUE_W-1:0] decided_queue;
@@ -159,6 +201,8 @@ module formal_qm_bank
     assume (mc_ok == '1);
     assume (decision_ok);
     assume (reinit_ok == '1);
+    // The marking settings change only at the start of a phase 0 clock
+    assume (first_q || phase[0] || mark_cfg_i == mark_cfg_q);
     for (int row = 0; row < BANK_ROWS; row++) begin
       assume (COUNT_W'(mc_area[row]) <= COUNT_W'(MC_AREA_MAX));
     end
@@ -170,5 +214,13 @@ module formal_qm_bank
   c_leaves_second : cover property (@(posedge clk_i) rst_n && u_props.cell_leaves
                                                      && u_props.length_q >= 2);
   c_meet : cover property (@(posedge clk_i) rst_n && u_bank.enqueue_meets_dequeue);
+
+  // Marking: a record with the unicast backlog bit, and one whose area reaches the
+  // threshold but whose cell is last
+  c_mark_uc_backlog : cover property (@(posedge clk_i) rst_n && dequeue.valid
+                                      && dequeue.uc_backlog);
+  c_mark_last_blocks : cover property (@(posedge clk_i) rst_n && dequeue.valid
+                                       && dequeue.cell_type == CELL_UNICAST && dequeue.last
+                                       && u_bank.deq_backlog_q);
 
 endmodule

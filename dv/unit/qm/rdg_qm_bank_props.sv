@@ -144,6 +144,7 @@ module rdg_qm_bank_props
   logic dequeue_live;
   logic dequeue_in_order;
   logic decision_departs;
+  logic dequeue_last;
 
   assign alloc_not_live = !(enqueue_location && live_q);
   assign dequeue_live = !(dequeue_location && !(live_q && live_queue_q == dequeue_queue));
@@ -151,12 +152,15 @@ module rdg_qm_bank_props
                              && ((ahead_q == '0) != (dequeue_i.addr == cell_addr_q)));
   assign decision_departs = !(phase_i[LastPhase] && active_i && fence_i == '0
                              && decided_q != dequeue_i.valid);
+  assign dequeue_last = !(dequeue_queue_here && !fence_i[track_row_i]
+                         && dequeue_i.last != (length_q == (COUNT_W + 1)'(1)));
 
 `ifdef FORMAL
   a_alloc_not_live : assert property (@(posedge clk_i) !rst_ni || alloc_not_live);
   a_dequeue_live : assert property (@(posedge clk_i) !rst_ni || dequeue_live);
   a_dequeue_in_order : assert property (@(posedge clk_i) !rst_ni || dequeue_in_order);
   a_decision_departs : assert property (@(posedge clk_i) !rst_ni || decision_departs);
+  a_dequeue_last : assert property (@(posedge clk_i) !rst_ni || dequeue_last);
 `else
   a_alloc_not_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) enqueue_location |-> !live_q)
@@ -175,6 +179,12 @@ module rdg_qm_bank_props
                    phase_i[LastPhase] && active_i && fence_i == '0 |->
                    decided_q == dequeue_i.valid)
   else $error("decision and dequeue record differ");
+  a_dequeue_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dequeue_queue_here && !fence_i[track_row_i] |->
+                   dequeue_i.last == (length_q == (COUNT_W + 1)'(1)))
+  else $error("queue %0d of row %0d: last-cell bit of the dequeue record wrong", track_queue_i,
+              track_row_i);
 `endif
 
 endmodule

@@ -93,6 +93,15 @@ module tb_qm;
   int                                           dec_addr           [ NUM_OUTPUTS];
   decision_t                                    dec_record         [ NUM_OUTPUTS];
 
+  // Marking settings of the slot, and the area count and last-cell flag of each decision
+  mark_cfg_t  [NUM_OUTPUTS-1:0]                 slot_mark;
+  logic       [           31:0]                 mark_state;
+  int                                           dec_count          [ NUM_OUTPUTS];
+  bit                                           dec_last           [ NUM_OUTPUTS];
+  int                                           mark_set;
+  int                                           mark_clear;
+  int                                           contended_seen     [           2];
+
   // Releases of this slot's departures, applied after the next arrivals are taken
   int                                           release_row        [           $];
   int                                           release_column     [           $];
@@ -116,6 +125,28 @@ module tb_qm;
   int                                           multicast_slots;
   int                                           measured_slots;
   int                                           full_dequeue_slots;
+
+  // The marking settings come from a generator of their own, so that the other stimulus
+  // stays as it was
+  function automatic int mark_random(int low, int high);
+    mark_state ^= mark_state << 13;
+    mark_state ^= mark_state >> 17;
+    mark_state ^= mark_state << 5;
+    return low + int'(mark_state % 32'(high - low + 1));
+  endfunction
+
+  // Thresholds mostly around the area size of a random row
+  function automatic mark_cfg_t next_mark(int column);
+    mark_cfg_t cfg;
+    int size;
+    cfg.class_mask = NUM_CLASSES'(mark_random(0, 255));
+    cfg.contention = MARK_THRESHOLD_W'(mark_random(0, 255));
+    cfg.mc_backlog = MARK_THRESHOLD_W'(mark_random(0, 255));
+    size = model.size_of(mark_random(0, NUM_INPUTS - 1), column);
+    cfg.uc_backlog = MARK_THRESHOLD_W'((mark_random(0, 4) != 0) ? mark_random(0, size + 2)
+                                                                 : mark_random(0, 255));
+    return cfg;
+  endfunction
 
   task automatic make_arrivals();
     for (int row = 0; row < NUM_INPUTS; row++) begin
@@ -298,6 +329,10 @@ module tb_qm;
         dec_row[column] = candidates_row[pick];
         dec_queue[column] = queue;
         dec_addr[column] = model.dequeue(dec_row[column], column, queue);
+        // The head has already left the reference queue
+        dec_last[column] = model.length(dec_row[column], column, queue) == 0;
+        dec_count[column] = (queue < UC_QUEUES)
+            ? model.occupancy[model.xp(dec_row[column], column)][queue/NUM_CLASSES] : 0;
         dec_record[column] = decision_t'($urandom());
         dec_record[column].valid = 1'b1;
         dec_record[column].row = INPUT_W'(dec_row[column]);
@@ -326,6 +361,25 @@ module tb_qm;
                dec_row[column],
                dec_addr[column]
                ));
+        end
+        begin
+          int  threshold;
+          bit  expected;
+          threshold = int'(slot_mark[column].uc_backlog);
+          expected = dec_record[column].cell_type == CELL_UNICAST && !dec_last[column]
+                  && threshold != 0 && dec_count[column] >= threshold;
+          if (dequeue[column].contended !== dec_record[column].contended
+              || dequeue[column].last !== dec_last[column]
+              || dequeue[column].uc_backlog !== expected) begin
+            fail($sformatf(
+                 "slot %0d output %0d: contended %b last %b backlog %b, expected %b %b %b (count %0d, threshold %0d)",
+                 slot_count, column, dequeue[column].contended, dequeue[column].last,
+                 dequeue[column].uc_backlog, dec_record[column].contended, dec_last[column],
+                 expected, dec_count[column], threshold));
+          end
+          contended_seen[dec_record[column].contended]++;
+          if (expected) mark_set++;
+          else if (dec_record[column].cell_type == CELL_UNICAST && !dec_last[column]) mark_clear++;
         end
         dequeues++;
         slot_dequeues++;
@@ -413,6 +467,8 @@ module tb_qm;
     mc_alloc = '0;
     decision = '0;
     mark_cfg = '0;
+    slot_mark = '0;
+    mark_state = 32'h2545_f491;
     reinit = '0;
     slot_reinit = '0;
     occ_query = '0;
@@ -450,6 +506,11 @@ module tb_qm;
 
       phase_now = (phase_now + 1) % SLOT_CYCLES;
       phase <= phase_onehot(phase_now);
+      // Marking settings change only at the start of phase 0
+      if (phase_now == 0) begin
+        for (int column = 0; column < NUM_OUTPUTS; column++) slot_mark[column] = next_mark(column);
+        mark_cfg <= slot_mark;
+      end
       if (phase_now == SLOT_CYCLES - 1 && init_done) begin
         make_arrivals();
         arrival  <= slot_arrival;
@@ -492,6 +553,12 @@ module tb_qm;
     $display("reinitialized crosspoints %0d, arrivals refused by a reinit %0d, discards %0d",
              reinits, reinit_drops, discards);
     $display("occupancy lookups %0d (%0d with cells)", lookups, nonzero_lookups);
+    $display("marking: contended %0d, not %0d; unicast backlog set %0d, clear behind other cells %0d",
+             contended_seen[1], contended_seen[0], mark_set, mark_clear);
+    if (test_name == "random" && (mark_set == 0 || mark_clear == 0 || contended_seen[0] == 0
+                                  || contended_seen[1] == 0)) begin
+      fail("marking fields not seen both ways");
+    end
     if (test_name == "random" && (violations == 0 || dequeues < slot_count)) begin
       fail("random test saw no violation or too few dequeues");
     end

@@ -1,4 +1,5 @@
-// Queue bank testbench against reference queues (+test=NAME, +slots=N, +no_scrub)
+// Queue bank testbench against reference queues (+test=NAME, +slots=N, +no_scrub, and for
+// the marking test +mark=zero|one|limit|above|random and +mode=port|subport)
 //
 // Besides the queues, the reference follows each crosspoint's fresh pointer and area
 // counts. Random runs also take rows out of traffic now and then, as a disable would:
@@ -149,6 +150,23 @@ module tb_qm_bank;
   int                        held_since;
   bit                        moved                [BANK_ROWS];
 
+  // Marking: the slot's settings, and the area count and last-cell flag that the reference
+  // finds at the decision
+  string                     mark_kind;
+  mark_cfg_t                 slot_mark;
+  logic      [       31:0] mark_state;
+  int                        dec_count;
+  bit                        dec_last;
+  int                        mark_checks;
+  int                        mark_set;
+  int                        mark_clear;
+  int                        last_blocks;
+  int                        full_departures;
+  int                        same_area;
+  int                        same_area_edge;
+  int                        at_threshold;
+  int                        contended_seen       [2];
+
   // Directed test controls
   int                        directed_row;
   int                        directed_queue;
@@ -159,15 +177,86 @@ module tb_qm_bank;
     return $urandom_range(99);
   endfunction
 
+  // The marking settings come from a generator of their own, so that the other stimulus of
+  // the earlier tests stays as it was
+  function automatic int mark_random(int low, int high);
+    mark_state ^= mark_state << 13;
+    mark_state ^= mark_state >> 17;
+    mark_state ^= mark_state << 5;
+    return low + int'(mark_state % 32'(high - low + 1));
+  endfunction
+
+  // Settings of the next slot. The marking test gives every row the same area size.
+  function automatic mark_cfg_t next_mark();
+    mark_cfg_t cfg;
+    int size;
+    int threshold;
+    cfg.class_mask = NUM_CLASSES'(mark_random(0, 255));
+    cfg.contention = MARK_THRESHOLD_W'(mark_random(0, 255));
+    cfg.mc_backlog = MARK_THRESHOLD_W'(mark_random(0, 255));
+    size = model.size_of(mark_random(0, BANK_ROWS - 1), 0);
+    case (mark_kind)
+      "zero": threshold = 0;
+      "one": threshold = 1;
+      "limit": threshold = size;
+      "above": threshold = mark_random(0, 1) ? size + 1 : mark_random(size + 1, 255);
+      default: threshold = (mark_random(0, 4) != 0) ? mark_random(0, size + 2) : mark_random(0, 255);
+    endcase
+    cfg.uc_backlog = MARK_THRESHOLD_W'(threshold);
+    return cfg;
+  endfunction
+
+  // Marking fields of a dequeue record
+  task automatic check_mark();
+    bit unicast;
+    int threshold;
+    int area;
+    bit expected;
+    bit reached;
+    unicast = dec_record.cell_type == CELL_UNICAST;
+    threshold = int'(slot_mark.uc_backlog);
+    area = model.area_of(0, int'(dec_record.subport));
+    reached = unicast && threshold != 0 && dec_count >= threshold;
+    expected = reached && !dec_last;
+    if (dequeue.contended !== dec_record.contended || dequeue.last !== dec_last
+        || dequeue.uc_backlog !== expected) begin
+      fail($sformatf(
+           "slot %0d row %0d queue %0d: contended %b last %b backlog %b, expected %b %b %b (area %0d count %0d, threshold %0d)",
+           slot_count, dec_row, dec_queue, dequeue.contended, dequeue.last, dequeue.uc_backlog,
+           dec_record.contended, dec_last, expected, area, dec_count, threshold));
+    end
+    mark_checks++;
+    contended_seen[dec_record.contended]++;
+    if (expected) mark_set++;
+    else if (unicast && !dec_last && dec_count > 0) mark_clear++;
+    if (reached && dec_last) last_blocks++;
+    if (expected && dec_count == threshold) at_threshold++;
+    if (unicast && !dec_last && dec_count == model.size_of(dec_row, 0)) full_departures++;
+
+    // An arrival taken into the same area in this slot is not counted
+    if (unicast && enqueue[dec_row] && slot_arrival[dec_row].cell_type == CELL_UNICAST
+        && model.area_of(0, int'(slot_arrival[dec_row].subport)) == area) begin
+      same_area++;
+      if (!dec_last && threshold != 0 && dec_count + 1 == threshold) same_area_edge++;
+    end
+  endtask
+
   // Random configuration after every reset
   task automatic configure();
+    int mark_area;
+    string mode_name;
     mode = (test_name == "throughput" || test_name == "qm_1" || test_name == "qm_2"
             || test_name == "one_queue") ? MODE_PORT : port_mode_e'($urandom_range(1));
+    if (test_name == "mark" && $value$plusargs("mode=%s", mode_name)) begin
+      mode = (mode_name == "subport") ? MODE_SUBPORT : MODE_PORT;
+    end
     model.mode[0] = mode;
+    mark_area = (test_name == "mark") ? $urandom_range(MC_AREA_MAX) : 0;
     for (int row = 0; row < BANK_ROWS; row++) begin
       int area;
       // Throughput keeps every area below full for its run
       if (test_name == "qm_1" || test_name == "qm_2" || test_name == "one_queue") area = 0;
+      else if (test_name == "mark") area = mark_area;
       else if (test_name == "throughput") area = MC_AREA_MAX / 4;
       else area = $urandom_range(MC_AREA_MAX);
       mc_area[row] = COUNT_W'(area);
@@ -196,6 +285,14 @@ module tb_qm_bank;
         end
       end else if (held_state != 0 && row == held_row) begin
         item.valid = 1'b0;
+      end else if (test_name == "mark" && dec_pending && row == dec_row
+                   && dec_record.cell_type == CELL_UNICAST && random_percent() < 50) begin
+        // An arrival to the departing cell's area, which its measure must not count
+        item.valid = 1'b1;
+        item.cell_type = CELL_UNICAST;
+        item.fanout = '0;
+        item.fanout[COLUMN] = 1'b1;
+        item.subport = dec_record.subport;
       end else if (force_all_rows || random_percent() < p_arrive) begin
         int addr;
         bit throughput;
@@ -325,6 +422,7 @@ module tb_qm_bank;
                dec_addr
                ));
         end
+        check_mark();
         dequeues++;
         if (dequeue.discard) discards++;
         if (slot_reinit[dec_row]) reinit_departures++;
@@ -476,7 +574,15 @@ module tb_qm_bank;
       dec_record.row = INPUT_W'(ROW_BASE + dec_row);
       dec_record.cell_type = (queue >= UC_QUEUES) ? CELL_MULTICAST : CELL_UNICAST;
       dec_record.cls = CLASS_W'(queue % NUM_CLASSES);
-      if (queue < UC_QUEUES) dec_record.subport = SUBPORT_W'(queue / NUM_CLASSES);
+      // In port mode the marking test leaves the decision's sub-port random, which the
+      // bank must not read
+      if (queue < UC_QUEUES && !(test_name == "mark" && mode == MODE_PORT)) begin
+        dec_record.subport = SUBPORT_W'(queue / NUM_CLASSES);
+      end
+      // The head has already left the reference queue
+      dec_last = model.length(dec_row, 0, queue) == 0;
+      dec_count = (queue < UC_QUEUES) ? model.occupancy[model.xp(dec_row, 0)][queue/NUM_CLASSES]
+                                      : 0;
     end
   endtask
 
@@ -645,6 +751,7 @@ module tb_qm_bank;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("slots=%d", slots_wanted)) slots_wanted = 3000;
+    mark_kind = "";
     model = new(BANK_ROWS, 1);
 
     p_arrive = 70;
@@ -677,6 +784,13 @@ module tb_qm_bank;
       "qm_2": begin
         directed_row = BANK_ROWS - 1;
       end
+      "mark": begin
+        if (!$value$plusargs("mark=%s", mark_kind)) mark_kind = "random";
+        if (!(mark_kind inside {"zero", "one", "limit", "above", "random"})) begin
+          $error("unknown marking threshold %s", mark_kind);
+          $fatal(1, "TEST FAILED");
+        end
+      end
       "one_queue": begin
         directed_row   = BANK_ROWS - 1;
         directed_cls   = NUM_CLASSES - 1;
@@ -701,6 +815,8 @@ module tb_qm_bank;
     decision = '0;
     pick = '0;
     mark_cfg = '0;
+    slot_mark = '0;
+    mark_state = 32'h2545_f491;
     slot_pick = '0;
     head_checks = 0;
     phase = '0;
@@ -727,7 +843,8 @@ module tb_qm_bank;
       if (phase_now == SLOT_CYCLES - 1) begin
         check_phase7();
         slot_count++;
-        if (test_name == "random" || test_name == "errors" || test_name == "reset") begin
+        if (test_name == "random" || test_name == "errors" || test_name == "reset"
+            || test_name == "mark") begin
           p_arrive = ((slot_count / 200) % 2 == 0) ? 70 : 15;
         end
         force_all_rows = 1'b0;
@@ -749,6 +866,12 @@ module tb_qm_bank;
       phase <= phase_onehot(phase_now);
       if (test_name == "errors" || test_name == "scrub" || test_name == "qm_1") begin
         drive_injection();
+      end
+
+      // Marking settings change only at the start of phase 0
+      if (phase_now == 0) begin
+        slot_mark = next_mark();
+        mark_cfg <= slot_mark;
       end
 
       slot_reinit = '0;
@@ -853,6 +976,12 @@ module tb_qm_bank;
              area_moves, moved_allocations, count_checks);
     $display("slots with an enqueue and a dequeue of one queue %0d", same_queue_slots);
     $display("multicast heads checked %0d", head_checks);
+    $display(
+        "marking: %0d records checked (contended %0d, not %0d), backlog set %0d, clear with cells %0d, at the threshold %0d",
+        mark_checks, contended_seen[1], contended_seen[0], mark_set, mark_clear, at_threshold);
+    $display(
+        "marking: threshold reached but last %0d, full areas leaving %0d, same-area arrivals %0d (%0d one below the threshold)",
+        last_blocks, full_departures, same_area, same_area_edge);
     if (test_name == "throughput") begin
       $display(
           "throughput: %0d of %0d slots with %0d enqueues and 1 dequeue (%0.2f enqueues, %0.2f dequeues per slot)",
@@ -889,6 +1018,24 @@ module tb_qm_bank;
       fail("the single queue missed a slot");
     end
     if (test_name == "throughput" && full_slots != measured_slots) fail("throughput");
+    if (dequeues > 20 && (mark_checks != dequeues || contended_seen[0] == 0
+                          || contended_seen[1] == 0)) begin
+      fail("marking fields not checked on every dequeue");
+    end
+    // What each threshold is for. With a threshold of 1 every unicast cell reaches it.
+    if (test_name == "mark") begin
+      bit reached;
+      case (mark_kind)
+        "zero": reached = mark_clear > 0;
+        "one": reached = mark_set > 0 && last_blocks > 0;
+        "limit": reached = mark_set > 0 && mark_clear > 0 && same_area_edge > 0;
+        "above": reached = mark_clear > 0 && full_departures > 0;
+        default:
+        reached = mark_set > 0 && mark_clear > 0 && at_threshold > 0 && same_area_edge > 0
+            && last_blocks > 0;
+      endcase
+      if (!reached || same_area == 0) fail($sformatf("marking test %s missed its cases", mark_kind));
+    end
 
     report_result();
     $finish;
