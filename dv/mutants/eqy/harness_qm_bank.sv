@@ -10,6 +10,7 @@ module eq_harness
   input  port_mode_e                                                  subport_mode_i,
   input  logic       [  BANK_ROWS-1:0][     COUNT_W-1:0]              mc_area_i,
   input  decision_t                                                   decision_i,
+  input  mark_cfg_t                                                   mark_cfg_i,
   input  logic       [  BANK_ROWS-1:0]                                reinit_i,
   input  logic                                                        scrub_enable_i,
   input  inject_t                                                     inject_i,
@@ -39,7 +40,7 @@ module eq_harness
   rdg_qm_bank u_unit (
     .clk_i(clk_i), .rst_ni(rst_ni), .phase_i(phase), .aligned_i(aligned),
     .arrival_i(arrival_i), .mc_alloc_i(mc_alloc_i), .subport_mode_i(subport_mode_i),
-    .mc_area_i(mc_area_i), .decision_i(decision_i), .reinit_i(reinit_i),
+    .mc_area_i(mc_area_i), .decision_i(decision_i), .mark_cfg_i(mark_cfg_i), .reinit_i(reinit_i),
     .scrub_enable_i(scrub_enable_i), .inject_i(inject_i), .inject_done_o(inject_done_o),
     .init_done_o(init_done_o), .nonempty_o(nonempty_o), .fence_o(fence_o),
     .enqueue_o(enqueue_o), .enqueue_addr_o(enqueue_addr_o), .violation_o(violation_o),
