@@ -33,6 +33,8 @@ class rdg_egress_model;
   int overflow_pending;
 
   int unsigned received;
+  int unsigned headers_dropped;
+  int unsigned marks_received;
 
   function new(int port, rdg_cfg cfg, longint unsigned seed);
     egress_field_t idle;
@@ -55,6 +57,20 @@ class rdg_egress_model;
     entry.item = item;
     entry.area = area;
     cell_line.push_back(entry);
+  endfunction
+
+  // The line card drops an egress header whose CRC over bits 32:8 is wrong,
+  // and the core never sends one, so each drop is an error of the run
+  function bit take_header(int slot, logic [32:0] word, bit cell_valid);
+    egress_header_t header = word;
+    if (!egress_crc_good(word)) begin
+      headers_dropped++;
+      tb_error($sformatf("egress port %0d dropped header %h with a bad CRC (%h expected)", port, word,
+                         egress_crc_of(word[32:8])));
+      return 0;
+    end
+    if (cell_valid && header.mark) marks_received++;
+    return 1;
   endfunction
 
   function void step(int slot);

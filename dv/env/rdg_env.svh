@@ -144,11 +144,12 @@ class rdg_env;
   function void slot_outputs();
     retrieve_cmd_t retrieves[NUM_PORTS];
     bit egress_valid[NUM_PORTS];
-    logic [31:0] words[NUM_PORTS];
+    logic [32:0] words[NUM_PORTS];
     for (int port = 0; port < NUM_PORTS; port++) begin
       retrieves[port] = vif.retrieve_cmd[port];
       egress_valid[port] = vif.egress_valid[port];
       words[port] = vif.egress_hdr[port];
+      if (model.aligned_before(slot)) void'(egress[port].take_header(slot, words[port], egress_valid[port] === 1'b1));
     end
     model.process_slot(slot, retrieves, egress_valid, words);
     for (int row = 0; row < NUM_INPUTS; row++) begin

@@ -11,7 +11,7 @@ typedef enum int {
 
 typedef struct {
   int due;
-  logic [31:0] word;
+  logic [32:0] word;
 } credit_entry_t;
 
 class rdg_ingress_model;
@@ -263,11 +263,11 @@ class rdg_ingress_model;
   endfunction
 
   // Credit path: an egress header of output port index, after the delay line
-  function void receive_update(int slot, logic [31:0] word);
+  function void receive_update(int slot, logic [32:0] word);
     credit_entry_t entry;
     egress_header_t header = word;
     int domain = header.update.domain;
-    if (header_crc_good(word) && domain < NUM_DOMAINS) begin
+    if (egress_crc_good(word) && domain < NUM_DOMAINS) begin
       // the first update after a revoke is the grant
       bit is_grant = !header.update.revoke && revoke_on_link[domain];
       revoke_on_link[domain] = header.update.revoke;
@@ -287,11 +287,11 @@ class rdg_ingress_model;
     credit_line.push_back(entry);
   endfunction
 
-  function void apply_update(logic [31:0] word);
+  function void apply_update(logic [32:0] word);
     egress_header_t header = word;
     int domain = header.update.domain;
     int total = header.update.total;
-    if (!header_crc_good(word)) begin
+    if (!egress_crc_good(word)) begin
       bad_updates++;
       return;
     end

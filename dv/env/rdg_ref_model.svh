@@ -686,7 +686,7 @@ class rdg_ref_model;
   // and the retrieve commands of slot u + 1 are what show the arrivals and
   // decisions of slot u; those are predicted, compared and applied here.
   function void process_slot(int slot, retrieve_cmd_t retrieves[NUM_PORTS], bit egress_valid[NUM_PORTS],
-                             logic [31:0] egress_words[NUM_PORTS]);
+                             logic [32:0] egress_words[NUM_PORTS]);
     int core_slot = slot - 1;
     int ring = core_slot % RING;
     choice_t predicted[NUM_PORTS];
@@ -905,6 +905,10 @@ class rdg_ref_model;
     if (arrival_slot[ring] == core_slot && arrival_class[ring] != 0)
       for (int port = 0; port < NUM_PORTS; port++) apply_field(port, field_word[ring][port]);
 
+    // Mark and fields of every egress header of slot u + 1
+    if (aligned_before(slot))
+      for (int port = 0; port < NUM_PORTS; port++) check_header_mark(port, departing[port], egress_valid[port], egress_words[port]);
+
     // Ingress credit updates of slot u + 1
     if (aligned_before(slot))
       for (int row = 0; row < NUM_INPUTS; row++) check_update(slot, row, egress_words[row]);
@@ -949,7 +953,7 @@ class rdg_ref_model;
     end
   endfunction
 
-  function rdg_cell take_departure(int port, retrieve_cmd_t command, bit egress_valid, logic [31:0] word);
+  function rdg_cell take_departure(int port, retrieve_cmd_t command, bit egress_valid, logic [32:0] word);
     egress_header_t header = word;
     int group = port / NUM_OUTPUTS;
     int output_index = port % NUM_OUTPUTS;
@@ -974,6 +978,21 @@ class rdg_ref_model;
     if (int'(command.row) != item.input_port)
       tb_error($sformatf("port %0d: retrieve row %0d for %s", port, command.row, item.describe()));
     return item;
+  endfunction
+
+  // An idle header carries zero mark, type, class and sub-port. Every
+  // marking register is still at its reset value, so no cell is marked.
+  function void check_header_mark(int port, rdg_cell item, bit cell_valid, logic [32:0] word);
+    egress_header_t header = word;
+    if (cell_valid !== 1'b1) begin
+      if (header.mark !== 1'b0 || header.cell_type !== CELL_UNICAST || header.cls !== '0 || header.subport !== '0)
+        tb_error($sformatf("port %0d: idle egress header %h has mark %b, type %0d, class %0d, sub-port %0d", port, word,
+                           header.mark, header.cell_type, header.cls, header.subport));
+      return;
+    end
+    if (header.mark !== 1'b0)
+      tb_error($sformatf("port %0d: egress header %h of %s is marked with marking off", port, word,
+                         item != null ? item.describe() : "an unknown cell"));
   endfunction
 
   // Queue order is flow order: the item must be the head of its queue
@@ -1029,13 +1048,13 @@ class rdg_ref_model;
   endfunction
 
   // Updates carried by the egress headers of slot s, state of the end of s - 1
-  function void check_update(int slot, int row, logic [31:0] word);
+  function void check_update(int slot, int row, logic [32:0] word);
     egress_header_t header = word;
     int domain = header.update.domain;
     int value = header.update.total;
     bit revoke = header.update.revoke;
     int limit;
-    if (!header_crc_good(word)) begin
+    if (!egress_crc_good(word)) begin
       tb_error($sformatf("egress header of port %0d has a bad CRC (%h)", row, word));
       return;
     end

@@ -74,6 +74,27 @@ function automatic logic [3:0] crc4_of(logic [11:0] data);
   return crc;
 endfunction
 
+// Egress header CRC-8 (0x07, init 0xFC, over bits 32:8). A clear mark steps
+// the register to 0xFF, so an unmarked header has the cell header's CRC.
+function automatic logic [7:0] egress_crc_of(logic [24:0] data);
+  logic [7:0] crc = CRC8_EGRESS_INIT;
+  for (int bit_index = 24; bit_index >= 0; bit_index--) begin
+    logic feedback = crc[7] ^ data[bit_index];
+    crc = {crc[6:0], 1'b0};
+    if (feedback) crc ^= 8'h07;
+  end
+  return crc;
+endfunction
+
+function automatic bit egress_crc_good(logic [32:0] word);
+  return egress_crc_of(word[32:8]) == word[7:0];
+endfunction
+
+function automatic logic [32:0] seal_egress(logic [32:0] word);
+  word[7:0] = egress_crc_of(word[32:8]);
+  return word;
+endfunction
+
 function automatic cell_header_t seal_header(cell_header_t header);
   logic [31:0] word = header;
   header.crc = crc8_of(word[31:8]);

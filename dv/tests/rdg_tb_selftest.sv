@@ -4,15 +4,34 @@ module rdg_tb_selftest;
   import rdg_pkg::*;
   import rdg_tb_pkg::*;
 
-  function automatic logic [31:0] update_word(int domain, int total, bit revoke, bit spoil = 0);
+  function automatic logic [32:0] update_word(int domain, int total, bit revoke, bit spoil = 0);
     egress_header_t header = '0;
-    logic [31:0] word;
+    logic [32:0] word;
     header.update.revoke = revoke;
     header.update.domain = DOMAIN_FIELD_W'(domain);
     header.update.total = TOTAL_W'(total);
     word = header;
-    word[7:0] = crc8_of(word[31:8]) ^ (spoil ? 8'h10 : 8'h00);
+    word[7:0] = egress_crc_of(word[32:8]) ^ (spoil ? 8'h10 : 8'h00);
     return word;
+  endfunction
+
+  // Checks that must fail. Their errors are counted apart from the run's,
+  // and quietly, because the runner fails a log with any error line.
+  int unsigned saved_errors;
+  int unsigned saved_print_limit;
+
+  function automatic void quiet_begin();
+    saved_errors = error_count;
+    saved_print_limit = error_print_limit;
+    error_count = 1000;
+    error_print_limit = 0;
+  endfunction
+
+  function automatic int quiet_end();
+    int caught = error_count - 1000;
+    error_count = saved_errors;
+    error_print_limit = saved_print_limit;
+    return caught;
   endfunction
 
   task automatic expect_int(string what, int seen, int expected);
@@ -35,6 +54,45 @@ module rdg_tb_selftest;
     expect_int("CRC-8 of 000000", crc8_of(24'h000000), 'h2B);
     expect_int("CRC-4 of 123", crc4_of(12'h123), 'hA);
     expect_int("CRC-4 of FFF", crc4_of(12'hFFF), 'h4);
+    expect_int("egress CRC unmarked", egress_crc_of(25'h0_02A5_56), 'h01);
+    expect_int("egress CRC marked", egress_crc_of(25'h1_02A5_56), 'h17);
+    expect_int("egress CRC of a clear mark", egress_crc_of({1'b0, 24'h123456}), crc8_of(24'h123456));
+
+    // Egress headers: the line card drops a bad CRC, the scoreboard catches
+    // a wrong mark and a marked idle header
+    begin
+      logic [32:0] good_marked = 33'h1_02A5_5617;
+      logic [32:0] good_unmarked = 33'h0_02A5_5601;
+      logic [32:0] idle_marked = seal_egress(33'h1_0000_0000 | update_word(3, 4, 0));
+      expect_int("sealed example", seal_egress(33'h1_02A5_5600) == good_marked, 1);
+      quiet_begin();
+      expect_int("marked header taken", egress.take_header(1, good_marked, 1), 1);
+      expect_int("unmarked header taken", egress.take_header(1, good_unmarked, 1), 1);
+      expect_int("checks of good headers", quiet_end(), 0);
+      expect_int("marks received", egress.marks_received, 1);
+      quiet_begin();
+      expect_int("mark flipped under its CRC", egress.take_header(2, good_unmarked ^ 33'h1_0000_0000, 1), 0);
+      expect_int("errors of a flipped mark", quiet_end(), 1);
+      quiet_begin();
+      expect_int("header of the 32-bit CRC", egress.take_header(2, {1'b1, good_unmarked[31:8], crc8_of(good_unmarked[31:8])}, 1), 0);
+      expect_int("errors of a 32-bit CRC", quiet_end(), 1);
+      expect_int("headers dropped", egress.headers_dropped, 2);
+      quiet_begin();
+      model.check_header_mark(0, null, 1, good_unmarked);
+      model.check_header_mark(0, null, 0, update_word(3, 4, 0));
+      expect_int("checks of unmarked headers", quiet_end(), 0);
+      quiet_begin();
+      model.check_header_mark(0, null, 1, good_marked);
+      expect_int("errors of a wrong mark", quiet_end(), 1);
+      quiet_begin();
+      model.check_header_mark(0, null, 0, idle_marked);
+      expect_int("errors of a marked idle header", quiet_end(), 1);
+      quiet_begin();
+      link.apply_update(idle_marked ^ 33'h1_0000_0000);
+      expect_int("update with a bad CRC dropped", link.bad_updates, 1);
+      link.bad_updates = 0;
+      void'(quiet_end());
+    end
 
     // Ingress credits: running totals, wrap, revoke, bad CRC
     link.apply_update(update_word(5, 3, 0));
