@@ -63,6 +63,20 @@ typedef enum int {
   SHAPE_RESET_ENABLED
 } shape_event_e;
 
+// Marks checked by the scoreboard with marking on, and commits that change MARK
+typedef enum int {
+  MARK_UC_CONTENTION,
+  MARK_UC_BACKLOG,
+  MARK_UC_BOTH,
+  MARK_MC_BACKLOG,
+  MARK_MC_CONTENTION,
+  MARK_CLASS_MASKED,
+  MARK_LAST_BLOCKS,
+  MARK_THRESHOLD_EQUAL,
+  MARK_COMMIT,
+  MARK_CLEAR
+} mark_event_e;
+
 class rdg_coverage;
   covergroup grant_cg with function sample(int round_trip, int limit, bit subport_mode, bit resync);
     round_trip_cp: coverpoint round_trip {
@@ -219,7 +233,26 @@ class rdg_coverage;
     }
   endgroup
 
+  // A cell marked by one or both conditions, a condition met in a class
+  // that the mask leaves out, a backlog held back by the last-cell rule,
+  // a threshold equal to its measure, and an unmarked cell
+  covergroup mark_cg with function sample(int kind);
+    kind_cp: coverpoint kind {
+      bins uc_contention = {MARK_UC_CONTENTION};
+      bins uc_backlog = {MARK_UC_BACKLOG};
+      bins uc_both = {MARK_UC_BOTH};
+      bins mc_backlog = {MARK_MC_BACKLOG};
+      bins mc_contention = {MARK_MC_CONTENTION};
+      bins class_masked = {MARK_CLASS_MASKED};
+      bins last_blocks = {MARK_LAST_BLOCKS};
+      bins threshold_equal = {MARK_THRESHOLD_EQUAL};
+      bins commit = {MARK_COMMIT};
+      bins clear = {MARK_CLEAR};
+    }
+  endgroup
+
   function new();
+    mark_cg = new();
     grant_cg = new();
     shape_cg = new();
     departure_cg = new();

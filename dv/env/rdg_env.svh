@@ -10,6 +10,7 @@ class rdg_env;
   rdg_apb apb;
   rdg_regs regs;
   rdg_shape_regs shape_regs;
+  rdg_mark_regs mark_regs;
 
   int cycle = -1;
   int slot;
@@ -45,6 +46,7 @@ class rdg_env;
     apb = new(vif, seed * 1000 + 999);
     regs = new(apb, cfg);
     shape_regs = new(apb, model);
+    mark_regs = new(apb, model);
     if ($test$plusargs("no_exact_schedule")) model.check_scheduling = 0;
   endfunction
 
@@ -242,6 +244,13 @@ class rdg_env;
         apb.read(group, REG_CNT_CRC_INPUT + 4 * row, data);
         if (data !== 32'(model.crc_input[group][row]))
           tb_error($sformatf("instance %0d CNT_CRC_INPUT[%0d] reads %0d, expected %0d", group, row, data, model.crc_input[group][row]));
+      end
+      for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++) begin
+        int port = group * NUM_OUTPUTS + output_index;
+        apb.read(group, REG_CNT_MARKED + 4 * output_index, data);
+        if (data !== 32'(model.marks.cnt_marked[port]))
+          tb_error($sformatf("instance %0d CNT_MARKED[%0d] reads %0d, expected %0d", group, output_index, data,
+                             model.marks.cnt_marked[port]));
       end
       apb.read(group, REG_IRQ_STATUS, data);
       if (data[9:0] !== model.irq[group])

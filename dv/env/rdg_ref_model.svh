@@ -117,6 +117,8 @@ class rdg_ref_model;
   int turn[NUM_PORTS];
   int turn_served[NUM_PORTS];
   rdg_shape_model shape;
+  rdg_mark_model marks;
+  mark_measure_t mark_measure[NUM_PORTS];
 
   // coalescer, per input and domain
   int total[NUM_INPUTS][NUM_DOMAINS];
@@ -202,6 +204,7 @@ class rdg_ref_model;
     this.slices = slices;
     coverage = new();
     shape = new(coverage);
+    marks = new(coverage);
     for (int group = 0; group < NUM_GROUPS; group++) drains[group] = new(group, this);
     classes = new();
     dirty_limit = 2 * NUM_DOMAINS + 8;
@@ -247,6 +250,7 @@ class rdg_ref_model;
     cfg.reset_registers();
     classes.reset();
     shape.reset();
+    marks.reset();
     for (int xp = 0; xp < NUM_XP; xp++) begin
       fresh[xp] = -1;
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) uc_occ[xp][subport] = 0;
@@ -706,6 +710,7 @@ class rdg_ref_model;
       weight_change_slot[group] = -1;
     end
 
+    marks.start_slot(core_slot, classes.commit_slot, shape.commit_slot);
     shape.start_slot(core_slot, classes.commit_slot);
     classes.start_slot(core_slot);
 
@@ -717,6 +722,7 @@ class rdg_ref_model;
     for (int port = 0; port < NUM_PORTS; port++) begin
       int group = port / NUM_OUTPUTS;
       departing[port] = null;
+      mark_measure[port].valid = 0;
       predicted[port].valid = 0;
       flush_pick[port] = null;
       if (decisions_live && flush_on[port]) begin
@@ -748,6 +754,7 @@ class rdg_ref_model;
       end
       departing[port] = take_departure(port, retrieves[port], egress_valid[port], egress_words[port]);
       if (departing[port] == null) continue;
+      mark_measure[port] = measure_mark(port, departing[port]);
       dest_seen[port] = dest_of(departing[port]);
       if (!shape.open(port, dest_seen[port], cfg.subport_mode[port])) begin
         shape.nonconform_departures++;
@@ -980,19 +987,70 @@ class rdg_ref_model;
     return item;
   endfunction
 
-  // An idle header carries zero mark, type, class and sub-port. Every
-  // marking register is still at its reset value, so no cell is marked.
+  // Congestion measures of a departing cell at the sample point of its
+  // decision: the queues before the arrivals and departures of its slot
+  function mark_measure_t measure_mark(int port, rdg_cell item);
+    mark_measure_t measure;
+    int group = port / NUM_OUTPUTS;
+    int row = item.input_port;
+    int dest = dest_of(item);
+    int xp = xp_index(port, row);
+    measure.valid = 1;
+    measure.contention = 0;
+    for (int other = 0; other < NUM_INPUTS; other++)
+      if (!fenced[xp_index(port, other)] && xq[queue_index(port, other, dest, item.cls)].size() > 0)
+        measure.contention++;
+    measure.backlog = 0;
+    if (item.multicast) begin
+      for (int addr = 0; addr < XP_DEPTH; addr++) measure.backlog += mc_fanout[group][row][addr][port % NUM_OUTPUTS];
+    end else if (cfg.subport_mode[port]) begin
+      measure.backlog = uc_occ[xp][item.subport];
+    end else begin
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) measure.backlog += uc_occ[xp][subport];
+    end
+    measure.last = xq[queue_index(port, row, dest, item.cls)].size() == 1;
+    return measure;
+  endfunction
+
+  // Mark and fields of one egress header. An idle header carries zero mark,
+  // type, class and sub-port. With marking off no cell is marked, whether or
+  // not the model knows the cell; otherwise a cell whose measures may be off
+  // (a fence in doubt) is counted as it came and not checked.
   function void check_header_mark(int port, rdg_cell item, bit cell_valid, logic [32:0] word);
     egress_header_t header = word;
+    mark_measure_t measure = mark_measure[port];
+    bit expected, contended, backlogged;
     if (cell_valid !== 1'b1) begin
       if (header.mark !== 1'b0 || header.cell_type !== CELL_UNICAST || header.cls !== '0 || header.subport !== '0)
         tb_error($sformatf("port %0d: idle egress header %h has mark %b, type %0d, class %0d, sub-port %0d", port, word,
                            header.mark, header.cell_type, header.cls, header.subport));
       return;
     end
-    if (header.mark !== 1'b0)
-      tb_error($sformatf("port %0d: egress header %h of %s is marked with marking off", port, word,
-                         item != null ? item.describe() : "an unknown cell"));
+    if (!marks.marking_on(port)) begin
+      if (header.mark !== 1'b0) begin
+        marks.wrong++;
+        tb_error($sformatf("port %0d: egress header %h of %s is marked with marking off", port, word,
+                           item != null ? item.describe() : "an unknown cell"));
+      end
+      if (item != null) marks.record(item.input_port, port, dest_of(item), item.cls, 0, 0, 0);
+      return;
+    end
+    if (item == null || !measure.valid || sched_loose[port]) begin
+      marks.unchecked++;
+      if (header.mark === 1'b1) marks.cnt_marked[port]++;
+      return;
+    end
+    expected = marks.predict(port, item.multicast, item.cls, measure, contended, backlogged);
+    marks.checked++;
+    marks.sample(port, item.multicast, item.cls, measure, expected, contended, backlogged);
+    marks.record(item.input_port, port, dest_of(item), item.cls, expected, contended, backlogged);
+    if (expected) marks.cnt_marked[port]++;
+    if (header.mark !== expected) begin
+      marks.wrong++;
+      tb_error($sformatf("port %0d: egress header %h of %s has mark %b, expected %b (contention %0d, backlog %0d%s; MARK %h)",
+                         port, word, item.describe(), header.mark, expected, measure.contention, measure.backlog,
+                         measure.last ? ", last" : "", marks.live[port]));
+    end
   endfunction
 
   // Queue order is flow order: the item must be the head of its queue

@@ -10,6 +10,7 @@ package rdg_tb_pkg;
   `include "rdg_coverage.svh"
   `include "rdg_apb_bfm.svh"
   `include "rdg_shape_model.svh"
+  `include "rdg_mark_model.svh"
   // A domain held by a running drain waits for its grant
   localparam int GRANT_HOLD = 1 << 30;
   localparam int IRQ_DRAIN_DONE = 7;
@@ -18,5 +19,6 @@ package rdg_tb_pkg;
   `include "rdg_ref_model.svh"
   `include "rdg_drain_model.svh"
   `include "rdg_shape_regs.svh"
+  `include "rdg_mark_regs.svh"
   `include "rdg_env.svh"
 endpackage

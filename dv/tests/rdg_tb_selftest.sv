@@ -241,6 +241,49 @@ module rdg_tb_selftest;
       end
     end
 
+    // Marking measures and rule at port 5: row 0 holds three class 5 cells,
+    // row 1 one, so N = 2 for both heads, A = 3 for row 0 and row 1 is last
+    begin
+      rdg_cell heads[2];
+      mark_measure_t measure;
+      bit contended, backlogged;
+      int port = NUM_OUTPUTS + 1;
+      for (int row = 0; row < 2; row++)
+        repeat (row == 0 ? 3 : 1) begin
+          rdg_cell item = new();
+          item.input_port = row;
+          item.port = port;
+          item.cls = 5;
+          item.subport = 0;
+          model.enqueue_cell(1, item, 4'b0010);
+          if (heads[row] == null) heads[row] = item;
+        end
+      measure = model.measure_mark(port, heads[0]);
+      expect_int("contention of row 0", measure.contention, 2);
+      expect_int("backlog of row 0", measure.backlog, 3);
+      expect_int("row 0 not last", measure.last, 0);
+      model.marks.live[port] = '{mc_backlog: 8'd0, uc_backlog: 8'd3, contention: 8'd3, class_mask: 8'h20};
+      expect_int("backlog at its threshold marks", model.marks.predict(port, 0, 5, measure, contended, backlogged), 1);
+      expect_int("contention below its threshold", contended, 0);
+      expect_int("class masked out", model.marks.predict(port, 0, 4, measure, contended, backlogged), 0);
+      measure = model.measure_mark(port, heads[1]);
+      expect_int("contention of row 1", measure.contention, 2);
+      expect_int("row 1 last", measure.last, 1);
+      expect_int("last cell not marked for backlog", model.marks.predict(port, 0, 5, measure, contended, backlogged), 0);
+      model.marks.live[port].contention = 8'd2;
+      expect_int("contention at its threshold marks", model.marks.predict(port, 0, 5, measure, contended, backlogged), 1);
+      model.mark_measure[port] = measure;
+      quiet_begin();
+      model.check_header_mark(port, heads[1], 1, seal_egress(33'h1_0000_1400));
+      expect_int("checks of a right mark", quiet_end(), 0);
+      quiet_begin();
+      model.check_header_mark(port, heads[1], 1, seal_egress(33'h0_0000_1400));
+      expect_int("errors of a missing mark", quiet_end(), 1);
+      expect_int("CNT_MARKED of the model", model.marks.cnt_marked[port], 2);
+      expect_int("marks of the flow", model.marks.flow_marked(1, port), 2);
+      expect_int("contention marks of the flow", model.marks.flow_contention(1, port, 0, 5), 2);
+    end
+
     if (error_count == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", error_count);
     $finish;
