@@ -1,13 +1,15 @@
-// Egress header builder: cell and idle headers, credit updates and the header CRC
+// Egress header builder: cell and idle headers, credit updates, congestion marks and the CRC
 
 module tb_ehb;
   import rdg_pkg::*;
   import rdg_unit_check_pkg::check_bit;
+  import rdg_unit_check_pkg::check_value;
   import rdg_unit_check_pkg::ref_crc8;
   import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned HalfPeriod = 3;
-  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned MarkCases = 256;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -17,9 +19,12 @@ module tb_ehb;
   logic phase_error;
 
   dequeue_t [NUM_OUTPUTS-1:0] dequeue;
+  mark_cfg_t [NUM_OUTPUTS-1:0] mark_cfg;
+  logic [NUM_OUTPUTS-1:0] mc_backlog;
   credit_update_t [NUM_OUTPUTS-1:0] credit_update;
   logic [NUM_OUTPUTS-1:0] egress_valid;
   egress_header_t [NUM_OUTPUTS-1:0] egress_hdr;
+  logic [NUM_OUTPUTS-1:0] marked;
 
   always #(HalfPeriod) clk = ~clk;
 
@@ -38,12 +43,28 @@ module tb_ehb;
       .phase_i        (phase),
       .aligned_i      (aligned),
       .dequeue_i      (dequeue),
+      .mark_cfg_i     (mark_cfg),
+      .mc_backlog_i   (mc_backlog),
       .credit_update_i(credit_update),
       .egress_valid_o (egress_valid),
-      .egress_hdr_o   (egress_hdr)
+      .egress_hdr_o   (egress_hdr),
+      .marked_o       (marked)
   );
 
-  // Egress header packed by hand from the bit table
+  // Egress header CRC
+  // x^8 + x^2 + x + 1 over bits 32:8 from bit 32 down, starting at 0xFC, with no reflection
+  // and no final XOR
+  function automatic logic [7:0] egress_crc(input logic [24:0] covered);
+    logic [7:0] crc;
+    crc = 8'hFC;
+    for (int i = 24; i >= 0; i--) begin
+      if (crc[7] ^ covered[i]) crc = {crc[6:0], 1'b0} ^ 8'h07;
+      else crc = {crc[6:0], 1'b0};
+    end
+    return crc;
+  endfunction
+
+  // Header of a block without marking, packed by hand from the bit table
   function automatic logic [31:0] make_header(input bit multicast, input bit revoke,
                                               input logic [8:0] domain, input logic [7:0] total,
                                               input logic [2:0] cls, input logic [1:0] subport);
@@ -52,24 +73,52 @@ module tb_ehb;
     return {covered, ref_crc8(covered)};
   endfunction
 
+  function automatic logic [32:0] make_egress(input bit mark, input bit multicast, input bit revoke,
+                                              input logic [8:0] domain, input logic [7:0] total,
+                                              input logic [2:0] cls, input logic [1:0] subport);
+    logic [24:0] covered;
+    covered = {mark, multicast, revoke, domain, total, cls, subport};
+    return {covered, egress_crc(covered)};
+  endfunction
+
+  // Congestion marking rule of the specification
+  function automatic bit mark_rule(input dequeue_t departure, input mark_cfg_t cfg,
+                                   input logic mc_backlog_bit);
+    bit unicast_backlog;
+    bit multicast_backlog;
+    if (!departure.valid || departure.discard || !cfg.class_mask[departure.cls]) return 1'b0;
+    unicast_backlog = departure.cell_type == CELL_UNICAST && !departure.last &&
+        departure.uc_backlog;
+    multicast_backlog = departure.cell_type == CELL_MULTICAST && !departure.last && mc_backlog_bit;
+    return departure.contended || unicast_backlog || multicast_backlog;
+  endfunction
+
   // Model state
   int unsigned cycle;
   int unsigned model_phase;
   bit model_aligned;
   bit strobe_request;
   int unsigned departure_percent;
+  int unsigned condition_percent;
+  int unsigned mask_percent;
 
   bit held_valid[NUM_OUTPUTS];
+  bit held_mark[NUM_OUTPUTS];
+  bit held_masked[NUM_OUTPUTS];
   dequeue_t held[NUM_OUTPUTS];
   bit expect_header_phase;
   bit expect_valid[NUM_OUTPUTS];
-  logic [31:0] expect_header[NUM_OUTPUTS];
+  bit expect_masked[NUM_OUTPUTS];
+  logic [32:0] expect_header[NUM_OUTPUTS];
 
   int unsigned seen_cell;
   int unsigned seen_idle;
   int unsigned seen_multicast;
   int unsigned seen_revoke;
   int unsigned seen_discard;
+  int unsigned seen_marked;
+  int unsigned seen_marked_multicast;
+  int unsigned seen_masked;
 
   // The departure of phase 7 and the update of phase 2 of the next slot make one header,
   // shown during phase 3.
@@ -78,13 +127,19 @@ module tb_ehb;
       model_phase = 0;
       model_aligned = 1'b0;
       expect_header_phase = 1'b0;
-      for (int o = 0; o < NUM_OUTPUTS; o++) held_valid[o] = 1'b0;
+      for (int o = 0; o < NUM_OUTPUTS; o++) begin
+        held_valid[o]  = 1'b0;
+        held_mark[o]   = 1'b0;
+        held_masked[o] = 1'b0;
+      end
     end else begin
       expect_header_phase = model_aligned && model_phase == 2;
       for (int o = 0; o < NUM_OUTPUTS; o++) begin
-        expect_valid[o] = expect_header_phase && held_valid[o];
+        expect_valid[o]  = expect_header_phase && held_valid[o];
+        expect_masked[o] = expect_header_phase && held_masked[o];
         if (held_valid[o]) begin
-          expect_header[o] = make_header(
+          expect_header[o] = make_egress(
+            held_mark[o],
             held[o].cell_type == CELL_MULTICAST,
             credit_update[o].revoke,
             credit_update[o].domain,
@@ -93,7 +148,8 @@ module tb_ehb;
             (held[o].cell_type == CELL_MULTICAST) ? 2'd0 : held[o].subport
           );
         end else begin
-          expect_header[o] = make_header(
+          expect_header[o] = make_egress(
+            1'b0,
             1'b0,
             credit_update[o].revoke,
             credit_update[o].domain,
@@ -102,9 +158,13 @@ module tb_ehb;
             2'd0
           );
         end
+
         // A cell discarded by a flush leaves an idle header
         if (model_aligned && model_phase == 7) begin
           held_valid[o] = dequeue[o].valid && !dequeue[o].discard;
+          held_mark[o] = mark_rule(dequeue[o], mark_cfg[o], mc_backlog[o]);
+          held_masked[o] = held_valid[o] && !held_mark[o] &&
+              mark_rule(dequeue[o], '{class_mask: '1, default: '0}, mc_backlog[o]);
           held[o] = dequeue[o];
           if (dequeue[o].valid && dequeue[o].discard) seen_discard++;
         end
@@ -118,7 +178,9 @@ module tb_ehb;
     rdg_unit_check_pkg::fail($sformatf("cycle %0d: %s", cycle, text));
   endtask
 
+  // Every header against the model, and against the unmarked header where the mark is clear
   task automatic compare_outputs();
+    logic [31:0] unmarked;
     for (int o = 0; o < NUM_OUTPUTS; o++) begin
       if (expect_header_phase) begin
         if (egress_valid[o] !== expect_valid[o]) begin
@@ -128,15 +190,49 @@ module tb_ehb;
         if (egress_hdr[o] !== expect_header[o]) begin
           fail($sformatf("output %0d header %h, expected %h", o, egress_hdr[o], expect_header[o]));
         end
-        if (ref_crc8(egress_hdr[o][31:8]) !== egress_hdr[o][7:0]) begin
+        if (egress_crc(egress_hdr[o][32:8]) !== egress_hdr[o][7:0]) begin
           fail($sformatf("output %0d header %h has a bad CRC", o, egress_hdr[o]));
+        end
+        if (marked[o] !== (expect_valid[o] && expect_header[o][32])) begin
+          fail($sformatf(
+               "output %0d marked %b, expected %b",
+               o,
+               marked[o],
+               expect_valid[o] && expect_header[o][32]
+               ));
+        end
+        if (!expect_header[o][32]) begin
+          unmarked = make_header(
+              expect_header[o][31],
+              expect_header[o][30],
+              expect_header[o][29:21],
+              expect_header[o][20:13],
+              expect_header[o][12:10],
+              expect_header[o][9:8]
+          );
+          if (egress_hdr[o] !== {1'b0, unmarked}) begin
+            fail($sformatf(
+                 "output %0d unmarked header %h differs from the 32-bit header %h",
+                 o,
+                 egress_hdr[o],
+                 unmarked
+                 ));
+          end
         end
         if (expect_valid[o]) seen_cell++;
         else seen_idle++;
         if (expect_valid[o] && expect_header[o][31]) seen_multicast++;
         if (expect_header[o][30]) seen_revoke++;
-      end else if (egress_valid[o] !== 1'b0 || egress_hdr[o] !== '0) begin
-        fail($sformatf("output %0d drives %b %h outside phase 3", o, egress_valid[o], egress_hdr[o]
+        if (expect_header[o][32]) seen_marked++;
+        if (expect_header[o][32] && expect_header[o][31]) seen_marked_multicast++;
+        if (expect_masked[o]) seen_masked++;
+      end else if (egress_valid[o] !== 1'b0 || egress_hdr[o] !== '0 || marked[o] !== 1'b0) begin
+        fail($sformatf(
+             "output %0d drives %b %b %h outside phase 3",
+             o,
+             egress_valid[o],
+             marked[o],
+             egress_hdr[o]
              ));
       end
     end
@@ -152,9 +248,19 @@ module tb_ehb;
       dequeue[o].subport = SUBPORT_W'($urandom());
       dequeue[o].cls = CLASS_W'($urandom());
       dequeue[o].addr = ADDR_W'($urandom());
+      dequeue[o].contended = $urandom_range(99) < condition_percent;
+      dequeue[o].last = $urandom_range(1);
+      dequeue[o].uc_backlog = $urandom_range(99) < condition_percent;
+      mc_backlog[o] = $urandom_range(99) < condition_percent;
+      mark_cfg[o].mc_backlog = MARK_THRESHOLD_W'($urandom());
+      mark_cfg[o].uc_backlog = MARK_THRESHOLD_W'($urandom());
+      mark_cfg[o].contention = MARK_THRESHOLD_W'($urandom());
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        mark_cfg[o].class_mask[c] = $urandom_range(99) < mask_percent;
+      end
       credit_update[o].revoke = $urandom_range(99) < 10;
       credit_update[o].domain = DOMAIN_FIELD_W'($urandom_range(NUM_DOMAINS - 1));
-      credit_update[o].total = TOTAL_W'($urandom());
+      credit_update[o].total  = TOTAL_W'($urandom());
     end
   endtask
 
@@ -181,7 +287,7 @@ module tb_ehb;
   endtask
 
   // Known headers in the first slots after a strobe: a multicast with a stray sub-port,
-  // a unicast, and an idle header
+  // a unicast, and an idle header. Every condition is off, so none is marked.
   task automatic test_first_slots();
     dequeue_t multicast_departure;
     credit_update_t update;
@@ -192,7 +298,10 @@ module tb_ehb;
         row: '0,
         subport: 2'd3,
         cls: 3'd5,
-        addr: '0
+        addr: '0,
+        contended: 1'b0,
+        last: 1'b1,
+        uc_backlog: 1'b0
     };
     update = '{revoke: 1'b0, domain: 9'd258, total: 8'd77};
 
@@ -202,8 +311,8 @@ module tb_ehb;
     credit_update[0] = update;
     tick();
     check_flag("multicast cell valid", egress_valid[0], 1'b1);
-    check_flag("multicast header", egress_hdr[0] == egress_header_t'(make_header(
-               1'b1, 1'b0, 9'd258, 8'd77, 3'd5, 2'd0)), 1'b1);
+    check_flag("multicast header", egress_hdr[0] == {1'b0, make_header(
+               1'b1, 1'b0, 9'd258, 8'd77, 3'd5, 2'd0)}, 1'b1);
 
     wait_phase(7);
     dequeue[0] = '{
@@ -213,34 +322,133 @@ module tb_ehb;
         row: '0,
         subport: 2'd2,
         cls: 3'd1,
-        addr: '0
+        addr: '0,
+        contended: 1'b0,
+        last: 1'b0,
+        uc_backlog: 1'b0
     };
+    mc_backlog[0] = 1'b1;
     wait_phase(2);
     credit_update[0] = '{revoke: 1'b1, domain: 9'd7, total: 8'd255};
     tick();
     check_flag("unicast cell valid", egress_valid[0], 1'b1);
-    check_flag("unicast header", egress_hdr[0] == egress_header_t'(make_header(
-               1'b0, 1'b1, 9'd7, 8'd255, 3'd1, 2'd2)), 1'b1);
+    check_flag("unicast header", egress_hdr[0] == {1'b0, make_header(
+               1'b0, 1'b1, 9'd7, 8'd255, 3'd1, 2'd2)}, 1'b1);
 
     wait_phase(7);
     dequeue[0].valid = 1'b0;
+    dequeue[0].contended = 1'b1;
+    mark_cfg[0].class_mask = '1;
     wait_phase(2);
     credit_update[0] = '{revoke: 1'b0, domain: 9'd1, total: 8'd2};
     tick();
     check_flag("idle cell valid", egress_valid[0], 1'b0);
-    check_flag("idle header", egress_hdr[0] == egress_header_t'(make_header(
-               1'b0, 1'b0, 9'd1, 8'd2, 3'd0, 2'd0)), 1'b1);
+    check_flag("idle header", egress_hdr[0] == {1'b0, make_header(1'b0, 1'b0, 9'd1, 8'd2, 3'd0, 2'd0
+               )}, 1'b1);
 
-    // A discarded multicast cell: idle header with its update
+    // A discarded multicast cell: idle header with its update, never marked
     wait_phase(7);
     dequeue[0] = multicast_departure;
     dequeue[0].discard = 1'b1;
+    dequeue[0].contended = 1'b1;
+    mark_cfg[0].class_mask = '1;
     wait_phase(2);
     credit_update[0] = '{revoke: 1'b1, domain: 9'd259, total: 8'd9};
     tick();
     check_flag("discarded cell valid", egress_valid[0], 1'b0);
-    check_flag("discarded cell header", egress_hdr[0] == egress_header_t'(make_header(
-               1'b0, 1'b1, 9'd259, 8'd9, 3'd0, 2'd0)), 1'b1);
+    check_flag("discarded cell marked", marked[0], 1'b0);
+    check_flag("discarded cell header", egress_hdr[0] == {1'b0, make_header(
+               1'b0, 1'b1, 9'd259, 8'd9, 3'd0, 2'd0)}, 1'b1);
+  endtask
+
+  // The example headers of the specification, unmarked and marked, on every output
+  task automatic test_example();
+    for (int marked_case = 0; marked_case < 2; marked_case++) begin
+      wait_phase(7);
+      for (int o = 0; o < NUM_OUTPUTS; o++) begin
+        dequeue[o] = '{
+            valid: 1'b1,
+            discard: 1'b0,
+            cell_type: CELL_UNICAST,
+            row: INPUT_W'(o),
+            subport: 2'd2,
+            cls: 3'd5,
+            addr: '0,
+            contended: marked_case == 1,
+            last: 1'b0,
+            uc_backlog: 1'b0
+        };
+        mc_backlog[o] = 1'b1;
+        mark_cfg[o].class_mask = 8'h20;
+      end
+      wait_phase(2);
+      for (int o = 0; o < NUM_OUTPUTS; o++) begin
+        credit_update[o] = '{revoke: 1'b0, domain: 9'h015, total: 8'h2A};
+      end
+      tick();
+      for (int o = 0; o < NUM_OUTPUTS; o++) begin
+        check_value($sformatf("cycle %0d: output %0d example header", cycle, o), 64'(egress_hdr[o]),
+                    marked_case == 1 ? 64'h1_02A5_5617 : 64'h0_02A5_5601);
+        check_flag($sformatf("output %0d example marked", o), marked[o], marked_case == 1);
+      end
+    end
+  endtask
+
+  // Every combination of class mask bit, contended, last, unicast backlog, multicast
+  // backlog, type, discard and valid, spread over the outputs. The other mask bits are the
+  // opposite of the cell's, so that a mark from the wrong class shows.
+  task automatic test_mark_table();
+    int unsigned rounds;
+    int unsigned checked;
+    int unsigned marks;
+    bit expected[NUM_OUTPUTS];
+    bit expected_valid[NUM_OUTPUTS];
+    int unsigned case_of[NUM_OUTPUTS];
+    logic [7:0] bits;
+    logic [CLASS_W-1:0] cls;
+
+    rounds  = (MarkCases + NUM_OUTPUTS - 1) / NUM_OUTPUTS;
+    checked = 0;
+    marks   = 0;
+    for (int round = 0; round < rounds; round++) begin
+      wait_phase(7);
+      for (int o = 0; o < NUM_OUTPUTS; o++) begin
+        case_of[o] = round * NUM_OUTPUTS + o;
+        bits = 8'(case_of[o]);
+        cls = CLASS_W'($urandom());
+        dequeue[o].valid = bits[0];
+        dequeue[o].discard = bits[1];
+        dequeue[o].cell_type = bits[2] ? CELL_MULTICAST : CELL_UNICAST;
+        dequeue[o].contended = bits[3];
+        dequeue[o].last = bits[4];
+        dequeue[o].uc_backlog = bits[5];
+        mc_backlog[o] = bits[6];
+        dequeue[o].cls = cls;
+        mark_cfg[o].class_mask = bits[7] ? NUM_CLASSES'(1) << cls : ~(NUM_CLASSES'(1) << cls);
+        expected_valid[o] = bits[0] && !bits[1];
+        expected[o] = bits[0] && !bits[1] && bits[7] &&
+            (bits[3] || (!bits[4] && (bits[2] ? bits[6] : bits[5])));
+      end
+      wait_phase(2);
+      tick();
+      for (int o = 0; o < NUM_OUTPUTS; o++) begin
+        if (case_of[o] >= MarkCases) continue;
+        checked++;
+        if (expected[o]) marks++;
+        check_flag($sformatf("case 0x%02h on output %0d cell valid", case_of[o], o),
+                   egress_valid[o], expected_valid[o]);
+        check_flag($sformatf("case 0x%02h on output %0d mark", case_of[o], o), egress_hdr[o].mark,
+                   expected[o]);
+        check_flag($sformatf("case 0x%02h on output %0d marked", case_of[o], o), marked[o],
+                   expected[o]);
+        check_flag($sformatf("case 0x%02h on output %0d CRC", case_of[o], o), egress_crc(
+                   egress_hdr[o][32:8]) == egress_hdr[o].crc, 1'b1);
+      end
+    end
+    $display("mark table: %0d cases, %0d marked", checked, marks);
+    if (checked != MarkCases) fail($sformatf("mark table checked %0d cases", checked));
+    // Of the 32 kept departures in the mask, the 16 contended and 4 by backlog
+    if (marks != 20) fail($sformatf("mark table has %0d marks, expected 20", marks));
   endtask
 
   task automatic test_reset_mid_traffic();
@@ -248,11 +456,12 @@ module tb_ehb;
     #1;
     rst_n = 1'b0;
     #1;
-    check_flag("outputs right after reset asserts", egress_valid == '0 && egress_hdr == '0, 1'b1);
+    check_flag("outputs right after reset asserts",
+               egress_valid == '0 && egress_hdr == '0 && marked == '0, 1'b1);
     repeat (3) begin
       strobe_request = 1'b1;
       tick();
-      check_flag("outputs in reset", egress_valid == '0 && egress_hdr == '0, 1'b1);
+      check_flag("outputs in reset", egress_valid == '0 && egress_hdr == '0 && marked == '0, 1'b1);
     end
     @(negedge clk);
     rst_n = 1'b1;
@@ -260,16 +469,29 @@ module tb_ehb;
     test_first_slots();
   endtask
 
+  // The reference CRC against the example of the specification
+  task automatic check_reference();
+    check_value("reference CRC, unmarked example", 64'(egress_crc(25'h002A556)), 64'h01);
+    check_value("reference CRC, marked example", 64'(egress_crc(25'h102A556)), 64'h17);
+    check_value("reference CRC, unmarked against the 32-bit CRC", 64'(egress_crc(25'h0ABCDEF)),
+                64'(ref_crc8(24'hABCDEF)));
+  endtask
+
   initial begin
     int unsigned slots;
+    string test_name;
     cycle = 0;
     rst_n = 1'b0;
     slot_sync = 1'b0;
     strobe_request = 1'b0;
     departure_percent = 70;
+    condition_percent = 30;
+    mask_percent = 50;
     drive_records();
     if (!$value$plusargs("slots=%d", slots)) slots = 2000;
-    $display("%0d outputs, %0d slots", NUM_OUTPUTS, slots);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    $display("%0d outputs, %0d slots, test %s", NUM_OUTPUTS, slots, test_name);
+    check_reference();
 
     ticks(4);
     rst_n = 1'b1;
@@ -279,26 +501,43 @@ module tb_ehb;
     strobe_request = 1'b1;
     tick();
     test_first_slots();
+    test_example();
+    test_mark_table();
 
-    ticks(slots * SLOT_CYCLES / 2);
+    if (test_name == "mark") begin
+      // Dense marking: most departures meet a condition, and the masks vary
+      condition_percent = 60;
+      ticks(slots * SLOT_CYCLES / 2);
+      wait_phase(4);
+      strobe_request = 1'b1;
+      mask_percent   = 90;
+      ticks(slots * SLOT_CYCLES / 2);
+      test_reset_mid_traffic();
+      test_mark_table();
+    end else begin
+      ticks(slots * SLOT_CYCLES / 2);
 
-    // An out-of-phase strobe realigns the slot
-    wait_phase(4);
-    strobe_request = 1'b1;
-    ticks(slots * SLOT_CYCLES / 2);
+      // An out-of-phase strobe realigns the slot
+      wait_phase(4);
+      strobe_request = 1'b1;
+      ticks(slots * SLOT_CYCLES / 2);
 
-    // Idle outputs still send a header with its update every slot
-    departure_percent = 0;
-    ticks(4 * SLOT_CYCLES);
-    departure_percent = 70;
+      // Idle outputs still send a header with its update every slot
+      departure_percent = 0;
+      ticks(4 * SLOT_CYCLES);
+      departure_percent = 70;
 
-    test_reset_mid_traffic();
+      test_reset_mid_traffic();
+    end
     ticks(20 * SLOT_CYCLES);
 
     $display("seen: %0d cell headers (%0d multicast), %0d idle headers, %0d revokes, %0d discards",
              seen_cell, seen_multicast, seen_idle, seen_revoke, seen_discard);
+    $display("seen: %0d marked headers (%0d multicast), %0d departures kept out by the mask",
+             seen_marked, seen_marked_multicast, seen_masked);
     if (seen_cell == 0 || seen_idle == 0 || seen_multicast == 0 || seen_revoke == 0 ||
-        seen_discard == 0) begin
+        seen_discard == 0 || seen_marked == 0 || seen_marked_multicast == 0 || seen_masked == 0)
+        begin
       fail("a header kind was never seen");
     end
     report_result();
