@@ -40,6 +40,7 @@ module rdg_cicq
   logic [SLOT_CYCLES-1:0] phase;
   logic aligned;
   logic phase_error;
+  logic boundary;
 
   // Configuration
   logic [NUM_INPUTS-1:0] input_enable;
@@ -59,6 +60,7 @@ module rdg_cicq
   logic [NUM_OUTPUTS-1:0][NUM_CLASSES-1:0][WEIGHT_W-1:0] class_min_bw;
   logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][WEIGHT_W-1:0] wrr_weight;
   shape_cfg_t [NUM_OUTPUTS-1:0][NUM_BUCKETS-1:0] shape_cfg;
+  mark_cfg_t [NUM_OUTPUTS-1:0] mark_cfg;
 
   // Arrival path
   arrival_t [NUM_INPUTS-1:0] arrival;
@@ -104,6 +106,8 @@ module rdg_cicq
   logic [NUM_OUTPUTS-1:0] egress_overflow;
   logic [NUM_OUTPUTS-1:0] departure;
   logic [NUM_OUTPUTS-1:0] shaped;
+  logic [NUM_OUTPUTS-1:0] mc_backlog;
+  logic [NUM_OUTPUTS-1:0] marked;
   xch_records_t own_records;
   xch_records_t [NUM_GROUPS-1:0] records;
   credit_update_t [NUM_OUTPUTS-1:0] credit_update;
@@ -138,7 +142,8 @@ module rdg_cicq
     .slot_sync_i  (slot_sync_i),
     .phase_o      (phase),
     .aligned_o    (aligned),
-    .phase_error_o(phase_error)
+    .phase_error_o(phase_error),
+    .boundary_o   (boundary)
   );
 
   rdg_csr u_csr (
@@ -147,6 +152,7 @@ module rdg_cicq
     .group_id_i        (group_id_i),
     .phase_i           (phase),
     .aligned_i         (aligned),
+    .boundary_i        (boundary),
     .paddr_i           (paddr_i),
     .psel_i            (psel_i),
     .penable_i         (penable_i),
@@ -180,6 +186,7 @@ module rdg_cicq
     .err_inject_done_i (inject_done || |context_inject_done),
     .context_parity_i  (context_parity),
     .shaped_i          (shaped),
+    .marked_i          (marked),
     .drain_req_o       (drain_req),
     .drain_apply_i     (drain_apply),
     .drain_busy_i      (drain_busy),
@@ -205,7 +212,8 @@ module rdg_cicq
     .class_mode_o      (class_mode),
     .class_min_bw_o    (class_min_bw),
     .wrr_weight_o      (wrr_weight),
-    .shape_cfg_o       (shape_cfg)
+    .shape_cfg_o       (shape_cfg),
+    .mark_cfg_o        (mark_cfg)
   );
 
   always_comb begin
@@ -247,6 +255,7 @@ module rdg_cicq
     .arrival_i       (arrival),
     .fence_i         (fence),
     .mc_area_i       (mc_area),
+    .mark_cfg_i      (mark_cfg),
     .pick_i          (pick),
     .mc_head_i       (mc_head),
     .decision_i      (decision),
@@ -261,7 +270,8 @@ module rdg_cicq
     .records_pending_o(records_pending),
     .fence_drop_o    (mc_fence_drop),
     .mc_release_o    (mc_release),
-    .mc_occupancy_o  (mc_occupancy)
+    .mc_occupancy_o  (mc_occupancy),
+    .mc_backlog_o    (mc_backlog)
   );
 
   rdg_qm u_qm (
@@ -273,6 +283,7 @@ module rdg_cicq
     .mc_alloc_i    (mc_alloc),
     .subport_mode_i(port_mode),
     .mc_area_i     (mc_area),
+    .mark_cfg_i    (mark_cfg),
     .decision_i    (decision),
     .pick_i        (pick),
     .reinit_i      (reinit),
@@ -322,6 +333,7 @@ module rdg_cicq
       .clear_i        (context_clear[o]),
       .inject_i       (err_inject),
       .shape_i        (shape_cfg[o]),
+      .mark_cfg_i     (mark_cfg[o]),
       .inject_done_o  (context_inject_done[o]),
       .context_parity_o(context_parity[o]),
       .shaped_o       (shaped[o]),
@@ -445,9 +457,12 @@ module rdg_cicq
     .phase_i        (phase),
     .aligned_i      (aligned),
     .dequeue_i      (dequeue),
+    .mark_cfg_i     (mark_cfg),
+    .mc_backlog_i   (mc_backlog),
     .credit_update_i(credit_update),
     .egress_valid_o (egress_valid_o),
-    .egress_hdr_o   (egress_hdr_o)
+    .egress_hdr_o   (egress_hdr_o),
+    .marked_o       (marked)
   );
 
   for (genvar i = 0; i < NUM_INPUTS; i++) begin : gen_row_check
