@@ -18,6 +18,8 @@ module tb_rdg_csr;
   logic                                                   rst_n;
   logic        [SLOT_CYCLES-1:0]                          phase;
   logic                                                   aligned;
+  logic                                                   slot_sync;
+  logic                                                   boundary;
   logic        [15:0]                                     paddr;
   logic                                                   psel;
   logic                                                   penable;
@@ -76,6 +78,8 @@ module tb_rdg_csr;
   logic        [NUM_OUTPUTS-1:0][ NUM_INPUTS-1:0][7:0]    wrr_weight;
   logic        [NUM_OUTPUTS-1:0]                          shaped;
   shape_cfg_t  [NUM_OUTPUTS-1:0][NUM_BUCKETS-1:0]         shape_cfg;
+  logic        [NUM_OUTPUTS-1:0]                          marked;
+  mark_cfg_t   [NUM_OUTPUTS-1:0]                          mark_cfg;
 
   rdg_csr dut (
     .clk_i             (clk),
@@ -83,6 +87,7 @@ module tb_rdg_csr;
     .group_id_i        (Group),
     .phase_i           (phase),
     .aligned_i         (aligned),
+    .boundary_i        (boundary),
     .paddr_i           (paddr),
     .psel_i            (psel),
     .penable_i         (penable),
@@ -116,6 +121,7 @@ module tb_rdg_csr;
     .err_inject_done_i (err_inject_done),
     .context_parity_i  (context_parity),
     .shaped_i          (shaped),
+    .marked_i          (marked),
     .drain_req_o       (drain_req),
     .drain_apply_i     (drain_apply),
     .drain_busy_i      (drain_busy),
@@ -141,7 +147,8 @@ module tb_rdg_csr;
     .class_mode_o      (class_mode),
     .class_min_bw_o    (class_min_bw),
     .wrr_weight_o      (wrr_weight),
-    .shape_cfg_o       (shape_cfg)
+    .shape_cfg_o       (shape_cfg),
+    .mark_cfg_o        (mark_cfg)
   );
 
   initial clk = 1'b0;
@@ -166,11 +173,17 @@ module tb_rdg_csr;
     end
   endtask
 
-  // Slot phases, free running once aligned
+  // Slot timer model, from the specification's slot rules: the clock of a strobe is phase 0,
+  // so the clock after it is phase 1 whatever the phase it arrived in. The boundary is the
+  // clock whose next clock is phase 0, so a strobe in phase 7 cancels it. The tests drive
+  // the alignment themselves.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) phase <= 8'd1;
+    else if (slot_sync) phase <= 8'd2;
     else phase <= {phase[SLOT_CYCLES-2:0], phase[SLOT_CYCLES-1]};
   end
+
+  assign boundary = aligned && phase[SLOT_CYCLES-1] && !slot_sync;
 
   // ---------------------------------------------------------------------------------------
   // Drain sequencer stand-in: a queue count that takes a request at the end of the clock in
@@ -235,6 +248,9 @@ module tb_rdg_csr;
   logic [31:0] m_shape [NUM_OUTPUTS][5];
   logic [31:0] m_shape_live [NUM_OUTPUTS][5];
   logic [31:0] m_shaped_count [NUM_OUTPUTS];
+  logic [31:0] m_mark [NUM_OUTPUTS];
+  logic [31:0] m_mark_live [NUM_OUTPUTS];
+  logic [31:0] m_marked_count [NUM_OUTPUTS];
 
   task automatic model_reset();
     m_commit = 0;
@@ -276,6 +292,11 @@ module tb_rdg_csr;
       m_shape_live[o][b] = 32'h0101_0000;
     end
     foreach (m_shaped_count[o]) m_shaped_count[o] = 0;
+    foreach (m_mark[o]) begin
+      m_mark[o] = 0;
+      m_mark_live[o] = 0;
+      m_marked_count[o] = 0;
+    end
   endtask
 
   // Mapped addresses, from the register tables
@@ -287,12 +308,14 @@ module tb_rdg_csr;
     if (a == 32'h050 || a == 32'h054) return 1;
     if (a >= 32'h100 && a <= 32'h148) return 1;
     if (a >= 32'h180 && a < 32'h180 + 4 * NUM_OUTPUTS) return 1;
+    if (a >= 32'h1C0 && a < 32'h1C0 + 4 * NUM_OUTPUTS) return 1;
     if (a >= 32'h200 && a < 32'h200 + 4 * NUM_INPUTS) return 1;
     if (a >= 32'h300 && a < 32'h300 + 4 * NUM_INPUTS) return 1;
     if (a >= 32'h400 && a < 32'h400 + 4 * NUM_INPUTS) return 1;
     if (a >= 32'h500 && a < 32'h500 + 4 * NUM_OUTPUTS) return 1;
     if (a >= 32'h580 && a < 32'h580 + 8 * NUM_OUTPUTS) return 1;
     if (a >= 32'h600 && a < 32'h600 + 16 * NUM_OUTPUTS && (a % 16) != 12) return 1;
+    if (a >= 32'h700 && a < 32'h700 + 4 * NUM_OUTPUTS) return 1;
     if (a >= 32'h800 && a < 32'h800 + 8 * NUM_OUTPUTS) return 1;
     if (a >= 32'h900 && a < 32'h900 + 32 * NUM_OUTPUTS && (a % 32) < 4 * 5) return 1;
     if (a >= 32'h1000 && a < 32'h1000 + NUM_OUTPUTS * NUM_INPUTS) return 1;
@@ -323,6 +346,14 @@ module tb_rdg_csr;
 
   function automatic logic [15:0] shaped_address(int unsigned o);
     return 16'(32'h180 + 4 * o);
+  endfunction
+
+  function automatic logic [15:0] mark_address(int unsigned o);
+    return 16'(32'h700 + 4 * o);
+  endfunction
+
+  function automatic logic [15:0] marked_address(int unsigned o);
+    return 16'(32'h1C0 + 4 * o);
   endfunction
 
   function automatic logic [7:0] limit(logic [7:0] old_value, logic [7:0] new_value, bit strobe);
@@ -442,7 +473,9 @@ module tb_rdg_csr;
       n = a - 32'h1000;
       for (int unsigned b = 0; b < 4; b++) m_weight[n+b] = limit(m_weight[n+b], data[b*8+:8], strobe[b]);
     end
-    if (a >= 32'h180 && a < 32'h200) m_shaped_count[(a-32'h180)/4] = 0;
+    if (a >= 32'h180 && a < 32'h1C0) m_shaped_count[(a-32'h180)/4] = 0;
+    if (a >= 32'h1C0 && a < 32'h200) m_marked_count[(a-32'h1C0)/4] = 0;
+    if (a >= 32'h700 && a < 32'h800) m_mark[(a-32'h700)/4] = bytes(m_mark[(a-32'h700)/4], data, strobe);
     if (a >= 32'h900 && a < 32'hB00) begin
       n = (a - 32'h900) / 32;
       m_shape[n][(a%32)/4] = shape_store(m_shape[n][(a%32)/4], data, strobe);
@@ -507,7 +540,9 @@ module tb_rdg_csr;
       n = a - 32'h1000;
       value = {m_weight[n+3], m_weight[n+2], m_weight[n+1], m_weight[n]};
     end
-    if (a >= 32'h180 && a < 32'h200) value = m_shaped_count[(a-32'h180)/4];
+    if (a >= 32'h180 && a < 32'h1C0) value = m_shaped_count[(a-32'h180)/4];
+    if (a >= 32'h1C0 && a < 32'h200) value = m_marked_count[(a-32'h1C0)/4];
+    if (a >= 32'h700 && a < 32'h800) value = m_mark[(a-32'h700)/4];
     if (a >= 32'h900 && a < 32'hB00) value = m_shape[(a-32'h900)/32][(a%32)/4];
     return value;
   endfunction
@@ -579,6 +614,7 @@ module tb_rdg_csr;
     departure = 0;
     context_parity = 0;
     shaped = 0;
+    marked = 0;
     egress_overflow = 0;
     ram_single = 0;
     ram_double = '0;
@@ -639,6 +675,7 @@ module tb_rdg_csr;
     drain_abort = ($urandom_range(0, 99) < percent);
     context_parity = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
     shaped = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
+    marked = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
 
     m_counter[0] = saturate(m_counter[0], $countones(crc_error));
     m_counter[1] = saturate(m_counter[1], $countones(disabled_input));
@@ -676,6 +713,7 @@ module tb_rdg_csr;
     end
     for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
       m_shaped_count[o] = saturate(m_shaped_count[o], shaped[o]);
+      m_marked_count[o] = saturate(m_marked_count[o], marked[o]);
     end
 
     if (crc_error != 0) m_irq_status[0] = 1;
@@ -743,6 +781,14 @@ module tb_rdg_csr;
                          shape_cfg[o][b], m_shape_live[o][b]));
         end
       end
+      // MARK[o] is [7:0] class mask, [15:8] C, [23:16] K_u, [31:24] K_m.
+      if (mark_cfg[o].class_mask !== m_mark_live[o][7:0] ||
+          mark_cfg[o].contention !== m_mark_live[o][15:8] ||
+          mark_cfg[o].uc_backlog !== m_mark_live[o][23:16] ||
+          mark_cfg[o].mc_backlog !== m_mark_live[o][31:24]) begin
+        fail($sformatf("%s: mark_cfg[%0d] %h, expected word %h", where, o, mark_cfg[o],
+                       m_mark_live[o]));
+      end
       for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
         if (wrr_weight[o][i] !== m_weight_live[o*NUM_INPUTS+i]) begin
           fail($sformatf("%s: wrr_weight[%0d][%0d] %0d, expected %0d", where, o, i, wrr_weight[o][i],
@@ -774,7 +820,7 @@ module tb_rdg_csr;
   function automatic logic [15:0] random_mapped_rw();
     logic [15:0] a;
     forever begin
-      case ($urandom_range(0, 10))
+      case ($urandom_range(0, 11))
         0: a = 16'($urandom_range(4, 13) * 4);
         1: a = 16'h044;
         2: a = 16'(32'h300 + 4 * $urandom_range(0, NUM_INPUTS - 1));
@@ -783,6 +829,7 @@ module tb_rdg_csr;
         5: a = 16'(32'h580 + 4 * $urandom_range(0, 2 * NUM_OUTPUTS - 1));
         6: a = 16'(32'h600 + 16 * $urandom_range(0, NUM_OUTPUTS - 1) + 4 * $urandom_range(0, 2));
         7: a = shape_address($urandom_range(0, NUM_OUTPUTS - 1), $urandom_range(0, 4));
+        8: a = mark_address($urandom_range(0, NUM_OUTPUTS - 1));
         default: a = 16'(32'h1000 + 4 * $urandom_range(0, NUM_OUTPUTS * NUM_INPUTS / 4 - 1));
       endcase
       if (a != 16'h00C && a != 16'h02C) return a;
@@ -937,6 +984,8 @@ module tb_rdg_csr;
                 random_data(), 4'($urandom_range(1, 15)));
       write_reg(16'(32'h1000 + 4 * $urandom_range(0, NUM_OUTPUTS * NUM_INPUTS / 4 - 1)),
                 random_data(), 4'($urandom_range(1, 15)));
+      write_reg(mark_address($urandom_range(0, NUM_OUTPUTS - 1)), random_data(),
+                4'($urandom_range(1, 15)));
     end
     check_outputs("before commit");
     aligned = 1'b0;
@@ -960,6 +1009,7 @@ module tb_rdg_csr;
     end
     foreach (m_weight[n]) m_weight_live[n] = m_weight[n];
     foreach (m_shape[o, b]) m_shape_live[o][b] = m_shape[o][b];
+    foreach (m_mark[o]) m_mark_live[o] = m_mark[o];
     check_outputs("after commit");
     check_reg(REG_COMMIT);
     check_all("commit");
@@ -974,6 +1024,7 @@ module tb_rdg_csr;
       for (int unsigned a = 32'h100; a <= 32'h148; a += 4) check_reg(16'(a));
       for (int unsigned i = 0; i < NUM_INPUTS; i++) check_reg(16'(32'h200 + 4 * i));
       for (int unsigned o = 0; o < NUM_OUTPUTS; o++) check_reg(shaped_address(o));
+      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) check_reg(marked_address(o));
       check_reg(REG_IRQ_STATUS);
       check_reg(REG_VIOLATION_CAPTURE);
       check_reg(REG_RAM_ERROR_CAPTURE);
@@ -983,6 +1034,8 @@ module tb_rdg_csr;
       write_reg(16'(32'h100 + 4 * $urandom_range(0, 17)), $urandom(), 4'($urandom_range(0, 15)));
       write_reg(16'(32'h200 + 4 * $urandom_range(0, NUM_INPUTS - 1)), 0, 4'h0);
       write_reg(shaped_address($urandom_range(0, NUM_OUTPUTS - 1)), $urandom(),
+                4'($urandom_range(0, 15)));
+      write_reg(marked_address($urandom_range(0, NUM_OUTPUTS - 1)), $urandom(),
                 4'($urandom_range(0, 15)));
       if (round % 3 == 0) write_reg(REG_VIOLATION_CAPTURE, 0);
       if (round % 5 == 0) write_reg(REG_RAM_ERROR_CAPTURE, 0);
@@ -1292,6 +1345,7 @@ module tb_rdg_csr;
     end
     foreach (m_weight[n]) m_weight_live[n] = m_weight[n];
     foreach (m_shape[o, b]) m_shape_live[o][b] = m_shape[o][b];
+    foreach (m_mark[o]) m_mark_live[o] = m_mark[o];
   endtask
 
   // With a commit pending, the live copies hold through phase 7 and follow the shadows from
@@ -1421,7 +1475,8 @@ module tb_rdg_csr;
         expect_reg(shape_address(o, b), 0, 1);
       end
     end
-    for (int unsigned o = NUM_OUTPUTS; o < 32; o++) begin
+    // CNT_MARKED starts at 0x1C0, so the counter table has room for 16 outputs.
+    for (int unsigned o = NUM_OUTPUTS; o < 16; o++) begin
       write_reg(shaped_address(o), 32'hFFFF_FFFF);
       expect_reg(shaped_address(o), 0, 1);
     end
@@ -1580,11 +1635,400 @@ module tb_rdg_csr;
     check_all("shaped counters");
   endtask
 
+  // ---------------------------------------------------------------------------------------
+  // Marking settings and counters
+
+  // The live MARK fields of one output against a word from the register table
+  task automatic expect_mark_live(int unsigned o, logic [31:0] word, string where);
+    if (mark_cfg[o].class_mask !== word[7:0] || mark_cfg[o].contention !== word[15:8] ||
+        mark_cfg[o].uc_backlog !== word[23:16] || mark_cfg[o].mc_backlog !== word[31:24]) begin
+      fail($sformatf("%s: mark_cfg[%0d] %h, expected word %h", where, o, mark_cfg[o], word));
+    end
+  endtask
+
+  function automatic logic [31:0] mark_word(int unsigned o, int unsigned salt);
+    return {8'(o * 4 + salt), 8'(o * 4 + salt + 1), 8'(o * 4 + salt + 2), 8'(8'h80 >> (o % 8))};
+  endfunction
+
+  task automatic test_mark();
+    logic [31:0] value;
+    logic error;
+    logic [15:0] address;
+    int unsigned o;
+    // 0x5A3C_0F81 written whole, then 0xA5C3_F07E with the strobe of the index
+    logic [31:0] strobe_table [16] = '{
+      32'h5A3C_0F81, 32'h5A3C_0F7E, 32'h5A3C_F081, 32'h5A3C_F07E,
+      32'h5AC3_0F81, 32'h5AC3_0F7E, 32'h5AC3_F081, 32'h5AC3_F07E,
+      32'hA53C_0F81, 32'hA53C_0F7E, 32'hA53C_F081, 32'hA53C_F07E,
+      32'hA5C3_0F81, 32'hA5C3_0F7E, 32'hA5C3_F081, 32'hA5C3_F07E
+    };
+
+    reset_dut(0);
+    init_done = 1'b1;
+    aligned = 1'b1;
+
+    // Reset values: every threshold off and no class marked
+    for (o = 0; o < NUM_OUTPUTS; o++) begin
+      expect_reg(mark_address(o), 0);
+      expect_reg(marked_address(o), 0);
+      expect_mark_live(o, 0, "after reset");
+    end
+
+    // Fields stored as written, with every strobe pattern; thresholds are not clamped.
+    o = $urandom_range(0, NUM_OUTPUTS - 1);
+    address = mark_address(o);
+    for (int unsigned strobe = 0; strobe < 16; strobe++) begin
+      write_reg(address, 32'h5A3C_0F81);
+      expect_reg(address, 32'h5A3C_0F81);
+      write_reg(address, 32'hA5C3_F07E, 4'(strobe));
+      expect_reg(address, strobe_table[strobe]);
+    end
+    write_reg(address, 32'hFFFF_FFFF);
+    expect_reg(address, 32'hFFFF_FFFF);
+    write_reg(address, 32'h0000_0000, 4'b0110);
+    expect_reg(address, 32'hFF00_00FF);
+    write_reg(address, 32'h0000_0000);
+    expect_reg(address, 32'h0000_0000);
+
+    // A word of its own on every output; the live copies stay at 0 without a commit.
+    for (o = 0; o < NUM_OUTPUTS; o++) write_reg(mark_address(o), mark_word(o, 1));
+    for (o = 0; o < NUM_OUTPUTS; o++) expect_reg(mark_address(o), mark_word(o, 1));
+    repeat (3 * SLOT_CYCLES) begin
+      @(negedge clk);
+      for (o = 0; o < NUM_OUTPUTS; o++) expect_mark_live(o, 0, "shadow written, no commit");
+    end
+
+    // The commit moves every word at the boundary.
+    write_reg(REG_COMMIT, 1);
+    commit_at_boundary("MARK commit");
+    for (o = 0; o < NUM_OUTPUTS; o++) expect_mark_live(o, mark_word(o, 1), "after the commit");
+    expect_reg(REG_COMMIT, 0);
+
+    // New shadows wait for the next commit, which moves them together with SHAPE.
+    for (o = 0; o < NUM_OUTPUTS; o++) write_reg(mark_address(o), mark_word(o, 2), 4'b0101);
+    write_reg(shape_address(0, 0), 32'h0210_1000);
+    repeat (2 * SLOT_CYCLES) begin
+      @(negedge clk);
+      for (o = 0; o < NUM_OUTPUTS; o++) expect_mark_live(o, mark_word(o, 1), "second shadow");
+    end
+    write_reg(REG_COMMIT, 1);
+    commit_at_boundary("second MARK commit");
+    for (o = 0; o < NUM_OUTPUTS; o++) begin
+      value = mark_word(o, 1);
+      value[7:0] = mark_word(o, 2) >> 0;
+      value[23:16] = 8'(mark_word(o, 2) >> 16);
+      expect_mark_live(o, value, "after the second commit");
+      expect_reg(mark_address(o), value);
+    end
+    if (shape_cfg[0][0].enable !== 1'b1 || shape_cfg[0][0].rate !== 17'h1000 ||
+        shape_cfg[0][0].depth !== 8'd2) begin
+      fail($sformatf("SHAPE committed with MARK: %h", shape_cfg[0][0]));
+    end
+
+    // A write whose access phase is the boundary clock stays in the shadow, and the commit
+    // moves the value before it.
+    // The commit is written in the boundary clock, so it waits a slot, and the MARK write
+    // then has its setup phase in phase 6 and its access phase in phase 7.
+    o = $urandom_range(0, NUM_OUTPUTS - 1);
+    write_reg(mark_address(o), 32'h1122_3344);
+    while (!phase[SLOT_CYCLES-2]) @(negedge clk);
+    write_reg(REG_COMMIT, 1, 4'hF, 1);
+    while (!phase[SLOT_CYCLES-2]) @(negedge clk);
+    apb_access(mark_address(o), 1, 32'h5566_7788, 4'hF, value, error, 1);
+    if (error !== 1'b0) fail("MARK write in the boundary clock: pslverr");
+    model_commit();
+    model_write(mark_address(o), 32'h5566_7788, 4'hF);
+    @(negedge clk);
+    if (!phase[0]) fail("phase tracking at the boundary write");
+    expect_mark_live(o, 32'h1122_3344, "write in the boundary clock");
+    check_outputs("write in the boundary clock");
+    expect_reg(mark_address(o), 32'h5566_7788);
+    expect_reg(REG_COMMIT, 0);
+    write_reg(REG_COMMIT, 1);
+    commit_at_boundary("commit after the boundary write");
+    expect_mark_live(o, 32'h5566_7788, "commit after the boundary write");
+
+    // Random words and strobes, and every word of the map
+    for (int unsigned n = 0; n < 400; n++) begin
+      address = mark_address($urandom_range(0, NUM_OUTPUTS - 1));
+      write_reg(address, random_data(), 4'($urandom_range(0, 15)));
+      if (n % 3 == 0) check_reg(address);
+      if (n % 50 == 0) begin
+        write_reg(REG_COMMIT, 1);
+        commit_at_boundary($sformatf("random commit %0d", n));
+      end
+    end
+    check_all("MARK words");
+
+    // Words of outputs at or above NUM_OUTPUTS are not mapped, and a write to one changes
+    // nothing.
+    for (o = NUM_OUTPUTS; o < 64; o++) begin
+      write_reg(mark_address(o), 32'hFFFF_FFFF);
+      expect_reg(mark_address(o), 0, 1);
+    end
+    for (o = NUM_OUTPUTS; o < 16; o++) begin
+      write_reg(marked_address(o), 32'hFFFF_FFFF);
+      expect_reg(marked_address(o), 0, 1);
+    end
+    write_reg(REG_COMMIT, 1);
+    commit_at_boundary("commit after the unmapped writes");
+    check_all("MARK holes");
+
+    // A reset clears shadows and live copies.
+    reset_dut(0);
+    aligned = 1'b1;
+    for (o = 0; o < NUM_OUTPUTS; o++) begin
+      expect_reg(mark_address(o), 0);
+      expect_mark_live(o, 0, "after the second reset");
+    end
+    check_all("MARK after reset");
+  endtask
+
+  task automatic pulse_marked(logic [NUM_OUTPUTS-1:0] outputs);
+    @(negedge clk);
+    marked = outputs;
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      m_marked_count[o] = saturate(m_marked_count[o], outputs[o]);
+    end
+    @(negedge clk);
+    marked = '0;
+  endtask
+
+  task automatic test_marked_count();
+    reset_dut(0);
+
+    // A pulse in the first clock after the reset counts.
+    marked = '1;
+    foreach (m_marked_count[o]) m_marked_count[o] = 1;
+    @(negedge clk);
+    marked = '0;
+    settle();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) expect_reg(marked_address(o), 1);
+
+    // Each output alone, a different number of times; no other counter moves.
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      repeat (o + 1) pulse_marked(NUM_OUTPUTS'(1) << o);
+      settle();
+      for (int unsigned k = 0; k < NUM_OUTPUTS; k++) begin
+        expect_reg(marked_address(k), (k <= o) ? k + 2 : 1);
+        expect_reg(shaped_address(k), 0);
+      end
+    end
+
+    // CNT_SHAPED events do not count here.
+    pulse_shaped('1);
+    settle();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      expect_reg(marked_address(o), o + 2);
+      expect_reg(shaped_address(o), 1);
+    end
+
+    // An input held high counts once per clock.
+    @(negedge clk);
+    marked = '1;
+    repeat (10) @(negedge clk);
+    marked = '0;
+    foreach (m_marked_count[o]) m_marked_count[o] = saturate(m_marked_count[o], 10);
+    settle();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) expect_reg(marked_address(o), o + 12);
+
+    // Random pulses, also back to back
+    for (int unsigned n = 0; n < 600; n++) begin
+      @(negedge clk);
+      marked = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, (n < 300) ? 50 : 10));
+      for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+        m_marked_count[o] = saturate(m_marked_count[o], marked[o]);
+      end
+    end
+    settle();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) check_reg(marked_address(o));
+
+    // A write of any value, with any strobes, clears its own counter alone.
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      write_reg(marked_address(o), random_data(), 4'($urandom_range(0, 15)));
+      expect_reg(marked_address(o), 0);
+      for (int unsigned k = 0; k < NUM_OUTPUTS; k++) check_reg(marked_address(k));
+      pulse_marked('1);
+      settle();
+    end
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) check_reg(marked_address(o));
+
+    // Saturation and the carry into the high half, from counts preloaded near them
+    force dut.u_mark.g_counter[0].u_counter.count_o = 32'hFFFF_FFFD;
+    force dut.u_mark.g_counter[NUM_OUTPUTS-1].u_counter.count_o = 32'h0000_FFFE;
+    #0.1;
+    release dut.u_mark.g_counter[0].u_counter.count_o;
+    release dut.u_mark.g_counter[NUM_OUTPUTS-1].u_counter.count_o;
+    m_marked_count[0] = 32'hFFFF_FFFD;
+    m_marked_count[NUM_OUTPUTS-1] = 32'h0000_FFFE;
+    repeat (6) pulse_marked('1);
+    settle();
+    expect_reg(marked_address(0), 32'hFFFF_FFFF);
+    expect_reg(marked_address(NUM_OUTPUTS - 1), 32'h0001_0004);
+    @(negedge clk);
+    marked = '1;
+    repeat (5) @(negedge clk);
+    marked = '0;
+    foreach (m_marked_count[o]) m_marked_count[o] = saturate(m_marked_count[o], 5);
+    settle();
+    expect_reg(marked_address(0), 32'hFFFF_FFFF);
+    expect_reg(marked_address(NUM_OUTPUTS - 1), 32'h0001_0009);
+    write_reg(marked_address(0), 0, 4'h0);
+    expect_reg(marked_address(0), 0);
+    pulse_marked(1);
+    settle();
+    expect_reg(marked_address(0), 1);
+    check_all("marked counters");
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Commits and slot strobes out of phase
+
+  // A strobe in this clock, driven at a falling edge; the slot timer aligns on it.
+  task automatic strobe_now();
+    slot_sync = 1'b1;
+    @(negedge clk);
+    slot_sync = 1'b0;
+    aligned = 1'b1;
+  endtask
+
+  task automatic write_all_shadows();
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      write_reg(mark_address(o), $urandom(), 4'($urandom_range(1, 15)));
+    end
+    repeat (2) begin
+      write_reg(shape_address($urandom_range(0, NUM_OUTPUTS - 1), $urandom_range(0, 4)),
+                random_shape_data(), 4'($urandom_range(1, 15)));
+      write_reg(16'(32'h600 + 16 * $urandom_range(0, NUM_OUTPUTS - 1) + 4 * $urandom_range(0, 2)),
+                $urandom(), 4'($urandom_range(1, 15)));
+      write_reg(16'(32'h1000 + 4 * $urandom_range(0, NUM_OUTPUTS * NUM_INPUTS / 4 - 1)),
+                random_data(), 4'($urandom_range(1, 15)));
+    end
+  endtask
+
+  // Waits for the falling edge of a clock of the given phase, checking that nothing moved.
+  task automatic hold_until_phase(int unsigned target, string where);
+    do begin
+      @(negedge clk);
+      check_outputs(where);
+    end while (!phase[target]);
+  endtask
+
+  // With a commit pending, strobes land in the given phase for a number of slots in a row;
+  // the live copies may change only at the start of the phase 0 clock that follows. The
+  // commit is written in a boundary clock, so it is pending from phase 0 to phase 7.
+  task automatic commit_across_strobes(int unsigned strobe_phase, int unsigned strobes,
+                                       string where);
+    write_all_shadows();
+    while (!phase[SLOT_CYCLES-2]) @(negedge clk);
+    write_reg(REG_COMMIT, 1, 4'hF, 1);
+    repeat (strobes) begin
+      hold_until_phase(strobe_phase, {where, ", before the strobe"});
+      strobe_now();
+      if (!phase[1]) fail($sformatf("%s: phase %b after a strobe", where, phase));
+      check_outputs({where, ", after the strobe"});
+    end
+    hold_until_phase(SLOT_CYCLES - 1, {where, ", waiting for phase 7"});
+    @(negedge clk);
+    if (!phase[0]) fail($sformatf("%s: phase %b after phase 7", where, phase));
+    model_commit();
+    check_outputs({where, ", phase 0"});
+    check_reg(REG_COMMIT);
+  endtask
+
+  task automatic test_commit_strobe();
+    int unsigned seen_commits;
+    seen_commits = 0;
+    reset_dut(0);
+    init_done = 1'b1;
+    aligned = 1'b0;
+
+    // A commit before the first strobe waits for the alignment, and the first aligned slot
+    // starts at phase 1.
+    write_all_shadows();
+    write_reg(REG_COMMIT, 1);
+    hold_until_phase(SLOT_CYCLES - 1, "unaligned, phase 7");
+    strobe_now();
+    if (!phase[1]) fail("first strobe: no phase 1");
+    hold_until_phase(SLOT_CYCLES - 1, "first aligned slot");
+    @(negedge clk);
+    model_commit();
+    check_outputs("first aligned phase 0");
+    check_all("first aligned commit");
+
+    // A strobe in phase 7 skips phase 0 once, then twice in a row.
+    commit_across_strobes(SLOT_CYCLES - 1, 1, "strobe in phase 7");
+    commit_across_strobes(SLOT_CYCLES - 1, 2, "two strobes in phase 7");
+
+    // The COMMIT bit reads 1 while the commit waits past a skipped phase 0.
+    write_all_shadows();
+    write_reg(REG_COMMIT, 1);
+    hold_until_phase(SLOT_CYCLES - 1, "COMMIT read, before the strobe");
+    strobe_now();
+    check_reg(REG_COMMIT);
+    hold_until_phase(SLOT_CYCLES - 1, "COMMIT read, after the strobe");
+    @(negedge clk);
+    model_commit();
+    check_outputs("COMMIT read, phase 0");
+    check_reg(REG_COMMIT);
+
+    // A commit written in the clock of the skipped boundary waits a whole slot as well.
+    write_all_shadows();
+    while (!phase[SLOT_CYCLES-2]) @(negedge clk);
+    fork
+      write_reg(REG_COMMIT, 1, 4'hF, 1);
+      begin
+        @(negedge clk);
+        if (!phase[SLOT_CYCLES-1]) fail("commit write not in phase 7");
+        strobe_now();
+      end
+    join
+    check_outputs("commit written in the strobe clock");
+    hold_until_phase(SLOT_CYCLES - 1, "commit written in the strobe clock, waiting");
+    @(negedge clk);
+    model_commit();
+    check_outputs("commit written in the strobe clock, phase 0");
+
+    // Strobes in the other phases, in phase or not, keep a phase 0 in the slot.
+    for (int unsigned k = 0; k < SLOT_CYCLES - 1; k++) begin
+      commit_across_strobes(k, 1, $sformatf("strobe in phase %0d", k));
+    end
+
+    // Random strobes and commits. Each step starts at a falling edge and decides the strobe
+    // of that clock; the commit follows when the clock is an aligned phase 7 without one.
+    @(negedge clk);
+    for (int unsigned n = 0; n < 1500; n++) begin
+      bit strobe;
+      bit commit_now;
+      if (!m_commit && $urandom_range(0, 7) == 0) begin
+        write_reg(mark_address($urandom_range(0, NUM_OUTPUTS - 1)), $urandom());
+        write_reg(REG_COMMIT, 1);
+        @(negedge clk);
+      end
+      strobe = ($urandom_range(0, 3) == 0);
+      slot_sync = strobe;
+      commit_now = m_commit && aligned && phase[SLOT_CYCLES-1] && !strobe;
+      @(negedge clk);
+      slot_sync = 1'b0;
+      if (commit_now) begin
+        if (!phase[0]) fail($sformatf("random strobes, step %0d: commit into phase %b", n, phase));
+        model_commit();
+        seen_commits++;
+      end
+      if (strobe && !phase[1]) fail($sformatf("random strobes, step %0d: phase %b", n, phase));
+      check_outputs($sformatf("random strobes, step %0d", n));
+    end
+    if (seen_commits == 0) fail("random strobes: no commit");
+    check_all("commit and strobes");
+  endtask
+
   initial begin
     string test;
 
     rst_n = 1'b0;
     aligned = 1'b0;
+    slot_sync = 1'b0;
+    marked = '0;
     init_done = 1'b0;
     grant_busy = 1'b0;
     drain_apply = '0;
@@ -1610,6 +2054,9 @@ module tb_rdg_csr;
       "shape": test_shape();
       "shape_commit": test_shape_commit();
       "shaped_count": test_shaped_count();
+      "mark": test_mark();
+      "marked_count": test_marked_count();
+      "commit_strobe": test_commit_strobe();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
