@@ -31,6 +31,7 @@ class rdg_mark_model;
   int unchecked;
   int wrong;
   int commits_seen;
+  int kind_hits[MARK_CLEAR + 1];
 
   function new(rdg_coverage coverage);
     this.coverage = coverage;
@@ -81,7 +82,7 @@ class rdg_mark_model;
       end
       if (changed) begin
         commits_seen++;
-        coverage.mark_cg.sample(MARK_COMMIT);
+        hit(MARK_COMMIT);
       end
       commit_slot[group] = -1;
     end
@@ -102,24 +103,38 @@ class rdg_mark_model;
     return setting.class_mask[cls] && (contended || backlogged);
   endfunction
 
+  function void hit(mark_event_e kind);
+    kind_hits[kind]++;
+    coverage.mark_cg.sample(kind);
+  endfunction
+
+  function string kinds_missing();
+    string text = "";
+    for (int kind = 0; kind <= MARK_CLEAR; kind++) begin
+      mark_event_e value = mark_event_e'(kind);
+      if (kind_hits[kind] == 0) text = {text, " ", value.name()};
+    end
+    return text == "" ? " none" : text;
+  endfunction
+
   // Cover points of one checked departure with marking on
   function void sample(int port, bit multicast, int cls, mark_measure_t measure, bit mark, bit contended,
                        bit backlogged);
     mark_cfg_t setting = live[port];
     int threshold = multicast ? int'(setting.mc_backlog) : int'(setting.uc_backlog);
     bit masked_in = setting.class_mask[cls];
-    if (mark && !multicast && contended && !backlogged) coverage.mark_cg.sample(MARK_UC_CONTENTION);
-    if (mark && !multicast && !contended && backlogged) coverage.mark_cg.sample(MARK_UC_BACKLOG);
-    if (mark && !multicast && contended && backlogged) coverage.mark_cg.sample(MARK_UC_BOTH);
-    if (mark && multicast && backlogged) coverage.mark_cg.sample(MARK_MC_BACKLOG);
-    if (mark && multicast && contended) coverage.mark_cg.sample(MARK_MC_CONTENTION);
-    if (!masked_in && (contended || backlogged)) coverage.mark_cg.sample(MARK_CLASS_MASKED);
+    if (mark && !multicast && contended && !backlogged) hit(MARK_UC_CONTENTION);
+    if (mark && !multicast && !contended && backlogged) hit(MARK_UC_BACKLOG);
+    if (mark && !multicast && contended && backlogged) hit(MARK_UC_BOTH);
+    if (mark && multicast && backlogged) hit(MARK_MC_BACKLOG);
+    if (mark && multicast && contended) hit(MARK_MC_CONTENTION);
+    if (!masked_in && (contended || backlogged)) hit(MARK_CLASS_MASKED);
     if (masked_in && measure.last && threshold != 0 && measure.backlog >= threshold)
-      coverage.mark_cg.sample(MARK_LAST_BLOCKS);
+      hit(MARK_LAST_BLOCKS);
     if (masked_in && ((setting.contention != '0 && measure.contention == int'(setting.contention)) ||
                       (!measure.last && threshold != 0 && measure.backlog == threshold)))
-      coverage.mark_cg.sample(MARK_THRESHOLD_EQUAL);
-    if (!mark) coverage.mark_cg.sample(MARK_CLEAR);
+      hit(MARK_THRESHOLD_EQUAL);
+    if (!mark) hit(MARK_CLEAR);
   endfunction
 
   function void record(int row, int port, int dest, int cls, bit mark, bit contended, bit backlogged);

@@ -66,6 +66,7 @@ package rdg_mark_test_pkg;
       env.check_counters();
       env.mark_regs.check_marked(name);
       env.report();
+      tb_info($sformatf("%s: marking cover points without a hit in this run:%s", name, marks.kinds_missing()));
       if (marks.checked == 0) tb_error("no mark was checked with marking on");
       if (error_count == 0) begin
         $display("TEST PASSED");
