@@ -4,15 +4,34 @@ module rdg_tb_selftest;
   import rdg_pkg::*;
   import rdg_tb_pkg::*;
 
-  function automatic logic [31:0] update_word(int domain, int total, bit revoke, bit spoil = 0);
+  function automatic logic [32:0] update_word(int domain, int total, bit revoke, bit spoil = 0);
     egress_header_t header = '0;
-    logic [31:0] word;
+    logic [32:0] word;
     header.update.revoke = revoke;
     header.update.domain = DOMAIN_FIELD_W'(domain);
     header.update.total = TOTAL_W'(total);
     word = header;
-    word[7:0] = crc8_of(word[31:8]) ^ (spoil ? 8'h10 : 8'h00);
+    word[7:0] = egress_crc_of(word[32:8]) ^ (spoil ? 8'h10 : 8'h00);
     return word;
+  endfunction
+
+  // Checks that must fail. Their errors are counted apart from the run's,
+  // and quietly, because the runner fails a log with any error line.
+  int unsigned saved_errors;
+  int unsigned saved_print_limit;
+
+  function automatic void quiet_begin();
+    saved_errors = error_count;
+    saved_print_limit = error_print_limit;
+    error_count = 1000;
+    error_print_limit = 0;
+  endfunction
+
+  function automatic int quiet_end();
+    int caught = error_count - 1000;
+    error_count = saved_errors;
+    error_print_limit = saved_print_limit;
+    return caught;
   endfunction
 
   task automatic expect_int(string what, int seen, int expected);
@@ -35,6 +54,45 @@ module rdg_tb_selftest;
     expect_int("CRC-8 of 000000", crc8_of(24'h000000), 'h2B);
     expect_int("CRC-4 of 123", crc4_of(12'h123), 'hA);
     expect_int("CRC-4 of FFF", crc4_of(12'hFFF), 'h4);
+    expect_int("egress CRC unmarked", egress_crc_of(25'h0_02A5_56), 'h01);
+    expect_int("egress CRC marked", egress_crc_of(25'h1_02A5_56), 'h17);
+    expect_int("egress CRC of a clear mark", egress_crc_of({1'b0, 24'h123456}), crc8_of(24'h123456));
+
+    // Egress headers: the line card drops a bad CRC, the scoreboard catches
+    // a wrong mark and a marked idle header
+    begin
+      logic [32:0] good_marked = 33'h1_02A5_5617;
+      logic [32:0] good_unmarked = 33'h0_02A5_5601;
+      logic [32:0] idle_marked = seal_egress(33'h1_0000_0000 | update_word(3, 4, 0));
+      expect_int("sealed example", seal_egress(33'h1_02A5_5600) == good_marked, 1);
+      quiet_begin();
+      expect_int("marked header taken", egress.take_header(1, good_marked, 1), 1);
+      expect_int("unmarked header taken", egress.take_header(1, good_unmarked, 1), 1);
+      expect_int("checks of good headers", quiet_end(), 0);
+      expect_int("marks received", egress.marks_received, 1);
+      quiet_begin();
+      expect_int("mark flipped under its CRC", egress.take_header(2, good_unmarked ^ 33'h1_0000_0000, 1), 0);
+      expect_int("errors of a flipped mark", quiet_end(), 1);
+      quiet_begin();
+      expect_int("header of the 32-bit CRC", egress.take_header(2, {1'b1, good_unmarked[31:8], crc8_of(good_unmarked[31:8])}, 1), 0);
+      expect_int("errors of a 32-bit CRC", quiet_end(), 1);
+      expect_int("headers dropped", egress.headers_dropped, 2);
+      quiet_begin();
+      model.check_header_mark(0, null, 1, good_unmarked);
+      model.check_header_mark(0, null, 0, update_word(3, 4, 0));
+      expect_int("checks of unmarked headers", quiet_end(), 0);
+      quiet_begin();
+      model.check_header_mark(0, null, 1, good_marked);
+      expect_int("errors of a wrong mark", quiet_end(), 1);
+      quiet_begin();
+      model.check_header_mark(0, null, 0, idle_marked);
+      expect_int("errors of a marked idle header", quiet_end(), 1);
+      quiet_begin();
+      link.apply_update(idle_marked ^ 33'h1_0000_0000);
+      expect_int("update with a bad CRC dropped", link.bad_updates, 1);
+      link.bad_updates = 0;
+      void'(quiet_end());
+    end
 
     // Ingress credits: running totals, wrap, revoke, bad CRC
     link.apply_update(update_word(5, 3, 0));
@@ -181,6 +239,49 @@ module rdg_tb_selftest;
           tb_error($sformatf("context parity picks %p, errors %p", picks, errors));
         expect_int("context word bits", classes.context_word_bits(), 212);
       end
+    end
+
+    // Marking measures and rule at port 5: row 0 holds three class 5 cells,
+    // row 1 one, so N = 2 for both heads, A = 3 for row 0 and row 1 is last
+    begin
+      rdg_cell heads[2];
+      mark_measure_t measure;
+      bit contended, backlogged;
+      int port = NUM_OUTPUTS + 1;
+      for (int row = 0; row < 2; row++)
+        repeat (row == 0 ? 3 : 1) begin
+          rdg_cell item = new();
+          item.input_port = row;
+          item.port = port;
+          item.cls = 5;
+          item.subport = 0;
+          model.enqueue_cell(1, item, 4'b0010);
+          if (heads[row] == null) heads[row] = item;
+        end
+      measure = model.measure_mark(port, heads[0]);
+      expect_int("contention of row 0", measure.contention, 2);
+      expect_int("backlog of row 0", measure.backlog, 3);
+      expect_int("row 0 not last", measure.last, 0);
+      model.marks.live[port] = '{mc_backlog: 8'd0, uc_backlog: 8'd3, contention: 8'd3, class_mask: 8'h20};
+      expect_int("backlog at its threshold marks", model.marks.predict(port, 0, 5, measure, contended, backlogged), 1);
+      expect_int("contention below its threshold", contended, 0);
+      expect_int("class masked out", model.marks.predict(port, 0, 4, measure, contended, backlogged), 0);
+      measure = model.measure_mark(port, heads[1]);
+      expect_int("contention of row 1", measure.contention, 2);
+      expect_int("row 1 last", measure.last, 1);
+      expect_int("last cell not marked for backlog", model.marks.predict(port, 0, 5, measure, contended, backlogged), 0);
+      model.marks.live[port].contention = 8'd2;
+      expect_int("contention at its threshold marks", model.marks.predict(port, 0, 5, measure, contended, backlogged), 1);
+      model.mark_measure[port] = measure;
+      quiet_begin();
+      model.check_header_mark(port, heads[1], 1, seal_egress(33'h1_0000_1400));
+      expect_int("checks of a right mark", quiet_end(), 0);
+      quiet_begin();
+      model.check_header_mark(port, heads[1], 1, seal_egress(33'h0_0000_1400));
+      expect_int("errors of a missing mark", quiet_end(), 1);
+      expect_int("CNT_MARKED of the model", model.marks.cnt_marked[port], 2);
+      expect_int("marks of the flow", model.marks.flow_marked(1, port), 2);
+      expect_int("contention marks of the flow", model.marks.flow_contention(1, port, 0, 5), 2);
     end
 
     if (error_count == 0) $display("TEST PASSED");
