@@ -368,6 +368,7 @@ module rdg_cicq
     .group_id_i      (group_id_i),
     .phase_i         (phase),
     .aligned_i       (aligned),
+    .boundary_i      (boundary),
     .req_i           (drain_req),
     .crc_error_i     (crc_error),
     .input_enable_i  (input_enable),
