@@ -27,6 +27,7 @@ module rdg_chip_tb;
     void'($value$plusargs("error_limit=%d", error_print_limit));
     $display("seed %0d", seed);
     if (rdg_shape_drain_test_pkg::owns(name)) rdg_shape_drain_test_pkg::run_test(bus, seed, name);
+    if (rdg_mark_drain_test_pkg::owns(name)) rdg_mark_drain_test_pkg::run_test(bus, seed, name);
     if (rdg_shape_test_pkg::owns(name)) begin
       shape_test = new(bus, seed);
       shape_test.run(name);
