@@ -10,6 +10,7 @@ class rdg_env;
   rdg_apb apb;
   rdg_regs regs;
   rdg_shape_regs shape_regs;
+  rdg_mark_regs mark_regs;
 
   int cycle = -1;
   int slot;
@@ -45,6 +46,7 @@ class rdg_env;
     apb = new(vif, seed * 1000 + 999);
     regs = new(apb, cfg);
     shape_regs = new(apb, model);
+    mark_regs = new(apb, model);
     if ($test$plusargs("no_exact_schedule")) model.check_scheduling = 0;
   endfunction
 
@@ -144,11 +146,12 @@ class rdg_env;
   function void slot_outputs();
     retrieve_cmd_t retrieves[NUM_PORTS];
     bit egress_valid[NUM_PORTS];
-    logic [31:0] words[NUM_PORTS];
+    logic [32:0] words[NUM_PORTS];
     for (int port = 0; port < NUM_PORTS; port++) begin
       retrieves[port] = vif.retrieve_cmd[port];
       egress_valid[port] = vif.egress_valid[port];
       words[port] = vif.egress_hdr[port];
+      if (model.aligned_before(slot)) void'(egress[port].take_header(slot, words[port], egress_valid[port] === 1'b1));
     end
     model.process_slot(slot, retrieves, egress_valid, words);
     for (int row = 0; row < NUM_INPUTS; row++) begin
@@ -241,6 +244,13 @@ class rdg_env;
         apb.read(group, REG_CNT_CRC_INPUT + 4 * row, data);
         if (data !== 32'(model.crc_input[group][row]))
           tb_error($sformatf("instance %0d CNT_CRC_INPUT[%0d] reads %0d, expected %0d", group, row, data, model.crc_input[group][row]));
+      end
+      for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++) begin
+        int port = group * NUM_OUTPUTS + output_index;
+        apb.read(group, REG_CNT_MARKED + 4 * output_index, data);
+        if (data !== 32'(model.marks.cnt_marked[port]))
+          tb_error($sformatf("instance %0d CNT_MARKED[%0d] reads %0d, expected %0d", group, output_index, data,
+                             model.marks.cnt_marked[port]));
       end
       apb.read(group, REG_IRQ_STATUS, data);
       if (data[9:0] !== model.irq[group])
