@@ -5,9 +5,6 @@ package rdg_mark_drain_test_pkg;
   import rdg_pkg::*;
   import rdg_tb_pkg::*;
 
-  localparam int MARK_OFFSET = 'h700;
-  localparam int MARKED_OFFSET = 'h1C0;
-
   // Marks and departures up to and including the decisions of one slot
   typedef struct {
     int model[NUM_PORTS];
@@ -20,11 +17,17 @@ package rdg_mark_drain_test_pkg;
     tally_t tally[int];
     int last_tallied = -1;
 
-    // MARK words as written, per global port
-    logic [31:0] mark_shadow[NUM_PORTS];
-
     // line card marks counted since the last reset
     int pins_base[NUM_PORTS];
+
+    // Marks that the scoreboard leaves unchecked on an output whose
+    // schedule is followed loosely, checked here for cells of one known
+    // type and class
+    bit loose_check[NUM_PORTS];
+    bit loose_multicast[NUM_PORTS];
+    int loose_class[NUM_PORTS];
+    int loose_predicted[NUM_PORTS];
+    int loose_checked;
 
     function new(virtual rdg_chip_if vif, longint unsigned seed);
       super.new(vif, seed);
@@ -40,17 +43,10 @@ package rdg_mark_drain_test_pkg;
       foreach (figures[index]) $display("FIGURE %s: %s", name, figures[index]);
     endfunction
 
-    // Model hooks
+    // Marks as CNT_MARKED must count them: the model's prediction for every
+    // header it checks
     function int model_marked(int port);
-      return env.model.marks.marked[port];
-    endfunction
-
-    function void model_mark_write(int port, logic [31:0] word);
-      env.model.marks.write(port, word);
-    endfunction
-
-    function void model_mark_commit(int group, int live_slot);
-      env.model.marks.commit_slot[group] = live_slot;
+      return env.model.marks.cnt_marked[port];
     endfunction
 
     function int pins_marked(int port);
@@ -65,10 +61,8 @@ package rdg_mark_drain_test_pkg;
     task write_mark(int port, logic [31:0] word);
       logic [31:0] data;
       int group = port / NUM_OUTPUTS;
-      int offset = MARK_OFFSET + 4 * (port % NUM_OUTPUTS);
-      env.apb.write(group, offset, word);
-      model_mark_write(port, word);
-      mark_shadow[port] = word;
+      int offset = REG_MARK + 4 * (port % NUM_OUTPUTS);
+      env.mark_regs.write(port, word);
       env.apb.read(group, offset, data);
       if (data !== word)
         tb_error($sformatf("instance %0d MARK[%0d] reads %h after a write of %h", group, port % NUM_OUTPUTS, data, word));
@@ -103,7 +97,7 @@ package rdg_mark_drain_test_pkg;
     endtask
 
     function void note_commit(int group, int live_slot);
-      model_mark_commit(group, live_slot);
+      env.model.marks.commit_slot[group] = live_slot;
       env.model.shape.commit_slot[group] = live_slot;
       env.model.classes.commit_slot[group] = live_slot;
     endfunction
@@ -118,13 +112,10 @@ package rdg_mark_drain_test_pkg;
     task check_marks(string when);
       logic [31:0] data;
       int total = 0;
+      env.mark_regs.check_shadows(when);
       for (int port = 0; port < NUM_PORTS; port++) begin
         int group = port / NUM_OUTPUTS;
-        env.apb.read(group, MARK_OFFSET + 4 * (port % NUM_OUTPUTS), data);
-        if (data !== mark_shadow[port])
-          tb_error($sformatf("instance %0d MARK[%0d] reads %h %s, expected %h", group, port % NUM_OUTPUTS, data, when,
-                             mark_shadow[port]));
-        env.apb.read(group, MARKED_OFFSET + 4 * (port % NUM_OUTPUTS), data);
+        env.apb.read(group, REG_CNT_MARKED + 4 * (port % NUM_OUTPUTS), data);
         total += data;
         if (data !== 32'(model_marked(port)))
           tb_error($sformatf("instance %0d CNT_MARKED[%0d] reads %0d %s, the model counts %0d", group,
@@ -133,7 +124,10 @@ package rdg_mark_drain_test_pkg;
           tb_error($sformatf("port %0d: the line card saw %0d marked headers %s, the model counts %0d", port,
                              pins_marked(port), when, model_marked(port)));
       end
-      figure($sformatf("CNT_MARKED over all outputs %s: %0d", when, total));
+      figure($sformatf("CNT_MARKED over all outputs %s: %0d; the scoreboard checked %0d marks, left %0d to the test",
+                       when, total, env.model.marks.checked, env.model.marks.unchecked));
+      if (loose_checked > 0) figure($sformatf("%0d marks checked by the test where the schedule is followed loosely",
+                                              loose_checked));
     endtask
 
     // Tally
@@ -145,7 +139,8 @@ package rdg_mark_drain_test_pkg;
         @(posedge env.vif.clk);
         if (env.phase != 7 || env.slot - 1 == last_tallied) continue;
         for (int port = 0; port < NUM_PORTS; port++) begin
-          entry.model[port] = model_marked(port);
+          if (loose_check[port]) check_loose(port, entry);
+          entry.model[port] = loose_check[port] ? loose_predicted[port] : model_marked(port);
           entry.pins[port] = pins_marked(port);
           entry.departed[port] = env.model.delivered_port[port];
         end
@@ -153,6 +148,35 @@ package rdg_mark_drain_test_pkg;
         tally[last_tallied] = entry;
       end
     endtask
+
+    // The measures of the slot's departure are still in the model at
+    // phase 7, and its header reached the line card in phase 3
+    function void check_loose(int port, tally_t entry);
+      tally_t prior = tally_at(env.slot - 2);
+      mark_measure_t measure = env.model.mark_measure[port];
+      bit contended, backlogged, expected, seen;
+      if (env.model.delivered_port[port] == prior.departed[port]) return;
+      if (!measure.valid) begin
+        tb_error($sformatf("port %0d: a departure of slot %0d without measures", port, env.slot - 1));
+        return;
+      end
+      expected = env.model.marks.predict(port, loose_multicast[port], loose_class[port], measure, contended, backlogged);
+      seen = pins_marked(port) != prior.pins[port];
+      loose_checked++;
+      if (expected) loose_predicted[port]++;
+      if (seen != expected)
+        tb_error($sformatf("port %0d: the header of the decision of slot %0d has mark %0d, expected %0d (contention %0d, backlog %0d%s; MARK %h)",
+                           port, env.slot - 1, seen, expected, measure.contention, measure.backlog,
+                           measure.last ? ", last" : "", env.model.marks.live[port]));
+    endfunction
+
+    function void start_loose_check(int port, bit multicast, int cls);
+      tally_t now = tally_at(env.slot);
+      loose_check[port] = 1;
+      loose_multicast[port] = multicast;
+      loose_class[port] = cls;
+      loose_predicted[port] = now.model[port];
+    endfunction
 
     // The tally of the nearest slot at or before the given one; a slot cut
     // short by a strobe out of phase has no phase 7
@@ -314,6 +338,15 @@ package rdg_mark_drain_test_pkg;
       end
       for (int port = group * NUM_OUTPUTS; port < (group + 1) * NUM_OUTPUTS; port++)
         if (port != slow) expect_no_marks(port, 0, last, "fast output");
+      begin
+        rdg_mark_model marks = env.model.marks;
+        int by_backlog = marks.flow_backlog(MARK_ANY, slow, MC_AREA_INDEX, feed_class);
+        figure(marks.describe_flow(MARK_ANY, slow, MC_AREA_INDEX, feed_class));
+        if (by_backlog == 0 || by_backlog != marks.flow_marked(MARK_ANY, slow) ||
+            marks.flow_contention(MARK_ANY, slow) != 0)
+          tb_error($sformatf("port %0d: %0d copies marked, %0d of them by the multicast backlog, expected all", slow,
+                             marks.flow_marked(MARK_ANY, slow), by_backlog));
+      end
       stop_feeding();
       env.wait_slots(300);
       env.shape_regs.set(slow, PORT_BUCKET, 0, 8192, 1);
@@ -544,6 +577,9 @@ package rdg_mark_drain_test_pkg;
 
       inject_link_double(group, row, output_number, 6);
       wait_fence(group, row, output_number, 0);
+      // a refused dequeue moved the arbiter where the model cannot see it,
+      // so the scoreboard follows the output loosely from here on
+      start_loose_check(port, 1, feed_class);
       fenced_slot = env.slot;
       env.wait_slots(150);
       expect_no_marks(port, fenced_slot, env.slot - 2, "row 3 fenced");
@@ -666,19 +702,19 @@ package rdg_mark_drain_test_pkg;
       env.apb.lock.put();
     endtask
 
-    function void check_switch(int port, int live, bit marks_before, bit marks_after);
-      int before = model_marks_in(port, live - 1, live - 1);
-      int after = model_marks_in(port, live, live);
+    function void check_switch(int port, int live, bit old_on, bit new_on);
+      int earlier = model_marks_in(port, live - 1, live - 1);
+      int later = model_marks_in(port, live, live);
       if (departures_in(port, live - 1, live - 1) != 1 || departures_in(port, live, live) != 1) begin
         tb_error($sformatf("port %0d: no departure around its commit slot %0d", port, live));
         return;
       end
-      if (before != int'(marks_before) || after != int'(marks_after))
+      if (earlier != int'(old_on) || later != int'(new_on))
         tb_error($sformatf("port %0d: the model marks %0d and %0d cells in slots %0d and %0d, the settings give %0d and %0d",
-                           port, before, after, live - 1, live, marks_before, marks_after));
-      if (pin_marks_in(port, live - 1, live) != before + after)
+                           port, earlier, later, live - 1, live, old_on, new_on));
+      if (pin_marks_in(port, live - 1, live) != earlier + later)
         tb_error($sformatf("port %0d: the line card saw %0d marks in slots %0d and %0d, the model %0d", port,
-                           pin_marks_in(port, live - 1, live), live - 1, live, before + after));
+                           pin_marks_in(port, live - 1, live), live - 1, live, earlier + later));
     endfunction
 
     // Classes 0 and 1 flood an output of instances 1 and 2. COMMITs of new
@@ -829,19 +865,16 @@ package rdg_mark_drain_test_pkg;
       env.reset_release_cycle = env.cycle + 9;
       env.sources_on = 0;
       do @(posedge env.vif.clk); while (env.cycle != env.reset_release_cycle - 1);
-      env.apb.access(0, 1, MARK_OFFSET + 4 * 2, '0, 4'h0, data, error);
+      env.apb.access(0, 1, REG_MARK + 4 * 2, '0, 4'h0, data, error);
       if (data !== 32'h0 || error)
         tb_error($sformatf("MARK[2] of instance 1 read in the first clock after reset gave %h, error %0d", data, error));
+      for (int port = 0; port < NUM_PORTS; port++) pins_base[port] = env.egress[port].marks_received;
       for (int port = 0; port < NUM_PORTS; port++) begin
-        mark_shadow[port] = '0;
-        pins_base[port] = env.egress[port].marks_received;
-      end
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        env.apb.read(port / NUM_OUTPUTS, MARKED_OFFSET + 4 * (port % NUM_OUTPUTS), data);
+        env.apb.read(port / NUM_OUTPUTS, REG_CNT_MARKED + 4 * (port % NUM_OUTPUTS), data);
         if (data !== 32'h0)
           tb_error($sformatf("instance %0d CNT_MARKED[%0d] reads %0d after reset", port / NUM_OUTPUTS,
                              port % NUM_OUTPUTS, data));
-        env.apb.read(port / NUM_OUTPUTS, MARK_OFFSET + 4 * (port % NUM_OUTPUTS), data);
+        env.apb.read(port / NUM_OUTPUTS, REG_MARK + 4 * (port % NUM_OUTPUTS), data);
         if (data !== 32'h0)
           tb_error($sformatf("instance %0d MARK[%0d] reads %h after reset", port / NUM_OUTPUTS, port % NUM_OUTPUTS, data));
       end
