@@ -341,7 +341,8 @@ package rdg_mark_drain_test_pkg;
       begin
         rdg_mark_model marks = env.model.marks;
         int by_backlog = marks.flow_backlog(MARK_ANY, slow, MC_AREA_INDEX, feed_class);
-        figure(marks.describe_flow(MARK_ANY, slow, MC_AREA_INDEX, feed_class));
+        figure($sformatf("port %0d: %0d multicast copies of class %0d marked, %0d of them for the multicast backlog, %0d unmarked",
+                         slow, marks.flow_marked(MARK_ANY, slow), feed_class, by_backlog, marks.flow_unmarked(MARK_ANY, slow)));
         if (by_backlog == 0 || by_backlog != marks.flow_marked(MARK_ANY, slow) ||
             marks.flow_contention(MARK_ANY, slow) != 0)
           tb_error($sformatf("port %0d: %0d copies marked, %0d of them by the multicast backlog, expected all", slow,
@@ -398,6 +399,7 @@ package rdg_mark_drain_test_pkg;
       request_all(DRAIN_MODE, port, 1);
       wait_apply(group, started_before, check_slot, apply_slot);
       env.wait_drains_idle(drain_wait);
+      env.mark_regs.check_shadows("after the mode change");
       for (int other = 0; other < NUM_INPUTS; other++) env.ingress[other].requeue_dead();
       expect_marks(port, first + 50, apply_slot - 1, "port mode, K_u = 12");
       env.wait_slots(400);
@@ -409,7 +411,6 @@ package rdg_mark_drain_test_pkg;
       env.wait_slots(300);
       expect_marks(port, rewrite_live, env.slot - 2, "sub-port mode, K_u = 4");
       env.sources_on = 0;
-      check_marks("after the mode change");
     endtask
 
     // Row 6 multicasts to every output of instance 2, output 2 slow, with
@@ -457,6 +458,7 @@ package rdg_mark_drain_test_pkg;
       env.drain_request(group, DRAIN_RESIZE, row, 4);
       wait_apply(group, started_before, check_slot, apply_slot);
       env.wait_drains_idle(drain_wait);
+      env.mark_regs.check_shadows("after the resize");
       expect_marks(slow, first + 50, check_slot - 1, "12 addresses, K_m = 6");
       env.wait_slots(400);
       expect_no_marks(slow, apply_slot, env.slot - 2, "4 addresses, K_m = 6");
@@ -520,28 +522,43 @@ package rdg_mark_drain_test_pkg;
       if (departures_in(port, check_slot, apply_slot - 1) != 0 || window_marks(port, check_slot, apply_slot - 1, "flush") != 0)
         tb_error($sformatf("port %0d sent cells while it was flushed", port));
 
+      // Two copies of row 8 fill the stopped egress area, and two of row 2
+      // wait behind them. The first of row 2 measures 2 and is not last, so
+      // it stays clear at K_m = 3 unless its count still held the discards.
+      stop_feeding();
+      env.cfg.drain_ppm[port][MC_AREA_INDEX] = 0;
       request_all(DRAIN_ENABLE, port, 1);
       env.wait_drains_idle(drain_wait);
       env.wait_granted(plan.drain_time[0] + grant_slots);
       enable_slot = env.slot;
-      env.wait_slots(400);
-      begin
-        int marks = window_marks(port, enable_slot, env.slot - 2, "after the enable");
-        int departures = departures_in(port, enable_slot, env.slot - 2);
-        if (marks == 0 || marks == departures)
-          tb_error($sformatf("port %0d: %0d of %0d copies marked after the enable, expected some but not all", port,
-                             marks, departures));
+      foreach (rows[index]) begin
+        int row = rows[1 - index];
+        repeat (2) env.ingress[row].enqueue(env.ingress[row].make_multicast(group, feed_bitmap[row], feed_class));
+        env.wait_slots(20);
       end
+      env.cfg.drain_ppm[port][MC_AREA_INDEX] = 1000000;
+      env.wait_slots(20);
+      if (departures_in(port, enable_slot, env.slot - 2) != 4)
+        tb_error($sformatf("port %0d sent %0d copies after the enable, expected 4", port,
+                           departures_in(port, enable_slot, env.slot - 2)));
+      expect_no_marks(port, enable_slot, env.slot - 2, "first copies after the enable");
+
+      // the backlog builds again behind the slow egress
+      first = env.slot;
+      env.cfg.drain_ppm[port][MC_AREA_INDEX] = 200000;
+      foreach (rows[index]) feeding[rows[index]] = 1;
+      env.wait_slots(300);
+      expect_marks(port, first, env.slot - 2, "slow output after the enable");
       stop_feeding();
     endtask
 
     // Four rows contend in multicast class 1 at instance 2. Row 3 sends to
-    // outputs 1 and 3, rows 6, 10 and 14 to every output. Outputs 0 and 2
-    // mark at C = 3 and output 1 at C = 4, which needs row 3. A double
-    // error fences crosspoint (3, 1): it no longer counts, although its
-    // queue holds cells, so output 1 stops marking. A resync of port 9
-    // reinitializes the crosspoint, row 3 comes back and output 1 marks
-    // again.
+    // outputs 1 and 3, rows 6, 10 and 14 to every output, and output 1 is
+    // slow, so all four are queued there. Output 1 marks at C = 4, which
+    // needs row 3. A double error fences crosspoint (3, 1): it no longer
+    // counts, although its queue holds cells, so output 1 stops marking,
+    // and marks again at C = 3. A resync of port 9 reinitializes the
+    // crosspoint, row 3 comes back and output 1 marks again at C = 4.
     task test_fence_reinit();
       int group = 2;
       int row = 3;
@@ -550,9 +567,12 @@ package rdg_mark_drain_test_pkg;
       int others[3] = '{6, 10, 14};
       int lost_before, started_before, check_slot, apply_slot;
       int first, fenced_slot;
+      int live_slot[NUM_GROUPS];
       set_modes("port");
       set_delays(2, 4);
       multicast_plan(group, row, 12);
+      // a slow egress makes output 1 the output where the rows queue
+      env.cfg.drain_ppm[port][MC_AREA_INDEX] = 500000;
       bring_up();
       for (int other = 0; other < NUM_GROUPS; other++) env.apb.write(other, REG_SCRUB_CTRL, 32'h0);
       set_mark(group * NUM_OUTPUTS + 0, 1 << feed_class, 3, 0, 0);
@@ -582,8 +602,15 @@ package rdg_mark_drain_test_pkg;
       start_loose_check(port, 1, feed_class);
       fenced_slot = env.slot;
       env.wait_slots(150);
-      expect_no_marks(port, fenced_slot, env.slot - 2, "row 3 fenced");
-      expect_marks(group * NUM_OUTPUTS + 0, fenced_slot, env.slot - 2, "beside the fence, C = 3");
+      expect_no_marks(port, fenced_slot, env.slot - 2, "row 3 fenced, C = 4");
+
+      // the three other rows are queued there all the while
+      set_mark(port, 1 << feed_class, 3, 0, 0);
+      commit_marks(1 << group, live_slot);
+      env.wait_slots(150);
+      expect_marks(port, live_slot[group], env.slot - 2, "row 3 fenced, C = 3");
+      set_mark(port, 1 << feed_class, 4, 0, 0);
+      commit_marks(1 << group, live_slot);
 
       lost_before = env.model.counter[group][CNT_CELLS_LOST];
       started_before = env.model.drains[group].started;
