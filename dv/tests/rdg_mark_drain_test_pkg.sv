@@ -746,13 +746,22 @@ package rdg_mark_drain_test_pkg;
 
     // Classes 0 and 1 flood an output of instances 1 and 2. COMMITs of new
     // class modes (class 0 weighted, so strict class 1 wins) and of MARK (C = 1)
-    // end in phases 2 and 4 of slot s, and a strobe comes in phase 7. The
+    // end in phases 2 and 5 of slot s, and a strobe comes in phase 7. The
     // realigned slot s + 1 has no phase 0 and decides nothing, and the
     // shadows move at the phase 0 of slot s + 2: COMMIT still reads 1 in
-    // slot s + 1.
+    // slot s + 1, and the first decision after the strobe, in slot s + 2,
+    // takes class 1 and is marked.
+    //
+    // We keep slot s free of arrivals and departures: the two flooded
+    // outputs are out of egress credit from a few slots before it to the
+    // slot after it, and nothing else is sent. The records that land and
+    // the cells that arrive in a phase 7 cut short by a strobe are a case
+    // of their own, run with +strobe_traffic, where light traffic on every
+    // other output and the floods keep going through the strobe.
     task test_strobe_phase7();
       int groups[2] = '{1, 2};
       int ports[2];
+      bit traffic = $test$plusargs("strobe_traffic");
       int strobe_slot, target;
       bit [NUM_PORTS-1:0] saved_loose;
       logic [31:0] data;
@@ -763,6 +772,7 @@ package rdg_mark_drain_test_pkg;
       foreach (groups[index]) begin
         ports[index] = groups[index] * NUM_OUTPUTS + 2;
         plan.uc_limit[ports[index]] = 8;
+        plan.eg_limit[ports[index]][0] = 4;
       end
       bring_up();
       foreach (ports[index])
@@ -775,9 +785,7 @@ package rdg_mark_drain_test_pkg;
           env.ingress[row].class_low = cls;
           env.ingress[row].class_high = cls;
         end
-      // light traffic on the other ports, so that the lost slot finds
-      // cells everywhere
-      for (int row = 8; row < NUM_INPUTS; row++) begin
+      for (int row = 8; row < NUM_INPUTS && traffic; row++) begin
         env.ingress[row].source = SOURCE_UNIFORM;
         env.ingress[row].load_ppm = 400000;
         env.ingress[row].class_low = 0;
@@ -797,10 +805,23 @@ package rdg_mark_drain_test_pkg;
         set_mark(port, 8'h03, 1, 0, 0);
       end
 
+      if (!traffic) begin
+        foreach (ports[index]) env.cfg.drain_ppm[ports[index]][0] = 0;
+        env.wait_slots(20);
+      end
+
       // both COMMITs in slot s, the strobe in its phase 7
+      strobe_slot = -1;
+      if (!traffic)
+        fork
+          begin
+            wait (strobe_slot >= 0);
+            hold_headers(strobe_slot);
+          end
+        join_none
       commit_at_phase(groups[0], 2, access_slot);
       strobe_slot = access_slot;
-      commit_at_phase(groups[1], 4, access_slot);
+      commit_at_phase(groups[1], 5, access_slot);
       if (access_slot != strobe_slot) tb_error("the two COMMIT writes fell in different slots");
       @(posedge env.vif.clk);
       target = env.cycle + 1;
@@ -808,8 +829,10 @@ package rdg_mark_drain_test_pkg;
       env.strobe_error_cycle = target;
       foreach (groups[index]) note_commit(groups[index], strobe_slot + 2);
 
-      // COMMIT pending through the slot without phase 0
+      // COMMIT pending through the slot without phase 0; the egress reports
+      // of slot s + 1 give credit to the decision of slot s + 2
       while (!(env.slot == strobe_slot + 1 && env.phase == 1)) @(posedge env.vif.clk);
+      foreach (ports[index]) env.cfg.drain_ppm[ports[index]][0] = 1000000;
       foreach (groups[index]) begin
         env.apb.access(0, groups[index], REG_COMMIT, '0, 4'h0, data, error);
         if (data[0] !== 1'b1 || error)
@@ -854,6 +877,21 @@ package rdg_mark_drain_test_pkg;
       end
       env.sources_on = 0;
       for (int row = 0; row < NUM_INPUTS; row++) env.ingress[row].source = SOURCE_NONE;
+    endtask
+
+    // The inputs send nothing in the header phase of the given slot: their
+    // credits are held over phase 5 and given back before the snapshot
+    task hold_headers(int slot);
+      int held[NUM_INPUTS][NUM_DOMAINS];
+      while (!(env.slot == slot && env.phase == 4)) @(posedge env.vif.clk);
+      for (int row = 0; row < NUM_INPUTS; row++)
+        for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+          held[row][domain] = env.ingress[row].credit[domain];
+          env.ingress[row].credit[domain] = 0;
+        end
+      while (env.phase != 6) @(posedge env.vif.clk);
+      for (int row = 0; row < NUM_INPUTS; row++)
+        for (int domain = 0; domain < NUM_DOMAINS; domain++) env.ingress[row].credit[domain] += held[row][domain];
     endtask
 
     task read_counter(int group, int index, output int value);
