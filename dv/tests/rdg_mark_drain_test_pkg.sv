@@ -633,7 +633,7 @@ package rdg_mark_drain_test_pkg;
     // decisions of the slot before the commit's slot follow the old
     // settings and those of its slot the new ones, although their headers
     // leave a slot later.
-    localparam int NUM_SETTINGS = 7;
+    localparam int NUM_SETTINGS = 8;
 
     function logic [31:0] setting(int index);
       case (index)
@@ -643,12 +643,13 @@ package rdg_mark_drain_test_pkg;
         3: return mark_word(1 << 1, 3, 0, 0);
         4: return mark_word(1 << 1, 0, 4, 0);
         5: return mark_word(1 << 1, 0, 9, 0);
-        default: return mark_word(8'hFF, 1, 0, 1);
+        6: return mark_word(8'hFF, 1, 0, 1);
+        default: return mark_word(1 << 1, 2, 4, 0);
       endcase
     endfunction
 
     function bit setting_marks(int index);
-      return index inside {1, 4, 6};
+      return index inside {1, 4, 6, 7};
     endfunction
 
     task test_commit();
