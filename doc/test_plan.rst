@@ -68,6 +68,15 @@ Features and tests
        model's; rates, depths, turn order and class shares of shaped
        outputs
      - ``shape_*``
+   * - Congestion marking
+     - the mark and CRC of every egress header against the reference model
+       (contention, unicast and multicast backlog, the last-cell rule and
+       the class mask, measured at the decision's sample point),
+       ``CNT_MARKED``, ``MARK`` shadows and commits at the slot boundary,
+       and marks across mode changes, resizes, flushes, fences, reinits, a
+       strobe out of phase and a reset
+     - ``ehb_*``, ``mcam_*``, ``csr_*``, ``mark_*``,
+       ``commit_strobe_phase7``
    * - Performance targets
      - latency, work conservation and shares (the README lists the figures)
      - ``chip_uc_perm_*``, ``review_perm_*``, ``oarb_shares_full``,
@@ -163,6 +172,109 @@ by the buckets alone.
        least 99.5% busy, the shaped ones at their rates
      - busy fraction, departures per output
 
+Marking
+-------
+
+The reference model keeps ``MARK`` of every output as a shadow and a live
+copy, which any ``COMMIT`` of the instance moves at the next slot boundary.
+For each departure it takes the three measures of the specification
+(Congestion marking) from its queues as the decision's phase 0 sample saw
+them, before the arrivals of the slot: the contention N over the rows
+that are not fenced, the unicast area count A or the multicast count B of
+the row, and whether the cell is the last of its queue. The scoreboard
+checks the mark of every egress header against the live settings of its
+decision's slot, and the CRC over bits 32:8 from 0xFC of every header,
+idle ones included. ``CNT_MARKED`` is checked with the other counters. The
+model also counts marked and unmarked cells per flow and per condition,
+and the tests take their figures from those counts.
+
+Where the schedule of an output is followed loosely (after a double error,
+whose fence slot is not seen outside), the scoreboard leaves the marks of
+that output unchecked. ``mark_fence_reinit`` checks them itself once the
+fence is known, from the measures the model took for each departure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - test
+     - stimulus and check
+     - figures printed
+   * - ``mark_perm_rtt2``, ``mark_perm_rtt32``
+     - a permutation at full load with every threshold at 2: no cell
+       marked
+     - cells and marks per flow
+   * - ``mark_hotspot_near_far``
+     - a near and a far input at full rate to sub-port 0 of one output:
+       both marked for contention, the far one for most of its cells
+     - marked share per flow
+   * - ``mark_hotspot_3to1``, ``mark_hotspot_4to1``
+     - three and four inputs at round trip 64 into one output: most cells
+       marked for contention, the flows within 10% of each other
+     - marked share per flow
+   * - ``mark_far_slow_egress``, ``mark_far_shaped``
+     - a far input alone behind a slow egress and behind a port bucket at
+       a quarter of the line rate: most cells marked, none for contention
+     - marked share
+   * - ``mark_class_light``
+     - class 5 at full rate from two inputs and light class 0 flows from
+       one of them and a third: class 5 mostly marked, the class 0 flows
+       marked alike and rarely
+     - marked share per flow
+   * - ``mark_thresholds``
+     - thresholds of 1, at the limits and above them, and class masks,
+       one kind per output under mixed traffic, then moved by a commit in
+       mid-traffic; reset values, byte writes and unmapped words
+     - marks per kind and class
+   * - ``mark_mc_slow_output``
+     - multicast from two rows to every output of instance 1, one output
+       first out of egress credit and then shaped to 1/8, K_m = 4: at
+       least nine in ten of its copies marked, all for the multicast
+       backlog, and none at the other outputs
+     - departures and marks per output
+   * - ``mark_mode_change``
+     - a flow at limit 24 behind a half-rate egress, K_u = 12: marked in
+       port mode, never after the change to sub-port mode (area 8), marked
+       again after a rewrite to K_u = 4; ``MARK`` kept by the change
+     - marks before and after the apply and the rewrite
+   * - ``mark_resize``
+     - a multicast row behind a slow output resized from 12 addresses to 4
+       under unicast traffic: K_m = 6 marks before and never after, K_m = 3
+       marks again
+     - marks before and after the apply and the rewrite
+   * - ``mark_disable_flush_mc``
+     - port 13 disabled and flushed with 12 copies of two rows queued, then
+       enabled: no cell sent while it flushes, the first copies after the
+       enable measured from an empty count (a copy at B = 2, not last,
+       stays clear at K_m = 3), marks again as the backlog builds
+     - copies discarded, marks per window
+   * - ``mark_fence_reinit``
+     - four rows in multicast contention at a slow output with C = 4; a
+       double error fences one row: no mark at C = 4, marks at C = 3, so the
+       fenced row does not count although its queue holds cells; a resync
+       reinitializes it and C = 4 marks again
+     - marks per window, marks checked by the test
+   * - ``mark_commit``
+     - twelve commits under 2:1 contention at eight outputs, with COMMIT
+       ending in phases 0 to 6, switching between settings that mark every
+       cell and settings that mark none: the decision of the slot before
+       the commit's slot follows the old settings and that of its slot the
+       new ones
+     - settings switched
+   * - ``commit_strobe_phase7``
+     - COMMITs of class modes and of ``MARK`` pending when a strobe comes
+       in phase 7, with no arrival or departure in that slot: COMMIT still
+       reads 1 in the slot without phase 0, which decides nothing, and the
+       first decision of the next slot takes the new class and is marked.
+       With ``+strobe_traffic`` (``commit_strobe_phase7_traffic``) the
+       floods and light traffic go on through the strobe
+     - ``CNT_SLOT_PHASE``
+   * - ``mark_reset_mid``
+     - a reset in mixed traffic with every condition on; ``MARK`` read in
+       the first clock after it, ``MARK`` and ``CNT_MARKED`` zero; no mark
+       with the reset values, marks again once set
+     - marks before and after the reset
+
 Exchange SEC-DED errors stay in the exchange's own testbench (``fcx_*``).
 The exchange records travel only between the instances, inside the chip, so
 no pin can corrupt one. ``IRQ_STATUS.XCH_DOUBLE`` is reached at the chip
@@ -236,6 +348,14 @@ no crosses: combinations that can happen are named bins of one value.
        bucket; an enabled bucket at rate 0, at 65,536 and at depth 0; a slot
        counted in ``CNT_SHAPED``; a reset with a bucket enabled
      - ``shape_commit``, ``shape_reset_mid``
+   * - ``mark_cg``
+     - a unicast cell marked for contention alone, for backlog alone and
+       for both; a multicast copy marked for backlog and for contention; a
+       condition met in a class that the mask leaves out; a backlog held
+       back by the last-cell rule; a threshold equal to its measure; a cell
+       left clear with marking on; a commit that changes ``MARK``
+     - ``mark_commit`` (unicast, mask, threshold, commit, clear),
+       ``mark_reset_mid`` (all but the mask), most ``mark_*`` tests
    * - ``arrival_cg``, ``departure_cg``
      - every arrival outcome for unicast and multicast; departures of every
        destination, class and latency range in both modes

@@ -128,6 +128,7 @@ package rdg_mark_drain_test_pkg;
                        when, total, env.model.marks.checked, env.model.marks.unchecked));
       if (loose_checked > 0) figure($sformatf("%0d marks checked by the test where the schedule is followed loosely",
                                               loose_checked));
+      figure({"marking cover points not hit:", env.model.marks.kinds_missing()});
     endtask
 
     // Tally
@@ -958,7 +959,8 @@ package rdg_mark_drain_test_pkg;
         int marks = model_marks_in(port, first, env.slot - 2);
         if (marks != 0) tb_error($sformatf("port %0d: %0d cells marked with MARK at its reset value", port, marks));
       end
-      for (int port = 0; port < NUM_PORTS; port++) set_mark(port, 8'h0F, 2, 4, 3);
+      // class 3 masked out, so that its contended cells stay clear
+      for (int port = 0; port < NUM_PORTS; port++) set_mark(port, 8'h07, 2, 4, 3);
       commit_all_marks();
       first = env.slot;
       env.wait_slots(400);
