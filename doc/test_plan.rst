@@ -354,8 +354,8 @@ no crosses: combinations that can happen are named bins of one value.
        condition met in a class that the mask leaves out; a backlog held
        back by the last-cell rule; a threshold equal to its measure; a cell
        left clear with marking on; a commit that changes ``MARK``
-     - ``mark_commit`` (unicast, mask, threshold, commit, clear),
-       ``mark_reset_mid`` (all but the mask), most ``mark_*`` tests
+     - ``mark_commit`` (the unicast kinds, mask, threshold, commit and
+       clear), ``mark_reset_mid`` (every kind), most ``mark_*`` tests
    * - ``arrival_cg``, ``departure_cg``
      - every arrival outcome for unicast and multicast; departures of every
        destination, class and latency range in both modes
