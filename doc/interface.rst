@@ -1185,6 +1185,10 @@ commit of the shadows in one clock        write, and the write stays in the shad
                                           next commit.
 two grants in one slot                    Cannot happen: one control record per instance per
                                           slot, and each names a domain of its own group.
+write of ``COMMIT`` in a phase 7 clock    A write takes effect at the end of its access phase.
+                                          When that clock is the phase 7 clock before a phase
+                                          0, the commit waits for the next slot boundary, so
+                                          the shadows move one slot later.
 commit of ``MARK`` and a decision in one  The decision of slot u is marked by the settings
 slot                                      live at its phase 0 sample. A commit that applies at
                                           the start of slot u + 1 does not change the mark of
