@@ -87,6 +87,21 @@ Design limits found
 
    * - item
      - detail
+   * - Header receiver beside a strobe in phase 6
+     - Found by reading and not simulated. The header receiver evaluates
+       its headers in phase 6, so after a slot strobe out of phase in a
+       phase 6 clock its arrival records and CRC errors appear in a phase 1
+       clock. The drain sequencer takes CRC errors in any clock but phase 0,
+       but the phase 7 assertions of other units may fire, and the cut slot
+       has the losses described under Tests that fail.
+   * - ``DRAIN_TIMEOUT`` written in the boundary clock
+     - Found by reading, older than marking. A write that changes
+       ``DRAIN_TIMEOUT`` from a non-zero value to 0 in exactly the clock
+       that ends slot S1 - 1 lets the sequencer test the old value and load
+       the new one, so the check starts with a count of 0 and an abort
+       would come some 16.7 million slots late (the sequencer's
+       ``a_timeout_nonzero`` fires). The specification does not say when
+       the time-out is sampled.
    * - Crosspoint wait bound
      - The bound on the decisions that an eligible row can lose (interface
        specification, Departure path) holds while its context keeps the same
@@ -131,13 +146,18 @@ Design limits found
        testbench only (``oarb_shape_random_*``), and ``CNT_SHAPED`` is
        compared with the model at the end of each shaping test rather than
        while traffic runs.
-   * - Commit beside a strobe out of phase
-     - A commit whose slot boundary meets a slot strobe out of phase in a
-       phase 7 clock changes the shadowed settings at phase 1 instead of
-       phase 0. The settings-stable assertions of the arbiter (class settings
-       and, since shaping, its buckets) would then fire. The bucket result
-       stays exact, because the clamped counts are formed again in every
-       clock, and no test makes this case.
+   * - Marking at chip level
+     - The chip-test crosspoint holds 32 locations, so the permutation with
+       limit and round trip 64 runs at 32 (``mark_perm_rtt32``) and the near
+       and far hot spot in sub-port mode at the sub-port area of 8, where the
+       far flow is held by its credit to about 1/8 of the output rather than
+       1/2. No full-size run enables marking. While the chip-level model
+       follows an output loosely after a double error (see Chip-level gaps),
+       the scoreboard does not check that output's marks, so
+       ``mark_fence_reinit`` checks them itself from the model's measures
+       (every cell of that output is multicast class 1 in that test). The
+       model learns ``MARK`` only from the test layer's own writes, so a test
+       must write it after bring-up.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
        are tested in the exchange's own testbench. An injected context parity
@@ -159,16 +179,46 @@ Design limits found
 Tests that fail
 ---------------
 
-No test of the list fails at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - reason
+   * - ``commit_strobe_phase7``,
+       ``commit_strobe_phase7_traffic``
+     - Strobe out of phase in phase 7. A slot strobe out of phase that
+       arrives in a phase 7 clock makes the next clock phase 1, so the
+       realigned slot has no phase 0. The commit itself behaves as specified
+       (the shadows move at the next phase 0, checked also by
+       ``csr_commit_strobe_*``), but the ingress credit manager's assertion
+       ``a_add_before_read`` fires in every local input, even on an idle
+       chip. Under traffic the credit records of the cut slot's departures
+       are lost, so their domains stay one credit short until a resync, and
+       the store commands of the slot's arrivals, whose hand-off to the
+       data-slice command unit falls in the skipped phase 0, are not given,
+       so those cells are later retrieved from locations the data slices
+       never stored. A strobe out of phase in other phases (phase 4 in
+       ``chip_err_slot_phase``) passes. Such a strobe is an error that
+       ``CNT_SLOT_PHASE`` and ``IRQ_STATUS.SLOT_PHASE`` report, and the
+       specification does not yet say what a cut slot loses. The units that
+       act in phase 0 were not changed for it.
 
 Mutants that survive
 --------------------
 
-Fifty-eight mutants (deliberate one-line test bugs in copies of the RTL,
-listed in ``dv/mutants.tsv``) run in CI. The last seven were drawn from the
-lines that output rate shaping added to the arbiter and the register block
+Sixty-nine mutants (deliberate one-line test bugs in copies of the RTL,
+listed in ``dv/mutants.tsv``) run in CI. Seven were drawn from the lines
+that output rate shaping added to the arbiter and the register block
 (``make mutant-draw`` with ``SINCE``), and the shaping tests and the
-register block's test kill all seven. Four earlier rows left the table
+register block's test kill all seven. The last eleven (m063 to m073) were
+drawn the same way from the lines of congestion marking in the arbiter, the
+queue bank, the multicast address manager, the header builder and the
+register block, and of the drain sequencer's step at the slot boundary, each
+against the marking or strobe test of its unit. All eleven are killed. m071
+(the clear of a ``CNT_MARKED`` counter) survived the register test that was
+first named for it, ``csr_mark_chiptest``, which does not count marks, and
+its row names ``csr_marked_count_chiptest``, which kills it. Four earlier rows left the table
 because their lines or files were rewritten (m006, m011, m012, m034). Four
 survive and are listed in ``dv/known_failures.txt``. Two (m007, m023) are
 proven equivalent by ``make mutant-proofs``. Two are waived:
