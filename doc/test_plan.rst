@@ -75,8 +75,10 @@ Features and tests
        ``CNT_MARKED``, ``MARK`` shadows and commits at the slot boundary,
        and marks across mode changes, resizes, flushes, fences, reinits, a
        strobe out of phase and a reset
-     - ``ehb_*``, ``mcam_*``, ``csr_*``, ``mark_*``,
-       ``commit_strobe_phase7``
+     - ``oarb_mark_*``, ``qm_bank_mark_*``, ``mcam_mark_counts*``,
+       ``ehb_mark_*``, ``csr_mark_*``, ``csr_marked_count_*``,
+       ``csr_commit_strobe_*``, ``drain_unit_strobe_*``, ``mark_*``,
+       ``commit_strobe_phase7*``
    * - Performance targets
      - latency, work conservation and shares (the README lists the figures)
      - ``chip_uc_perm_*``, ``review_perm_*``, ``oarb_shares_full``,
