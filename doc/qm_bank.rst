@@ -134,15 +134,23 @@ Flag updates, allocations and events:
 phase action at the end of the phase
 ===== ===============================================================================
 0     arbiter has sampled the flags; store commands and events of slot t - 1 valid
-4     decision registered; non-empty cleared when last-cell is set
-5     head and tail of the dequeue registered
-6     dequeue record registered
+4     decision registered with its contended bit and the queue's last-cell flag;
+      non-empty cleared when last-cell is set
+5     head and tail of the dequeue registered; the decided area's count compared
+      with the unicast backlog threshold
+6     dequeue record registered, with the contended bit, the last-cell flag and
+      the unicast backlog bit
 7     last-cell refreshed from the new head and the tail; allocations from the
       registered arrivals, flags set (an arrival overrides the refresh of its
       queue); then the departure's free-list push and area decrement, so a
       location freed in slot u is never allocated to a header of slot u; a
       reinit overrides all of them for its crosspoint
 ===== ===============================================================================
+
+The area counts change only at the end of phase 7, so the compare in phase 5
+sees the state at the decision's sample point, before the slot's allocations
+and its own departure, as congestion marking needs. In port mode every
+unicast cell counts in area 0.
 
 Decoded read data is registered before it drives a memory address or write
 enable. Only the write data of the clock after a read depends on the decoder
