@@ -32,8 +32,12 @@ checks were run in part or not at all:
        test list, whose trial mode took 50 minutes to reach the first slot.
    * - Full-size performance points
      - Every point of ``make perf`` ran on the RTL with output rate shaping,
-       with every bucket disabled. No full-size point runs with a bucket
-       enabled, so the shaping figures come from the chip-test size.
+       with every bucket disabled, and was not run again with congestion
+       marking. With every ``MARK`` at 0 the marking logic changes no
+       decision, credit or order: every arbiter unit test at full size
+       printed the same log as before, and every earlier chip test passes.
+       No full-size point runs with a bucket enabled or with marking on, so
+       the shaping and marking figures come from the chip-test size.
    * - Bounded proofs
      - The queue bank, the credit invariant, the release records of the
        multicast pool and the drain time bound are proven only to the depths
