@@ -26,6 +26,12 @@ checks were run in part or not at all:
        (``make pnr_units``) and met every target, and so the queue manager's
        output register stage and the wiring between the units were not laid
        out. No KLayout DRC or LVS was run.
+   * - Synthesis at the layout size
+     - ``make synth_layout`` was not run again with congestion marking, so
+       its README row holds output rate shaping only. Every changed unit
+       was synthesized and laid out alone at the layout size
+       (``make pnr_unit``), and ``make synth`` ran the full instance with
+       marking.
    * - Gate-level runs
      - ``make gate`` runs one chip test (``chip_uc_perm_rtt2``) on the
        netlists, from unknown state rather than the random state of the
