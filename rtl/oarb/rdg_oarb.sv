@@ -228,13 +228,15 @@ module rdg_oarb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dest_q    <= '0;
-      turn_q    <= '0;
-      discard_q <= 1'b0;
+      dest_q      <= '0;
+      turn_q      <= '0;
+      discard_q   <= 1'b0;
+      threshold_q <= '0;
     end else if (sample) begin
-      dest_q    <= (output_enable_i && dest_valid) ? dest_onehot : '0;
-      turn_q    <= turn;
-      discard_q <= flush_i;
+      dest_q      <= (output_enable_i && dest_valid) ? dest_onehot : '0;
+      turn_q      <= turn;
+      discard_q   <= flush_i;
+      threshold_q <= mark_cfg_i.contention;
     end
   end
 
@@ -244,7 +246,6 @@ module rdg_oarb
       rows_q      <= rows;
       backlog_q   <= backlog;
       weighted_q  <= class_weighted;
-      threshold_q <= mark_cfg_i.contention;
     end
   end
 
