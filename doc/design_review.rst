@@ -505,4 +505,4 @@ specification (Congestion marking) was written from the fixed plan.
      - The multicast count is the number of set fan-out bits of its row and
        output, changed in exactly the clocks in which those bits change, and
        an assertion checks it against the bits in every test.
-     - mark_disable_flush_mc, mcam_mark_counts, formal mcam_count
+     - mark_disable_flush_mc, mcam_mark_counts, proof mcam count
