@@ -54,14 +54,18 @@ checks were run in part or not at all:
        are not built for coverage, because each would be a Verilator build
        of its own; the chip tests alone reach the 90% targets.
    * - Time of a CI run
-     - The requirements aim ``make ci`` at half an hour. A run of
-       ``.ci/run`` from a clean clone, held to five cores beside three
-       full-size simulations, took 39 minutes, and coverage took 38 of them,
-       because every coverage run waits for the Verilator build of the
-       instance library and the chip testbench (some 18 minutes of processor
-       time). A run on an idle 8-core machine was not timed. The full-size
-       arbiter unit tests were not shortened, because each checks every
-       decision of its 10,000-slot or longer windows against its model.
+     - The requirements aim ``make ci`` at half an hour. Before congestion
+       marking a run of ``.ci/run`` from a clean clone on the idle 8-core
+       machine took about 27 minutes for 317 checks. With marking (375
+       checks, some 255 minutes of processor time) two runs from clean
+       clones took 31.4 minutes, with a few other simulations beside it for
+       part of the run, and 35.7 minutes on the otherwise idle machine, so
+       the aim is missed by 1.4 minutes at best. Coverage sets the time
+       (35.6 minutes of the second run), because it waits for the
+       Verilator build of the instance library and the chip testbench while
+       the other checks hold most cores. No check was shortened or dropped
+       to meet the aim: the full-size arbiter tests check every decision of
+       their windows, and the marking tests are each under two minutes.
    * - Proofs of the shaping buckets
      - The count bound, the update arithmetic and the conformance of the
        shaper are proven for every depth by induction at the formal size,
