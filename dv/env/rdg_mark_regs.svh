@@ -7,6 +7,7 @@
 //   env.mark_regs.set_all(...)           the same for every port
 //   env.mark_regs.commit(groups)         one COMMIT per instance just after a slot
 //       boundary; the shadows (MARK, class and SHAPE) are live from the next slot
+//   env.mark_regs.commit_at(groups, live_slot)   the same, giving those slots
 //   env.mark_regs.check_shadows(when)    every MARK register reads its shadow
 //   env.mark_regs.check_marked(name)     CNT_MARKED of every output against the
 //       model, read while no cell leaves
@@ -51,15 +52,24 @@ class rdg_mark_regs;
   // The COMMIT write starts just after a slot boundary and ends in phase 2,
   // so the shadows are live from the next slot
   task commit(bit [NUM_GROUPS-1:0] groups = '1);
+    int live_slot[NUM_GROUPS];
+    commit_at(groups, live_slot);
+  endtask
+
+  // The same, giving the first slot in which each instance's shadows are live
+  // (-1 for an instance not committed)
+  task commit_at(bit [NUM_GROUPS-1:0] groups, output int live_slot[NUM_GROUPS]);
     logic [31:0] data;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       int start = current_slot;
+      live_slot[group] = -1;
       if (!groups[group]) continue;
       do @(posedge apb.vif.clk); while (current_slot == start);
       apb.write(group, REG_COMMIT, 32'h1);
-      model.marks.commit_slot[group] = current_slot + 1;
-      model.shape.commit_slot[group] = current_slot + 1;
-      model.classes.commit_slot[group] = current_slot + 1;
+      live_slot[group] = current_slot + 1;
+      model.marks.commit_slot[group] = live_slot[group];
+      model.shape.commit_slot[group] = live_slot[group];
+      model.classes.commit_slot[group] = live_slot[group];
     end
     for (int group = 0; group < NUM_GROUPS; group++) begin
       if (!groups[group]) continue;

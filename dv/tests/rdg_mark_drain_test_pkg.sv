@@ -72,30 +72,12 @@ package rdg_mark_drain_test_pkg;
       write_mark(port, mark_word(mask, contention, uc_backlog, mc_backlog));
     endtask
 
-    // The COMMIT starts just after a slot boundary and ends in phase 2, so
-    // the shadows are live from the next slot. It moves the class and
-    // shaping settings too.
+    // The COMMIT moves the class and shaping settings too
     task commit_marks(bit [NUM_GROUPS-1:0] groups, output int live_slot[NUM_GROUPS]);
-      logic [31:0] data;
-      for (int group = 0; group < NUM_GROUPS; group++) begin
-        int start = env.slot;
-        live_slot[group] = -1;
-        if (!groups[group]) continue;
-        do @(posedge env.vif.clk); while (env.slot == start);
-        env.apb.write(group, REG_COMMIT, 32'h1);
-        live_slot[group] = env.slot + 1;
-        note_commit(group, live_slot[group]);
-      end
-      for (int group = 0; group < NUM_GROUPS; group++) begin
-        if (!groups[group]) continue;
-        for (int attempt = 0; attempt < 20; attempt++) begin
-          env.apb.read(group, REG_COMMIT, data);
-          if (data[0] == 1'b0) break;
-        end
-        if (data[0]) tb_error($sformatf("instance %0d: COMMIT still reads 1", group));
-      end
+      env.mark_regs.commit_at(groups, live_slot);
     endtask
 
+    // A COMMIT that the test writes itself
     function void note_commit(int group, int live_slot);
       env.model.marks.commit_slot[group] = live_slot;
       env.model.shape.commit_slot[group] = live_slot;
