@@ -51,23 +51,48 @@ synchronously to ``clk_i``; the integrator provides the synchronizer. APB
 runs on the same clock and reset. The chip top drives the same clock, reset
 and slot strobe to all four instances.
 
-A slot is eight clocks, numbered phase 0 to 7. ``slot_sync_i`` is a one-clock
-pulse, and the clock in which it is high is phase 0. It may come every slot
-or every few slots. The first pulse after reset aligns the phase counter
-silently. A later pulse that arrives when the counter is not at phase 0
-counts in ``CNT_SLOT_PHASE``, sets ``IRQ_STATUS.SLOT_PHASE`` and realigns the
-counter. In the clock of such a pulse the units still see the old phase, and
-the next clock is phase 1, so the realigned slot has no phase 0. The same
-holds for the first pulse after reset, so the first aligned slot starts at
-phase 1. Until the first pulse the instance is unaligned: it ignores the
-header channels and the exchange, and every valid output stays low.
+A slot is eight clocks, numbered phase 0 to 7. The phase counter takes the
+rising edge of ``slot_sync_i``: the first clock in which the strobe is high
+after a clock in which it was low, or the first clock after reset in which
+it is high. The clock of a rising edge is phase 0 of the running slot when
+the counter is there, and the strobe may come every slot or every few slots.
+Phase 0 always comes exactly eight clocks after the last rising edge.
+
+A rising edge that finds the counter away from phase 0 never cuts a slot.
+The running slot goes on to its phase 7, and then the counter waits, with no
+phase active, until the clock eight clocks after the edge, which is phase 0.
+The slot is stretched by one to seven clocks. An edge in a waiting clock
+moves phase 0 to eight clocks after itself, so it stretches the wait. Every
+unit holds its state through the waiting clocks, so every unit sees whole
+slots of eight phases in order, and every port transfer keeps its phase. The
+ingress and egress interfaces and the data slices see the same strobe and
+must follow the same rule, so no header, command or credit is lost. For
+example, with an edge in the phase 5 clock of slot t, phases 6 and 7 of slot
+t follow, then five waiting clocks, and phase 0 of slot t + 1 is the eighth
+clock after the edge.
+
+An edge in another phase or in a waiting clock counts in
+``CNT_SLOT_PHASE`` and sets ``IRQ_STATUS.SLOT_PHASE``, because the slot
+clock upstream has moved. A strobe held high counts once. Rising edges closer
+together than eight clocks keep moving phase 0, so no slot runs at all until
+they stop. APB, the counters and the interrupt keep working meanwhile,
+because they run in every clock, and the first slot after the last edge is
+a whole one.
+
+From reset until the first rising edge the counter runs on its own from
+phase 0, and the instance is unaligned: it ignores the header channels and
+the exchange, and every valid output stays low. The first edge after reset
+aligns the counter by the same rule without counting, and the instance is
+aligned from the phase 0 clock eight clocks after it. That phase 0 begins
+the first aligned slot, which is a whole one.
 
 Slot phases of the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every port group is sampled or driven in one fixed phase. "Valid during
 phase k" means the output is driven from a register during the clock of
-phase k and its valid bit is low in the other seven clocks. "Sampled in
+phase k and its valid bit is low in every other clock, waiting clocks
+included. "Sampled in
 phase k" means the instance captures the input at the clock edge that ends
 phase k.
 
@@ -577,13 +602,9 @@ V, as it keeps the turn pointer (in port mode sub-ports 1 to 3 are never
 decided, so their values wait unchanged). A reset sets every M and V to
 zero.
 
-A decision is sampled in a phase 0 clock and is taken only when the next
-four clocks are phases 1, 2, 3 and 4. A slot strobe out of phase that
-restarts the counter at phase 0 or 1 right after phase 0, 1, 2 or 3 of the
-decision loses it whole: no decision is given, and the turn pointer, M, V
-and the crosspoint contexts stay as they were. A slot that begins at phase 1
-has no sample and decides nothing. A strobe in phase 4 or later comes after
-the decision of its slot is taken and leaves it as it is.
+Every aligned slot has a decision of every enabled output with an eligible
+queue, sampled in phase 0 and taken in phase 4. A slot strobe out of phase
+stretches a slot after its phase 7 and never takes a decision away.
 
 While ``flush`` of an output is high, its arbiter treats every egress area
 of the output as having credit and sets ``discard`` in its decisions (the
@@ -719,7 +740,6 @@ direct write of ``SUBPORT_MODE`` or         kept (see below)
 multicast resize, resync                    kept
 flush                                       a discarded decision updates its context
                                             as any other decision
-decision lost to a slot strobe out of phase nothing written and nothing counted
 =========================================== ===========================================
 
 A mode or enable change applies in slot A of its drain, or in the slot in
@@ -793,8 +813,7 @@ Here c is 1 when the decision of the slot is a cell charged to the bucket and
 0 otherwise: for the port bucket, any decision without ``discard``; for
 sub-port bucket s, a unicast decision of sub-port s without ``discard`` while
 the output is in sub-port mode. A flushed (discarded) decision is charged to
-no bucket, and a slot with no decision, or whose decision was lost to a slot
-strobe out of phase, charges nothing but still refills. The clamp to the
+no bucket, and a slot with no decision charges nothing but still refills. The clamp to the
 depth comes before the refill, so a bucket of depth 1 keeps the fraction
 that carries it to its next cell, and a backlogged destination gets its rate
 at every depth. A cell is picked only from conforming buckets, so T never
@@ -1021,7 +1040,12 @@ Steps
 ~~~~~
 
 A request that starts in slot S0 runs these steps. The slots are fixed so
-that a reference model can follow them.
+that a reference model can follow them. The sequencer samples
+``DRAIN_TIME`` and ``DRAIN_TIMEOUT`` once per request, at the slot boundary
+at which it starts (the end of phase 7 of slot S0 - 1), and uses these
+values until the request completes. A write of either register whose access
+phase is that phase 7 clock, or any later clock, applies to the next request
+only.
 
 1. Revoke. The revoke of row p (scope input) is the control record of slot
    S0, and the revoke of output o (scope output) is that of slot S0 + 1, or of
@@ -1185,10 +1209,10 @@ commit of the shadows in one clock        write, and the write stays in the shad
                                           next commit.
 two grants in one slot                    Cannot happen: one control record per instance per
                                           slot, and each names a domain of its own group.
-write of ``COMMIT`` in a phase 7 clock    A write takes effect at the end of its access phase.
-                                          When that clock is the phase 7 clock before a phase
-                                          0, the commit waits for the next slot boundary, so
-                                          the shadows move one slot later.
+write of ``COMMIT`` in a phase 7 clock    A write takes effect at the end of its access phase,
+                                          which is the slot boundary itself, so the commit
+                                          waits for the next boundary and the shadows move
+                                          one slot later.
 commit of ``MARK`` and a decision in one  The decision of slot u is marked by the settings
 slot                                      live at its phase 0 sample. A commit that applies at
                                           the start of slot u + 1 does not change the mark of
@@ -1203,14 +1227,18 @@ row and output in a slot                  measured without the arrival of slot u
                                           set and not the one that the departure cleared.
 reinit of a crosspoint and a departure    The departure is measured and marked as usual. Its
 from it in slot A                         crosspoint measures zero from slot A + 1.
-slot strobe out of phase and a commit or  The shadows move at the start of the next phase 0
-a drain step                              clock, never in another phase. A strobe that skips
-                                          phase 0 delays the commit to the next phase 0. The
-                                          drain sequencer steps at the same edges, so its
-                                          records of phase 0 (revoke, grant, apply, reload,
-                                          clear) and a change of flush wait for the next
-                                          phase 0 too, the reinit follows its apply slot,
-                                          and the drain takes one slot more.
+slot strobe out of phase and a commit, a  Nothing moves in a waiting clock. The boundary of
+drain step or an APB access               a stretched slot is the end of its phase 7, so a
+                                          pending commit and a drain step take place there,
+                                          and the units first use the new values in the
+                                          phase 0 after the wait. A write of ``COMMIT``,
+                                          ``DRAIN_REQ`` or another register in a waiting
+                                          clock takes effect at the end of its access phase
+                                          and counts as written in the phase 7 clock before
+                                          it, so a ``DRAIN_REQ`` written there can start in
+                                          the slot after the next, and a commit waits for
+                                          the next boundary. Counters count and the
+                                          interrupt follows its status in waiting clocks.
 ========================================= =====================================================
 
 Errors
@@ -1238,7 +1266,7 @@ memory double-bit error            capture bank and word in ``RAM_ERROR_CAPTURE`
                                    cells in ``CNT_CELLS_LOST``
 exchange single-bit error          correct; ``CNT_XCH_SINGLE``
 exchange double-bit error          drop the record; ``CNT_XCH_DOUBLE``; IRQ XCH_DOUBLE (fatal)
-slot strobe out of phase           ``CNT_SLOT_PHASE``; IRQ SLOT_PHASE; realign
+slot strobe out of phase           ``CNT_SLOT_PHASE``; IRQ SLOT_PHASE; the slot is stretched
 drain time-out                     abort; ``CNT_DRAIN_ABORT``; IRQ DRAIN_ABORT
 arbiter context parity error       take the context's values as zeros and the winner from its
                                    fallback pointer, update as usual; ``CNT_CONTEXT_PARITY``;
@@ -1280,7 +1308,9 @@ unmapped address completes with ``pslverr_o`` high and reads zero. Counters
 are 32-bit and saturate, and a write of any value clears one. Limit and weight
 fields hold 1 to 255, and a write of 0 stores 1. Shadowed registers are
 written and read at their shadow; ``COMMIT`` moves every shadow to its live
-copy at the next slot boundary, which is the start of the next phase 0 clock.
+copy at the next slot boundary. A slot boundary is the end of a phase 7
+clock while the instance is aligned, and the new values are live from the
+phase 0 that follows, after any waiting clocks.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1475,7 +1505,8 @@ is unaligned the valid bit of every record between units is low.
 =================== ==================== ======================= ============= ==========================
 from                to                   record                  valid during  content
 =================== ==================== ======================= ============= ==========================
-rdg_slot_timer      all units            phase, aligned          every clock   one-hot phase
+rdg_slot_timer      all units            phase, aligned          every clock   one-hot phase, or zero in
+                                                                               a waiting clock
 rdg_hdr_rx          rdg_qm               arrival_t [NUM_INPUTS]  7             checked, filtered cells
 rdg_hdr_rx          rdg_ecrd             egress_report_t         7             good egress fields of
                                          [NUM_OUTPUTS]                         the local outputs
@@ -1513,9 +1544,6 @@ rdg_csr             rdg_oarb             shape_cfg_t             every clock   l
                                                                                start of phase 0
 rdg_oarb            rdg_csr              shaped [NUM_OUTPUTS]    one clock     a slot held back by the
                                                                                buckets alone
-rdg_slot_timer      rdg_csr, rdg_drain   boundary                every clock   aligned, and the next clock
-                                                                               is phase 0 (no strobe in
-                                                                               this phase 7 clock)
 rdg_csr             rdg_oarb, rdg_qm,    mark_cfg_t              every clock   live ``MARK`` settings,
                     rdg_mcam, rdg_ehb    [NUM_OUTPUTS]                         change at the start of
                                                                                phase 0
