@@ -40,6 +40,9 @@ class rdg_apb;
   std::semaphore lock;
   rdg_rand rng;
   int unsigned accesses;
+  // slot and phase of the last access phase
+  int end_slot;
+  int end_phase;
 
   function new(virtual rdg_chip_if vif, longint unsigned seed);
     this.vif = vif;
@@ -73,6 +76,8 @@ class rdg_apb;
     @(negedge vif.clk);
     vif.penable = 1'b1;
     @(posedge vif.clk);
+    end_slot = current_slot;
+    end_phase = current_phase;
     if (vif.pready !== 1'b1)
       tb_error($sformatf("APB: pready is %b in the access phase of offset %h", vif.pready, offset));
     read_data = vif.prdata;

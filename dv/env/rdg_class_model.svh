@@ -516,14 +516,18 @@ class rdg_class_model;
   endfunction
 endclass
 
+typedef class rdg_mark_regs;
+
 // Class registers of the four instances, written through their shadows
 class rdg_class_regs;
   rdg_apb apb;
   rdg_class_model classes;
+  rdg_mark_regs committer;
 
-  function new(rdg_apb apb, rdg_class_model classes);
+  function new(rdg_apb apb, rdg_class_model classes, rdg_mark_regs committer = null);
     this.apb = apb;
     this.classes = classes;
+    this.committer = committer;
   endfunction
 
   task write_output(int port, bit [NUM_CLASSES-1:0] mode, int min_bw[NUM_CLASSES]);
@@ -556,22 +560,13 @@ class rdg_class_regs;
     commit();
   endtask
 
-  // The COMMIT write starts just after a slot boundary and ends in phase 2,
-  // so the new settings are live from the next slot.
+  // One COMMIT per instance, which moves the marking and shaping shadows too
   task commit();
-    logic [31:0] data;
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      int start = current_slot;
-      do @(posedge apb.vif.clk); while (current_slot == start);
-      apb.write(group, REG_COMMIT, 32'h1);
-      classes.commit_slot[group] = current_slot + 1;
+    int live_slot[NUM_GROUPS];
+    if (committer == null) begin
+      tb_error("class registers without the environment's marking registers, so no COMMIT is written");
+      return;
     end
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      for (int attempt = 0; attempt < 20; attempt++) begin
-        apb.read(group, REG_COMMIT, data);
-        if (data[0] == 1'b0) break;
-      end
-      if (data[0]) tb_error($sformatf("instance %0d: COMMIT still reads 1", group));
-    end
+    committer.commit_at('1, live_slot);
   endtask
 endclass

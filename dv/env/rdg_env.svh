@@ -13,10 +13,9 @@ class rdg_env;
   rdg_mark_regs mark_regs;
 
   int cycle = -1;
-  int slot;
+  int slot = -1;
   int phase;
-  int phase_offset;
-  int strobe_error_cycle = -1;
+  rdg_slot_tracker tracker;
   bit sources_on;
   int watchdog_slots = 3000;
   int max_slots = 200000;
@@ -27,12 +26,27 @@ class rdg_env;
   int reset_assert_cycle = -1;
   int reset_release_cycle = -1;
 
+  // Slot strobe program
+  //   regular_strobes      one-clock strobe at phase 0 of every cfg.sync_every-th slot
+  //   first_strobe_phase   after each reset release, the first strobe goes in the first
+  //                        clock of that free-running phase (0 to 7) and the regular
+  //                        strobes wait for it; -1 leaves it to the regular strobes
+  //   strobe_pulse(at_cycle), strobe_hold(from_cycle, clocks) and
+  //   strobe_train(from_cycle, period, count) drive the strobe high in later cycles,
+  //                        on top of the regular strobes
+  //   next_cycle_in_phase(wanted)   next cycle in that phase (-1: next waiting clock)
+  //                        with no further rising edge, or -1 when none comes
+  bit regular_strobes = 1;
+  int first_strobe_phase = -1;
+  bit strobe_high[int];
+
   longint unsigned seed;
 
   function new(virtual rdg_chip_if vif, longint unsigned seed);
     this.vif = vif;
     this.seed = seed;
     cfg = new();
+    tracker = new();
     slices = new();
     model = new(cfg, slices);
     for (int row = 0; row < NUM_INPUTS; row++) begin
@@ -45,8 +59,8 @@ class rdg_env;
     end
     apb = new(vif, seed * 1000 + 999);
     regs = new(apb, cfg);
-    shape_regs = new(apb, model);
     mark_regs = new(apb, model);
+    shape_regs = new(apb, model, mark_regs);
     if ($test$plusargs("no_exact_schedule")) model.check_scheduling = 0;
   endfunction
 
@@ -59,11 +73,12 @@ class rdg_env;
     apb.idle();
   endfunction
 
-  // Valid outputs are high only in their own phase, and never in reset or
-  // before the instance is aligned
+  // Valid outputs are high only in their own phase, and never in a waiting
+  // clock, in reset or before the instance is aligned
   function void check_valid(logic valid, bit allowed, string what, int index, bit live);
     if (valid === 1'b0 || (allowed && valid === 1'b1)) return;
-    tb_error($sformatf("%s %0d valid is %b in phase %0d%s", what, index, valid, phase, live ? "" : " (reset or unaligned)"));
+    tb_error($sformatf("%s %0d valid is %b in %s%s", what, index, valid,
+                       phase < 0 ? "a waiting clock" : $sformatf("phase %0d", phase), live ? "" : " (reset or unaligned)"));
   endfunction
 
   function void check_quiet();
@@ -82,9 +97,10 @@ class rdg_env;
     forever begin
       @(negedge vif.clk);
       cycle++;
-      phase = (cycle - phase_offset) % SLOT_CYCLES;
-      slot = (cycle - phase_offset) / SLOT_CYCLES;
+      phase = tracker.next_clock(cycle == reset_release_cycle);
+      if (phase == 0) slot++;
       current_slot = slot;
+      current_phase = phase;
 
       // outputs of this clock first, then the reset request and the inputs
       check_quiet();
@@ -111,37 +127,52 @@ class rdg_env;
         model.note_reset_release(cycle);
       end
 
-      vif.slot_sync = 1'b0;
       vif.hdr_valid = '0;
       vif.hdr = '0;
       vif.egress_field = '0;
-
-      // A strobe out of phase cuts the slot short, and the next slot starts
-      // here, for the chip and for us.
-      if (cycle == strobe_error_cycle && phase != 0) begin
-        phase_offset = cycle - (slot + 1) * SLOT_CYCLES;
-        phase = 0;
-        slot++;
-        current_slot = slot;
-        model.coverage.event_cg.sample(1);
-        for (int group = 0; group < NUM_GROUPS; group++) begin
-          model.counter[group][CNT_SLOT_PHASE]++;
-          model.irq[group][IRQ_SLOT_PHASE] = 1'b1;
-        end
-      end
-
-      case (phase)
-        0: begin
-          if (slot % cfg.sync_every == 0 || cycle == strobe_error_cycle) begin
-            vif.slot_sync = 1'b1;
-            if (vif.rst_n === 1'b1) model.note_sync(slot);
-          end
-        end
-        PH_HEADER: slot_inputs();
-        default: ;
-      endcase
+      drive_strobe();
+      if (phase == PH_HEADER) slot_inputs();
     end
   endtask
+
+  // The strobe of this clock and what its rising edge does to the counter.
+  // An edge out of phase counts once in every instance.
+  function void drive_strobe();
+    bit live = vif.rst_n === 1'b1;
+    bit level = strobe_high.exists(cycle);
+    strobe_edge_e kind;
+    strobe_high.delete(cycle);
+    if (live && tracker.aligning && first_strobe_phase >= 0) level |= phase == first_strobe_phase;
+    else if (regular_strobes && phase == 0 && slot % cfg.sync_every == 0) level = 1'b1;
+    vif.slot_sync = level;
+    kind = tracker.sample(level, !live);
+    case (kind)
+      EDGE_FIRST: model.note_sync(slot);
+      EDGE_OUT_OF_PHASE: model.note_strobe_out_of_phase();
+      default: ;
+    endcase
+  endfunction
+
+  function void strobe_hold(int from_cycle, int clocks);
+    if (from_cycle <= cycle)
+      tb_error($sformatf("strobe for cycle %0d asked in cycle %0d, too late to drive", from_cycle, cycle));
+    for (int offset = 0; offset < clocks; offset++) strobe_high[from_cycle + offset] = 1'b1;
+  endfunction
+
+  function void strobe_pulse(int at_cycle);
+    strobe_hold(at_cycle, 1);
+  endfunction
+
+  function void strobe_train(int from_cycle, int period, int count);
+    if (period < 1) tb_error($sformatf("strobe train with period %0d", period));
+    for (int pulse = 0; pulse < count; pulse++) strobe_hold(from_cycle + pulse * period, 1);
+  endfunction
+
+  function int next_cycle_in_phase(int wanted);
+    int release_ahead = reset_release_cycle > cycle ? reset_release_cycle - cycle : -1;
+    int ahead = tracker.clocks_to(wanted, release_ahead);
+    return ahead < 0 ? -1 : cycle + ahead;
+  endfunction
 
   function void slot_outputs();
     retrieve_cmd_t retrieves[NUM_PORTS];
@@ -180,7 +211,7 @@ class rdg_env;
       fields[port] = egress[port].field_at(slot);
       vif.egress_field[port] = fields[port];
     end
-    model.record_arrivals(slot, cells, words, valids, fields);
+    model.record_arrivals(slot, cycle, cells, words, valids, fields);
   endfunction
 
   function void watchdog();

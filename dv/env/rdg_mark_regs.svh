@@ -49,36 +49,47 @@ class rdg_mark_regs;
     for (int port = 0; port < NUM_PORTS; port++) set(port, class_mask, contention, uc_backlog, mc_backlog);
   endtask
 
-  // The COMMIT write starts just after a slot boundary and ends in phase 2,
-  // so the shadows are live from the next slot
   task commit(bit [NUM_GROUPS-1:0] groups = '1);
     int live_slot[NUM_GROUPS];
     commit_at(groups, live_slot);
   endtask
 
-  // The same, giving the first slot in which each instance's shadows are live
-  // (-1 for an instance not committed)
+  // The write starts just after a phase 0 and ends in phase 2, so the
+  // shadows are live from the next slot. Should a strobe out of phase put
+  // the end of the access in phase 7 or in a waiting clock, it counts as
+  // written after the boundary and the shadows move one slot later.
+  // live_slot is -1 for an instance not committed.
   task commit_at(bit [NUM_GROUPS-1:0] groups, output int live_slot[NUM_GROUPS]);
     logic [31:0] data;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       int start = current_slot;
+      int written;
       live_slot[group] = -1;
       if (!groups[group]) continue;
       do @(posedge apb.vif.clk); while (current_slot == start);
-      apb.write(group, REG_COMMIT, 32'h1);
-      live_slot[group] = current_slot + 1;
+      apply_write(group, written);
+      live_slot[group] = written + 1;
       model.marks.commit_slot[group] = live_slot[group];
       model.shape.commit_slot[group] = live_slot[group];
       model.classes.commit_slot[group] = live_slot[group];
     end
+
+    // COMMIT reads 0 from the boundary on, so once the live slot has begun
     for (int group = 0; group < NUM_GROUPS; group++) begin
       if (!groups[group]) continue;
-      for (int attempt = 0; attempt < 20; attempt++) begin
-        apb.read(group, REG_COMMIT, data);
-        if (data[0] == 1'b0) break;
-      end
-      if (data[0]) tb_error($sformatf("instance %0d: COMMIT still reads 1", group));
+      while (current_slot < live_slot[group]) @(posedge apb.vif.clk);
+      apb.read(group, REG_COMMIT, data);
+      if (data[0] !== 1'b0)
+        tb_error($sformatf("instance %0d: COMMIT reads %h in slot %0d, live from slot %0d", group, data, current_slot,
+                           live_slot[group]));
     end
+  endtask
+
+  // COMMIT, and the slot whose boundary it is written before
+  task apply_write(int group, output int written);
+    apb.write(group, REG_COMMIT, 32'h1);
+    written = apb.end_slot;
+    if (apb.end_phase == SLOT_CYCLES - 1 || apb.end_phase < 0) written++;
   endtask
 
   task check_shadows(string when);

@@ -319,8 +319,19 @@ class rdg_ref_model;
     release_cycle = cycle;
   endfunction
 
+  // The first rising edge of the strobe after reset, in slot or in the
+  // waiting clocks after it: the next phase 0 begins the first aligned slot
   function void note_sync(int slot);
-    if (!in_reset && aligned_slot < 0) aligned_slot = slot;
+    if (!in_reset && aligned_slot < 0) aligned_slot = slot + 1;
+  endfunction
+
+  // A later edge in another phase or in a waiting clock
+  function void note_strobe_out_of_phase();
+    coverage.event_cg.sample(1);
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      counter[group][CNT_SLOT_PHASE]++;
+      irq[group][IRQ_SLOT_PHASE] = 1'b1;
+    end
   endfunction
 
   function bit aligned_before(int slot);
@@ -328,10 +339,9 @@ class rdg_ref_model;
   endfunction
 
   // Pins, recorded in the slot they were sampled
-  function void record_arrivals(int slot, rdg_cell cells[NUM_INPUTS], logic [31:0] words[NUM_INPUTS],
+  function void record_arrivals(int slot, int sample_cycle, rdg_cell cells[NUM_INPUTS], logic [31:0] words[NUM_INPUTS],
                                 bit valids[NUM_INPUTS], logic [15:0] fields[NUM_PORTS]);
     int ring = slot % RING;
-    int sample_cycle = slot * SLOT_CYCLES + PH_HEADER;
     arrival_slot[ring] = slot;
     if (in_reset || aligned_slot < 0 || aligned_slot > slot) arrival_class[ring] = 0;
     else if (sample_cycle < release_cycle + XP_DEPTH + 8) arrival_class[ring] = 2;

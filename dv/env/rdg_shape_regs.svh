@@ -1,12 +1,16 @@
 // Shaping registers of the four instances, kept in step with the model
 
+typedef class rdg_mark_regs;
+
 class rdg_shape_regs;
   rdg_apb apb;
   rdg_ref_model model;
+  rdg_mark_regs committer;
 
-  function new(rdg_apb apb, rdg_ref_model model);
+  function new(rdg_apb apb, rdg_ref_model model, rdg_mark_regs committer);
     this.apb = apb;
     this.model = model;
+    this.committer = committer;
   endfunction
 
   function int offset(int port, int bucket);
@@ -29,27 +33,10 @@ class rdg_shape_regs;
         if (model.shape.shadow[port][bucket][20]) write(port, bucket, '0, 4'b0100);
   endtask
 
-  // One COMMIT per instance, written just after a slot boundary so that it
-  // ends in phase 2 and the shadows are live from the next slot. It moves
-  // the class settings too.
+  // One COMMIT per instance, which moves the class and marking shadows too
   task commit(bit [NUM_GROUPS-1:0] groups = '1);
-    logic [31:0] data;
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      int start = current_slot;
-      if (!groups[group]) continue;
-      do @(posedge apb.vif.clk); while (current_slot == start);
-      apb.write(group, REG_COMMIT, 32'h1);
-      model.shape.commit_slot[group] = current_slot + 1;
-      model.classes.commit_slot[group] = current_slot + 1;
-    end
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      if (!groups[group]) continue;
-      for (int attempt = 0; attempt < 20; attempt++) begin
-        apb.read(group, REG_COMMIT, data);
-        if (data[0] == 1'b0) break;
-      end
-      if (data[0]) tb_error($sformatf("instance %0d: COMMIT still reads 1", group));
-    end
+    int live_slot[NUM_GROUPS];
+    committer.commit_at(groups, live_slot);
   endtask
 
   // Every SHAPE register reads its shadow

@@ -4,6 +4,7 @@ package rdg_tb_pkg;
   import rdg_pkg::*;
 
   `include "rdg_tb_util.svh"
+  `include "rdg_slot_tracker.svh"
   `include "rdg_ingress_model.svh"
   `include "rdg_egress_model.svh"
   `include "rdg_data_slice_model.svh"

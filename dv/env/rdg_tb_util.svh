@@ -4,6 +4,8 @@
 int unsigned error_count;
 int unsigned error_print_limit = 40;
 int unsigned current_slot;
+// phase of the current clock, -1 in a waiting clock
+int current_phase;
 
 function automatic void tb_error(string message);
   error_count++;

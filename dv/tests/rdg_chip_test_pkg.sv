@@ -325,7 +325,7 @@ package rdg_chip_test_pkg;
     endtask
 
     task test_classes();
-      rdg_class_regs class_regs = new(env.apb, env.model.classes);
+      rdg_class_regs class_regs = new(env.apb, env.model.classes, env.mark_regs);
       set_modes("random");
       set_delays(2, 16);
       bring_up();
@@ -356,7 +356,7 @@ package rdg_chip_test_pkg;
     endtask
 
     task test_bursty();
-      rdg_class_regs class_regs = new(env.apb, env.model.classes);
+      rdg_class_regs class_regs = new(env.apb, env.model.classes, env.mark_regs);
       set_modes("subport");
       set_delays(2, 64);
       for (int port = 0; port < NUM_PORTS; port++) plan.uc_limit[port] = plan_area(port);
@@ -451,7 +451,7 @@ package rdg_chip_test_pkg;
     endtask
 
     task test_quarter_disabled();
-      rdg_class_regs class_regs = new(env.apb, env.model.classes);
+      rdg_class_regs class_regs = new(env.apb, env.model.classes, env.mark_regs);
       enables = '1;
       for (int count = 0; count < NUM_PORTS / 4; count++) begin
         int port;
@@ -712,7 +712,7 @@ package rdg_chip_test_pkg;
 
     // Everything mixed over a longer run
     task test_soak();
-      rdg_class_regs class_regs = new(env.apb, env.model.classes);
+      rdg_class_regs class_regs = new(env.apb, env.model.classes, env.mark_regs);
       set_modes("random");
       set_delays(2, 64);
       for (int group = 0; group < NUM_GROUPS; group++)
@@ -794,9 +794,11 @@ package rdg_chip_test_pkg;
       traffic(traffic_slots);
     endtask
 
-    // A strobe out of phase while the ports are idle, then traffic again
+    // A strobe out of phase while the ports are idle, then traffic with
+    // strobes in phases 2 and 7 and one in a waiting clock. Every slot they
+    // stretch goes on to its phase 7, so the scoreboard loses nothing.
     task test_slot_phase();
-      int target;
+      int edge_cycle;
       set_modes("random");
       set_delays(2, 16);
       bring_up();
@@ -804,11 +806,22 @@ package rdg_chip_test_pkg;
       traffic(1000);
       env.wait_drained(drain_timeout);
       @(posedge env.vif.clk);
-      target = env.cycle + 1;
-      while ((target - env.phase_offset) % SLOT_CYCLES != 4) target++;
-      env.strobe_error_cycle = target;
+      env.strobe_pulse(env.next_cycle_in_phase(4));
       env.wait_slots(40);
-      traffic(1000);
+
+      env.sources_on = 1;
+      env.wait_slots(300);
+      @(posedge env.vif.clk);
+      env.strobe_pulse(env.next_cycle_in_phase(2));
+      env.wait_slots(300);
+      @(posedge env.vif.clk);
+      edge_cycle = env.next_cycle_in_phase(7);
+      env.strobe_pulse(edge_cycle);
+      do @(posedge env.vif.clk); while (env.cycle < edge_cycle + 3);
+      if (env.phase != -1) tb_error($sformatf("phase %0d three clocks after a strobe in phase 7", env.phase));
+      env.strobe_pulse(env.cycle + 1);
+      env.wait_slots(400);
+      env.sources_on = 0;
     endtask
 
     // Unicast with multicast areas of 0 to MC_AREA_MAX per row: the unicast

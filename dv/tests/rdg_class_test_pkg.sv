@@ -32,7 +32,7 @@ package rdg_class_test_pkg;
 
     function new(virtual rdg_chip_if vif, longint unsigned seed);
       super.new(vif, seed);
-      class_regs = new(env.apb, env.model.classes);
+      class_regs = new(env.apb, env.model.classes, env.mark_regs);
       foreach (feed_mc_bitmap[row, group]) feed_mc_bitmap[row][group] = '0;
     endfunction
 

@@ -137,7 +137,7 @@ package rdg_cover_test_pkg;
     // Class modes all strict, all weighted and mixed, with minimums of 0
     // and 255, every decision checked against the model
     task test_class_extremes();
-      rdg_class_regs class_regs = new(env.apb, env.model.classes);
+      rdg_class_regs class_regs = new(env.apb, env.model.classes, env.mark_regs);
       set_modes("random");
       set_delays(2, 8);
       bring_up();

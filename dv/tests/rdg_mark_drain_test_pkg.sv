@@ -162,7 +162,7 @@ package rdg_mark_drain_test_pkg;
     endfunction
 
     // The tally of the nearest slot at or before the given one; a slot cut
-    // short by a strobe out of phase has no phase 7
+    // short by a reset release has no phase 7
     function tally_t tally_at(int slot);
       tally_t empty;
       int key = slot;
@@ -729,28 +729,28 @@ package rdg_mark_drain_test_pkg;
     endfunction
 
     // Classes 0 and 1 flood an output of instances 1 and 2. COMMITs of new
-    // class modes (class 0 weighted, so strict class 1 wins) and of MARK (C = 1)
-    // end in phases 2 and 5 of slot s, and a strobe comes in phase 7. The
-    // realigned slot s + 1 has no phase 0 and decides nothing, and the
-    // shadows move at the phase 0 of slot s + 2: COMMIT still reads 1 in
-    // slot s + 1, and the first decision after the strobe, in slot s + 2,
-    // takes class 1 and is marked.
+    // class modes (class 0 weighted, so strict class 1 wins) and of MARK
+    // (C = 1) end in phases 2 and 5 of slot s, and a strobe comes in its
+    // phase 7. Slot s goes on through seven waiting clocks, and the commit
+    // takes place at the end of its phase 7: COMMIT reads 0 in the waiting
+    // clocks, no decision up to slot s is marked, and every decision from
+    // slot s + 1 on is.
     //
-    // We keep slot s free of arrivals and departures: the two flooded
-    // outputs are out of egress credit from a few slots before it to the
-    // slot after it, and nothing else is sent. The records that land and
-    // the cells that arrive in a phase 7 cut short by a strobe are a case
-    // of their own, run with +strobe_traffic, where light traffic on every
-    // other output and the floods keep going through the strobe.
+    // Without +strobe_traffic slot s is kept free of arrivals and
+    // departures, with the two flooded outputs out of egress credit from a
+    // few slots before it to the slot after it. With it, light traffic on
+    // every other output and the floods keep going through the strobe, and
+    // the scoreboard follows every header, command and credit across the
+    // waiting clocks, so nothing may be lost.
     task test_strobe_phase7();
       int groups[2] = '{1, 2};
       int ports[2];
       bit traffic = $test$plusargs("strobe_traffic");
-      int strobe_slot, target;
-      bit [NUM_PORTS-1:0] saved_loose;
+      int strobe_slot, edge_cycle;
       logic [31:0] data;
       bit error;
       int access_slot;
+      int lost_before;
       set_modes("port");
       set_delays(2, 2);
       foreach (groups[index]) begin
@@ -783,7 +783,7 @@ package rdg_mark_drain_test_pkg;
       foreach (ports[index]) begin
         int port = ports[index];
         int min_bw[NUM_CLASSES];
-        rdg_class_regs class_regs = new(env.apb, env.model.classes);
+        rdg_class_regs class_regs = new(env.apb, env.model.classes, env.mark_regs);
         for (int cls = 0; cls < NUM_CLASSES; cls++) min_bw[cls] = 0;
         class_regs.write_output(port, 8'hFE, min_bw);
         set_mark(port, 8'h03, 1, 0, 0);
@@ -793,6 +793,7 @@ package rdg_mark_drain_test_pkg;
         foreach (ports[index]) env.cfg.drain_ppm[ports[index]][0] = 0;
         env.wait_slots(20);
       end
+      lost_before = env.model.lost;
 
       // both COMMITs in slot s, the strobe in its phase 7
       strobe_slot = -1;
@@ -807,55 +808,48 @@ package rdg_mark_drain_test_pkg;
       strobe_slot = access_slot;
       commit_at_phase(groups[1], 5, access_slot);
       if (access_slot != strobe_slot) tb_error("the two COMMIT writes fell in different slots");
-      @(posedge env.vif.clk);
-      target = env.cycle + 1;
-      while ((target - env.phase_offset) % SLOT_CYCLES != 7) target++;
-      env.strobe_error_cycle = target;
-      foreach (groups[index]) note_commit(groups[index], strobe_slot + 2);
+      edge_cycle = env.next_cycle_in_phase(7);
+      env.strobe_pulse(edge_cycle);
+      foreach (groups[index]) note_commit(groups[index], strobe_slot + 1);
 
-      // COMMIT pending through the slot without phase 0; the egress reports
-      // of slot s + 1 give credit to the decision of slot s + 2
-      while (!(env.slot == strobe_slot + 1 && env.phase == 1)) @(posedge env.vif.clk);
-      foreach (ports[index]) env.cfg.drain_ppm[ports[index]][0] = 1000000;
+      // the commit took place at the end of phase 7, before the wait
+      do @(posedge env.vif.clk); while (env.cycle < edge_cycle + 1);
+      if (env.slot != strobe_slot || env.phase != -1)
+        tb_error($sformatf("the clock after the strobe is phase %0d of slot %0d, expected a waiting clock of slot %0d",
+                           env.phase, env.slot, strobe_slot));
       foreach (groups[index]) begin
         env.apb.access(0, groups[index], REG_COMMIT, '0, 4'h0, data, error);
-        if (data[0] !== 1'b1 || error)
-          tb_error($sformatf("instance %0d COMMIT reads %h in the slot without phase 0, the commit is still pending",
-                             groups[index], data));
+        if (data[0] !== 1'b0 || error)
+          tb_error($sformatf("instance %0d COMMIT reads %h in a waiting clock after the boundary of slot %0d",
+                             groups[index], data, strobe_slot));
       end
-      if (env.slot != strobe_slot + 1) tb_error("the COMMIT reads left the slot without phase 0");
+      if (env.phase != -1) tb_error("the COMMIT reads left the waiting clocks");
 
-      // No decision in slot s + 1, which the model takes in at phase 3 of
-      // slot s + 2
-      while (!(env.slot == strobe_slot + 2 && env.phase == 1)) @(posedge env.vif.clk);
-      saved_loose = '0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        saved_loose[port] = env.model.sched_loose[port];
-        env.model.sched_loose[port] = 1;
-      end
-      foreach (groups[index]) begin
-        env.apb.read(groups[index], REG_COMMIT, data);
-        if (data[0] !== 1'b0)
-          tb_error($sformatf("instance %0d COMMIT reads %h after the phase 0 of slot %0d", groups[index], data,
-                             strobe_slot + 2));
-      end
-      if (env.slot != strobe_slot + 2) tb_error("the COMMIT reads after the commit left slot s + 2");
-      for (int port = 0; port < NUM_PORTS; port++) env.model.sched_loose[port] = saved_loose[port];
+      // the egress reports of slot s + 1 give credit to the decision of s + 2
+      while (!(env.slot == strobe_slot + 1 && env.phase == 1)) @(posedge env.vif.clk);
+      foreach (ports[index]) env.cfg.drain_ppm[ports[index]][0] = 1000000;
       env.wait_slots(40);
 
       foreach (ports[index]) begin
         int port = ports[index];
-        if (departures_in(port, strobe_slot + 1, strobe_slot + 1) != 0)
-          tb_error($sformatf("port %0d departed a cell decided in the slot without phase 0", port));
-        if (model_marks_in(port, strobe_slot, strobe_slot) != 0)
-          tb_error($sformatf("port %0d: the decision of slot %0d, before the commit, is marked", port, strobe_slot));
-        expect_marks(port, strobe_slot + 2, strobe_slot + 2, "first decision after the commit");
-        if (departures_in(port, strobe_slot + 2, env.slot - 2) != model_marks_in(port, strobe_slot + 2, env.slot - 2))
+        int first = traffic ? strobe_slot + 1 : strobe_slot + 2;
+        if (model_marks_in(port, strobe_slot - 20, strobe_slot) != 0)
+          tb_error($sformatf("port %0d: a decision up to slot %0d, before the commit, is marked", port, strobe_slot));
+        if (traffic && departures_in(port, strobe_slot - 20, strobe_slot) == 0)
+          tb_error($sformatf("port %0d: no departure in the slots before the strobe", port));
+        expect_marks(port, first, first, "first decision after the commit");
+        if (departures_in(port, strobe_slot + 1, env.slot - 2) != model_marks_in(port, strobe_slot + 1, env.slot - 2))
           tb_error($sformatf("port %0d: C = 1 left cells unmarked after the commit", port));
       end
+      if (env.model.lost != lost_before)
+        tb_error($sformatf("%0d cells lost across the strobe", env.model.lost - lost_before));
       begin
         int counts[NUM_GROUPS];
-        for (int group = 0; group < NUM_GROUPS; group++) read_counter(group, CNT_SLOT_PHASE, counts[group]);
+        for (int group = 0; group < NUM_GROUPS; group++) begin
+          read_counter(group, CNT_SLOT_PHASE, counts[group]);
+          if (counts[group] != 1)
+            tb_error($sformatf("instance %0d counts %0d strobes out of phase, expected 1", group, counts[group]));
+        end
         figure($sformatf("strobe in phase 7 of slot %0d: CNT_SLOT_PHASE %0d %0d %0d %0d", strobe_slot, counts[0],
                          counts[1], counts[2], counts[3]));
       end

@@ -572,11 +572,10 @@ package rdg_review_test_pkg;
       end
     endtask
 
-    // The first strobe after reset at each phase of a fresh phase counter,
-    // then one strobe out of phase
+    // The first strobe after reset at each phase of the free-running
+    // counter, then one strobe out of phase
     task test_first_strobe();
       int slot_phase[NUM_GROUPS];
-      int target;
       set_modes("random");
       set_delays(2, 8);
       bring_up();
@@ -585,13 +584,21 @@ package rdg_review_test_pkg;
         int release_cycle;
         logic [31:0] data;
         int found = 0;
+        env.first_strobe_phase = phase;
         @(posedge env.vif.clk);
         env.reset_assert_cycle = env.cycle + 1;
-        release_cycle = env.cycle + 6;
-        while ((release_cycle + phase - env.phase_offset) % SLOT_CYCLES != 0) release_cycle++;
+        release_cycle = env.cycle + 6 + rng.below(SLOT_CYCLES);
         env.reset_release_cycle = release_cycle;
-        do @(posedge env.vif.clk); while (env.cycle <= release_cycle + SLOT_CYCLES);
-        if (env.model.aligned_slot < 0) tb_error($sformatf("no strobe seen after the reset released in cycle %0d", release_cycle));
+
+        // unaligned up to the phase 0 eight clocks after the strobe
+        do @(posedge env.vif.clk); while (env.cycle < release_cycle + phase + SLOT_CYCLES - 1);
+        if (env.model.aligned_slot != env.slot + 1)
+          tb_error($sformatf("the strobe %0d clocks after the reset released in cycle %0d aligns slot %0d, expected %0d",
+                             phase, release_cycle, env.model.aligned_slot, env.slot + 1));
+        @(posedge env.vif.clk);
+        if (env.phase != 0 || env.slot != env.model.aligned_slot)
+          tb_error($sformatf("cycle %0d, eight clocks after the first strobe, is phase %0d of slot %0d", env.cycle,
+                             env.phase, env.slot));
 
         env.regs.wait_init_done();
         for (int group = 0; group < NUM_GROUPS; group++) begin
@@ -620,12 +627,11 @@ package rdg_review_test_pkg;
         traffic(150);
         env.wait_drained(drain_timeout);
       end
+      env.first_strobe_phase = -1;
 
       // a later strobe out of phase counts once
       @(posedge env.vif.clk);
-      target = env.cycle + 1;
-      while ((target - env.phase_offset) % SLOT_CYCLES != 4) target++;
-      env.strobe_error_cycle = target;
+      env.strobe_pulse(env.next_cycle_in_phase(4));
       env.wait_slots(40);
       for (int group = 0; group < NUM_GROUPS; group++) read_counter(group, CNT_SLOT_PHASE, slot_phase[group]);
       figure($sformatf("strobe out of phase later: CNT_SLOT_PHASE %0d %0d %0d %0d", slot_phase[0], slot_phase[1],
