@@ -40,7 +40,6 @@ module rdg_cicq
   logic [SLOT_CYCLES-1:0] phase;
   logic aligned;
   logic phase_error;
-  logic boundary;
 
   // Configuration
   logic [NUM_INPUTS-1:0] input_enable;
@@ -142,8 +141,7 @@ module rdg_cicq
     .slot_sync_i  (slot_sync_i),
     .phase_o      (phase),
     .aligned_o    (aligned),
-    .phase_error_o(phase_error),
-    .boundary_o   (boundary)
+    .phase_error_o(phase_error)
   );
 
   rdg_csr u_csr (
@@ -152,7 +150,6 @@ module rdg_cicq
     .group_id_i        (group_id_i),
     .phase_i           (phase),
     .aligned_i         (aligned),
-    .boundary_i        (boundary),
     .paddr_i           (paddr_i),
     .psel_i            (psel_i),
     .penable_i         (penable_i),
@@ -368,7 +365,6 @@ module rdg_cicq
     .group_id_i      (group_id_i),
     .phase_i         (phase),
     .aligned_i       (aligned),
-    .boundary_i      (boundary),
     .req_i           (drain_req),
     .crc_error_i     (crc_error),
     .input_enable_i  (input_enable),

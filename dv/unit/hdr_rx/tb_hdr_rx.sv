@@ -51,7 +51,6 @@ module tb_hdr_rx;
 
   logic [SLOT_CYCLES-1:0] phase;
   logic aligned;
-  logic boundary;
   logic phase_error;
 
   logic [GROUP_W-1:0] group_id;
@@ -81,7 +80,6 @@ module tb_hdr_rx;
       .slot_sync_i  (slot_sync),
       .phase_o      (phase),
       .aligned_o    (aligned),
-      .boundary_o   (boundary),
       .phase_error_o(phase_error)
   );
 
@@ -131,11 +129,19 @@ module tb_hdr_rx;
   endfunction
 
   // Model state
+  // The phase is -1 in a waiting clock. An edge in clock E makes clock E + 8 phase 0, and a
+  // slot runs whole to its phase 7 and then waits for that clock.
+  localparam int Waiting = -1;
+
   int unsigned cycle;
 
-  int unsigned model_phase;
+  int model_phase;
   bit model_aligned;
   bit expect_phase_error;
+  longint model_clock;
+  longint model_due;
+  bit model_last_sync;
+  bit model_edge_seen;
 
   bit sample_live;
   logic [NUM_INPUTS-1:0] sample_valid;
@@ -165,7 +171,11 @@ module tb_hdr_rx;
   int unsigned seen_report;
   int unsigned seen_ecf_error;
   int unsigned seen_boundary;
-  int unsigned seen_boundary_cancelled;
+  int unsigned seen_boundary_stretched;
+  int unsigned seen_wait;
+  bit boundary_passed;
+  int unsigned stretch_percent;
+  bit stretching;
 
   function automatic outcome_t predict_channel(input int unsigned channel, input bit valid,
                                                input logic [31:0] header);
@@ -250,19 +260,43 @@ module tb_hdr_rx;
     return result;
   endfunction
 
+  // Slot timer of the model, one rising clock edge
+  function automatic void step_slot(input bit sync);
+    bit rise;
+    int next;
+    rise = sync && !model_last_sync;
+    expect_phase_error = rise && model_edge_seen && model_phase != 0;
+    if (rise) model_due = model_clock + SLOT_CYCLES;
+    if (model_phase != Waiting && model_phase < SLOT_CYCLES - 1) next = model_phase + 1;
+    else if (model_due < 0 || model_clock + 1 == model_due) next = 0;
+    else next = Waiting;
+    if (model_clock + 1 == model_due) model_due = -1;
+    model_edge_seen = model_edge_seen || rise;
+    model_aligned = model_aligned || (model_edge_seen && next == 0);
+    model_last_sync = sync;
+    model_phase = next;
+    model_clock++;
+  endfunction
+
+  function automatic logic [SLOT_CYCLES-1:0] model_phase_vector();
+    return (model_phase == Waiting) ? '0 : phase_onehot(model_phase);
+  endfunction
+
   // Cycle model
   // The expectations made at a rising edge are compared at the next falling edge.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_phase = 0;
       model_aligned = 1'b0;
+      model_clock = 0;
+      model_due = -1;
+      model_last_sync = 1'b0;
+      model_edge_seen = 1'b0;
       expect_phase_error = 1'b0;
       sample_live = 1'b0;
       for (int i = 0; i < NUM_INPUTS; i++) expect_channel[i] = '{default: '0};
       for (int o = 0; o < NUM_OUTPUTS; o++) expect_field[o] = '{default: '0};
     end else begin
-      expect_phase_error = slot_sync && model_aligned && model_phase != 0;
-
       for (int i = 0; i < NUM_INPUTS; i++) expect_channel[i] = '{default: '0};
       for (int o = 0; o < NUM_OUTPUTS; o++) expect_field[o] = '{default: '0};
       if (model_phase == 6) begin
@@ -281,8 +315,10 @@ module tb_hdr_rx;
         end
       end
 
-      model_aligned = model_aligned || slot_sync;
-      model_phase   = slot_sync ? 1 : (model_phase + 1) % SLOT_CYCLES;
+      boundary_passed = model_aligned && model_phase == SLOT_CYCLES - 1;
+      step_slot(slot_sync);
+      seen_wait += model_phase == Waiting;
+      seen_boundary_stretched += boundary_passed && model_phase == Waiting;
     end
   end
 
@@ -290,22 +326,22 @@ module tb_hdr_rx;
     rdg_unit_check_pkg::fail($sformatf("cycle %0d: %s", cycle, text));
   endtask
 
-  // The boundary is combinational on the strobe, so it is checked once this clock's strobe
-  // is driven. The next clock is phase 0 only from an aligned phase 7 with no strobe.
+  // The slot boundary is the end of an aligned phase 7, whatever the strobe does, and
+  // waiting clocks follow it when an edge is pending.
   task automatic check_boundary();
     bit expected;
-    #0.1;
-    expected = model_aligned && model_phase == SLOT_CYCLES - 1 && !slot_sync;
-    if (boundary !== expected) fail($sformatf("boundary %b, expected %b", boundary, expected));
+    expected = model_aligned && model_phase == SLOT_CYCLES - 1;
+    if ((aligned && phase[SLOT_CYCLES-1]) !== expected) begin
+      fail($sformatf("boundary %b, expected %b", aligned && phase[SLOT_CYCLES-1], expected));
+    end
     seen_boundary += expected;
-    seen_boundary_cancelled += model_aligned && model_phase == SLOT_CYCLES - 1 && slot_sync;
   endtask
 
   task automatic compare_outputs();
-    if (!$onehot(phase)) fail($sformatf("phase %b is not one-hot", phase));
+    if (!$onehot0(phase)) fail($sformatf("phase %b has more than one bit", phase));
     if (aligned !== model_aligned)
       fail($sformatf("aligned %b, expected %b", aligned, model_aligned));
-    if (model_aligned && phase !== phase_onehot(model_phase)) begin
+    if (phase !== model_phase_vector()) begin
       fail($sformatf("phase %b, expected phase %0d", phase, model_phase));
     end
     if (phase_error !== expect_phase_error) begin
@@ -425,6 +461,7 @@ module tb_hdr_rx;
     compare_outputs();
     tally();
 
+    if (stretching && $urandom_range(99) < stretch_percent) strobe_request = 1'b1;
     slot_sync = strobe_request;
     strobe_request = 1'b0;
     check_boundary();
@@ -570,7 +607,7 @@ module tb_hdr_rx;
     ticks(3);
     rst_n = 1'b1;
     strobe_request = 1'b1;
-    tick();
+    do tick(); while (!aligned);
   endtask
 
   // Scenarios
@@ -588,22 +625,32 @@ module tb_hdr_rx;
 
   task automatic test_strobe();
     int unsigned errors_seen;
-    // First strobe aligns silently, wherever the counter is
+    int unsigned clocks;
+    // First strobe aligns silently, wherever the counter is, from phase 0 eight clocks later
     ticks($urandom_range(SLOT_CYCLES - 1));
     strobe_request = 1'b1;
     tick();
-    tick();
+    for (clocks = 1; clocks <= SLOT_CYCLES; clocks++) begin
+      tick();
+      if (clocks == 1) check_flag("phase error on the first strobe", phase_error, 1'b0);
+      if (clocks < SLOT_CYCLES) check_flag("aligned before the first whole slot", aligned, 1'b0);
+    end
     check_flag("aligned after the first strobe", aligned, 1'b1);
-    check_flag("phase error on the first strobe", phase_error, 1'b0);
+    check_flag("phase 0 eight clocks after the first strobe", phase[0], 1'b1);
 
-    // A strobe in each phase, with a slot between strobes
+    // A strobe in each phase, with a slot between strobes. The slot goes on to its phase 7,
+    // and the counter waits for phase 0 eight clocks after the strobe.
     for (int unsigned k = 0; k < SLOT_CYCLES; k++) begin
       wait_phase(0);
       ticks(SLOT_CYCLES);
       strobe_at(k);
       tick();
       check_flag($sformatf("phase error after a strobe in phase %0d", k), phase_error, k != 0);
-      check_flag($sformatf("phase 1 after a strobe in phase %0d", k), phase[1], 1'b1);
+      check_flag($sformatf("slot goes on after a strobe in phase %0d", k),
+                 (k < SLOT_CYCLES - 1) ? phase[k+1] : phase == '0, 1'b1);
+      for (clocks = 1; clocks < SLOT_CYCLES && !phase[0]; clocks++) tick();
+      check_flag($sformatf("phase 0 eight clocks after a strobe in phase %0d", k),
+                 clocks == SLOT_CYCLES && phase[0], 1'b1);
     end
 
     // Strobes every slot, then every third slot, all in phase
@@ -813,7 +860,9 @@ module tb_hdr_rx;
     init_done = 1'b1;
   endtask
 
+  // With +stretch=N a strobe comes in N percent of the clocks, in any phase or waiting clock.
   task automatic test_random(input int unsigned slots);
+    stretching = stretch_percent != 0;
     for (int unsigned s = 0; s < slots; s++) begin
       if (s % 8 == 0) random_config();
       if (s % 50 == 25) init_done = 1'b0;
@@ -821,6 +870,7 @@ module tb_hdr_rx;
       random_plan();
       run_plan();
     end
+    stretching = 1'b0;
   endtask
 
   // Reset at a random point of a slot full of traffic, then a strobe in the first clock
@@ -855,6 +905,11 @@ module tb_hdr_rx;
     plan_valid[0]  = 1'b1;
     plan_header[0] = make_header(1'b0, group_id, unicast_bit(0), 3'd6, 2'd1);
     run_plan();
+    check_flag("header before the first aligned slot", arrival[0].valid, 1'b0);
+    check_flag("unaligned in the slot of the first strobe", aligned, 1'b0);
+    plan_ready = 1'b1;
+    plan_taken = 1'b0;
+    do tick(); while (!(plan_taken && model_phase == 7));
     check_flag("no phase error after reset", phase_error, 1'b0);
     check_flag("header of the first slot after reset",
                arrival[0].valid && arrival[0].subport == 2'd1 && arrival[0].cls == 3'd6, 1'b1);
@@ -876,6 +931,7 @@ module tb_hdr_rx;
     drive_junk();
     clear_plan();
     if (!$value$plusargs("slots=%d", slots)) slots = (NUM_INPUTS > 16) ? 300 : 1200;
+    if (!$value$plusargs("stretch=%d", stretch_percent)) stretch_percent = 0;
     $display("group %0d, %0d inputs, %0d outputs, %0d random slots", group_id, NUM_INPUTS,
              NUM_OUTPUTS, slots);
 
@@ -906,9 +962,9 @@ module tb_hdr_rx;
     $display(
         "  %0d disabled inputs, %0d disabled outputs, %0d malformed, %0d reports, %0d field errors",
         seen_disabled_input, seen_disabled_output, seen_malformed, seen_report, seen_ecf_error);
-    $display("  %0d boundaries, %0d cancelled by a strobe", seen_boundary,
-             seen_boundary_cancelled);
-    if (seen_boundary == 0 || seen_boundary_cancelled == 0) fail("a boundary outcome was never seen");
+    $display("  %0d boundaries, %0d stretched by a strobe, %0d waiting clocks", seen_boundary,
+             seen_boundary_stretched, seen_wait);
+    if (seen_boundary == 0 || seen_boundary_stretched == 0) fail("a boundary outcome was never seen");
     if (seen_unicast == 0 || seen_multicast == 0 || seen_immediate == 0 || seen_crc_error == 0 ||
         seen_disabled_input == 0 || seen_disabled_output == 0 || seen_malformed == 0) begin
       fail("a header outcome was never seen");
