@@ -3,8 +3,8 @@
 // Arrivals are broadcast to every bank of their rows, and each bank takes the ones whose
 // fan-out names its column. Decisions go to every bank of their column, and only the bank
 // of the decided row acts on one. Store commands and arrival events are gathered here and
-// registered at the end of phase 7, so they are valid during phase 0 of the next slot. A
-// drain reinitializes crosspoints at phase 7, and each bank reports the cells it lost. The
+// registered at the end of phase 7. The store commands are held through any waiting clocks
+// to the end of phase 0, and the events last the one clock after phase 7. A drain reinitializes crosspoints at phase 7, and each bank reports the cells it lost. The
 // ingress credit manager looks up the area counters of one crosspoint per slot.
 
 `include "rdg_assert.svh"
@@ -138,7 +138,7 @@ module rdg_qm
   rdg_qm_occupancy u_occupancy (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .phase_i    (phase_i[3:0]),
+      .phase_i    (phase_i[2:0]),
       .aligned_i  (aligned_i),
       .query_i    (occ_query_i),
       .count_i    (area_count),
@@ -182,22 +182,23 @@ module rdg_qm
     end
   end
 
+  // The store command register takes the commands at phase 0, after any waiting clocks,
+  // but the counters take the events in every clock, so only the commands are held
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       store_q <= '0;
       violation_q <= '0;
       accepted_q <= '0;
       fence_drop_q <= '0;
-    end else if (phase_i[LastPhase]) begin
-      store_q <= store_d;
-      violation_q <= violation_d;
-      accepted_q <= accepted_d;
-      fence_drop_q <= fence_drop_d;
     end else begin
-      store_q <= '0;
-      violation_q <= '0;
-      accepted_q <= '0;
-      fence_drop_q <= '0;
+      if (phase_i[LastPhase]) begin
+        store_q <= store_d;
+      end else if (|phase_i) begin
+        store_q <= '0;
+      end
+      violation_q <= phase_i[LastPhase] ? violation_d : '0;
+      accepted_q <= phase_i[LastPhase] ? accepted_d : '0;
+      fence_drop_q <= phase_i[LastPhase] ? fence_drop_d : '0;
     end
   end
 

@@ -721,7 +721,7 @@ module rdg_qm_bank
   end
 
   `RDG_ASSERT(a_decision_nonempty, decide_here |-> decide, clk_i, rst_ni)
-  `RDG_ASSERT(a_phase_onehot, active |-> $onehot(phase_i), clk_i, rst_ni)
+  `RDG_ASSERT(a_phase_onehot, $onehot0(phase_i), clk_i, rst_ni)
   `RDG_ASSERT(a_reinit_at_phase7, reinit_i != '0 |-> phase_i[LastPhase], clk_i, rst_ni)
   `RDG_ASSERT(a_one_link_writer, !(enq_links && push_write), clk_i, rst_ni)
   `RDG_ASSERT(a_one_ptr_writer, !(enq_write && deq_rewrite), clk_i, rst_ni)

@@ -3,7 +3,7 @@
 // The memory holds one SEC-DED field per bank row in each word. The bank asks for at most
 // one functional read and one functional write per clock, and we add the init sweep, which
 // writes zero (a valid code word) to every word after reset, and the scrubber, which reads
-// one word at phases 5 and 7 and writes every field back, corrected, in the next clock.
+// one word at phases 5 and 7 and writes every field back, corrected, at phases 6 and 0.
 // The write port leaves through the error injector and comes back flipped.
 
 `include "rdg_assert.svh"
@@ -56,6 +56,7 @@ module rdg_qm_mem
   logic [AddrWidth-1:0] scrub_word_q;
   logic [AddrWidth-1:0] scrub_addr_q;
   logic                 scrub_read;
+  logic                 scrub_again;
 
   // Decode every field, and re-encode it for the scrubber
   for (genvar row = 0; row < BANK_ROWS; row++) begin : g_field
@@ -92,7 +93,12 @@ module rdg_qm_mem
     end
   end
 
-  // A scrubber read at phase k comes back at k + 1, where the write port is the scrubber's
+  // The read data of the macros does not hold, so a phase 7 read is issued again in every
+  // waiting clock that follows, and its word comes back at phase 0. Only the scrubber reads
+  // at phase 7.
+  assign scrub_again = !(|phase_i) && rd_en_q && scrub_enable_i;
+
+  // A scrubber read comes back at phase 6 or 0, where the write port is the scrubber's
   assign scrub_data_o  = (phase_i[6] || phase_i[0]) && rd_en_q;
   assign scrub_write_o = scrub_data_o && scrub_enable_i && active_i;
   assign scrub_addr_o  = scrub_addr_q;
@@ -109,6 +115,10 @@ module rdg_qm_mem
       if ((phase_i[5] || phase_i[LastPhase]) && scrub_enable_i) begin
         rd_en   = 1'b1;
         rd_addr = scrub_word_q;
+      end
+      if (scrub_again) begin
+        rd_en   = 1'b1;
+        rd_addr = scrub_addr_q;
       end
     end
   end
@@ -173,6 +183,8 @@ module rdg_qm_mem
 
   // The scrubber has its phases to itself
   `RDG_ASSERT(a_scrub_read_alone, active_i && scrub_read |-> !rd_en_i, clk_i, rst_ni)
+  `RDG_ASSERT(a_scrub_again_alone, active_i && scrub_again |-> !rd_en_i && !wr_en_i, clk_i,
+              rst_ni)
   `RDG_ASSERT(a_scrub_write_alone, scrub_write_o |-> !wr_en_i, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_read_enable_known, rd_en, clk_i, rst_ni)
 

@@ -12,7 +12,7 @@ module rdg_qm_occupancy
 (
     input  logic                                                                         clk_i,
     input  logic                                                                         rst_ni,
-    input  logic       [             3:0]                                                phase_i,
+    input  logic       [             2:0]                                                phase_i,
     input  logic                                                                         aligned_i,
     input  occ_query_t                                                                   query_i,
     input  logic       [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] count_i,
@@ -55,8 +55,7 @@ module rdg_qm_occupancy
     end
   end
 
-  // A slot strobe out of phase can follow phase 2 with phase 1, so the answer is gated
-  assign occupancy_o = phase_i[3] ? occupancy_q : '0;
+  assign occupancy_o = occupancy_q;
 
   `RDG_ASSERT_KNOWN(a_query_known, query_q, clk_i, rst_ni)
 

@@ -1,7 +1,8 @@
-// Queue manager testbench through the unit's ports (+test=NAME, +slots=N)
+// Queue manager testbench through the unit's ports (+test=NAME, +slots=N, +stretch)
 //
 // The random test also reinitializes crosspoints, rows and columns now and then, and looks
-// up one crosspoint's area counts every slot.
+// up one crosspoint's area counts every slot. With +stretch, waiting clocks with no phase
+// follow phase 7 now and then.
 
 `timescale 1ns / 1ps
 
@@ -82,6 +83,16 @@ module tb_qm;
   int                                           slots_wanted;
   int                                           cycle;
   int                                           phase_now;
+  int                                           prev_phase;
+
+  // Waiting clocks after phase 7 (phase_now is -1 in one), and the store commands seen in
+  // the clock after phase 7, which hold to the end of phase 0
+  bit                                           stretch;
+  int                                           wait_left;
+  int                                           waits;
+  int                                           waiting_clocks;
+  int                                           held_checks;
+  store_cmd_t [ NUM_INPUTS-1:0]                 held_store;
   int                                           slot_count;
 
   arrival_t   [ NUM_INPUTS-1:0]                 slot_arrival;
@@ -175,7 +186,7 @@ module tb_qm;
     end
   endtask
 
-  // Store commands and events of the previous slot, valid during phase 0
+  // Store commands and events of the previous slot, in the clock after its phase 7
   task automatic check_arrivals();
     int slot_enqueues;
     bit all_multicast;
@@ -424,6 +435,34 @@ module tb_qm;
     if (slot_query.valid && expected_count.sum() != 0) nonzero_lookups++;
   endtask
 
+  // Arrival events last only the clock after phase 7, and the store commands stay from then
+  // to the end of phase 0
+  task automatic check_outside_arrivals();
+    logic [NUM_INPUTS-1:0] violation_valid;
+    for (int row = 0; row < NUM_INPUTS; row++) violation_valid[row] = violation[row].valid;
+    if (accepted !== '0 || fence_drop !== '0 || violation_valid !== '0) begin
+      fail($sformatf("slot %0d phase %0d: arrival event outside the clock after phase 7",
+                     slot_count, phase_now));
+    end
+    if (phase_now <= 0) begin
+      if (store !== held_store) begin
+        fail($sformatf("slot %0d phase %0d: store commands not held", slot_count, phase_now));
+      end
+    end else if (store !== '0) begin
+      fail($sformatf("slot %0d phase %0d: store command after phase 0", slot_count, phase_now));
+    end
+    if (phase_now != 3 && uc_occupancy !== '0) begin
+      fail($sformatf("slot %0d phase %0d: occupancy outside phase 3", slot_count, phase_now));
+    end
+  endtask
+
+  function automatic int next_wait();
+    int clocks;
+    clocks = $urandom_range(1, 7);
+    while ($urandom_range(3) == 0) clocks += $urandom_range(1, 8);
+    return clocks;
+  endfunction
+
   // Reinit of a crosspoint, a row or a column, now and then
   function automatic logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] random_reinit();
     logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] result;
@@ -446,6 +485,12 @@ module tb_qm;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("slots=%d", slots_wanted)) slots_wanted = 1000;
+    stretch = $test$plusargs("stretch");
+    wait_left = 0;
+    waits = 0;
+    waiting_clocks = 0;
+    held_checks = 0;
+    held_store = '0;
     model = new(NUM_INPUTS, NUM_OUTPUTS);
     $display("test %s, %0d slots, %0d inputs, %0d outputs, XP_DEPTH %0d", test_name, slots_wanted,
              NUM_INPUTS, NUM_OUTPUTS, XP_DEPTH);
@@ -481,7 +526,8 @@ module tb_qm;
     rst_n   <= 1'b1;
     aligned <= 1'b1;
     phase   <= phase_onehot(0);
-    phase_now = 0;
+    phase_now  = 0;
+    prev_phase = -1;
 
     while (slot_count < slots_wanted) begin
       @(posedge clk);
@@ -493,8 +539,15 @@ module tb_qm;
       if (ram_single !== '0 || ram_double !== '0) fail("memory error without injection");
       if (cells_lost !== '0) fail("cells lost without a reinit");
 
+      if (prev_phase == SLOT_CYCLES - 1) begin
+        if (init_done) check_arrivals();
+        held_store = store;
+        if (phase_now != 3 && uc_occupancy !== '0) fail("occupancy outside phase 3");
+      end else begin
+        check_outside_arrivals();
+      end
+      if (phase_now == 0 && held_store != '0) held_checks++;
       if (phase_now == 0 && init_done) begin
-        check_arrivals();
         note_lookup();
         check_flags_and_decide();
       end
@@ -504,8 +557,21 @@ module tb_qm;
         slot_count++;
       end
 
-      phase_now = (phase_now + 1) % SLOT_CYCLES;
-      phase <= phase_onehot(phase_now);
+      // Next clock, a waiting one after phase 7 now and then
+      if (stretch && phase_now == SLOT_CYCLES - 1 && init_done && $urandom_range(99) < 40) begin
+        wait_left = next_wait();
+        waits++;
+      end
+      prev_phase = phase_now;
+      if (wait_left > 0) begin
+        wait_left--;
+        waiting_clocks++;
+        phase_now = -1;
+        phase <= '0;
+      end else begin
+        phase_now = (phase_now + 1) % SLOT_CYCLES;
+        phase <= phase_onehot(phase_now);
+      end
       // Marking settings change only at the start of phase 0
       if (phase_now == 0) begin
         for (int column = 0; column < NUM_OUTPUTS; column++) slot_mark[column] = next_mark(column);
@@ -553,6 +619,9 @@ module tb_qm;
     $display("reinitialized crosspoints %0d, arrivals refused by a reinit %0d, discards %0d",
              reinits, reinit_drops, discards);
     $display("occupancy lookups %0d (%0d with cells)", lookups, nonzero_lookups);
+    $display("waits %0d, waiting clocks %0d, store commands checked at phase 0 %0d", waits,
+             waiting_clocks, held_checks);
+    if (held_checks == 0 || (stretch && waits == 0)) fail("no held store commands or no waits");
     $display("marking: contended %0d, not %0d; unicast backlog set %0d, clear behind other cells %0d",
              contended_seen[1], contended_seen[0], mark_set, mark_clear);
     if (test_name == "random" && (mark_set == 0 || mark_clear == 0 || contended_seen[0] == 0

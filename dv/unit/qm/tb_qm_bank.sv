@@ -1,9 +1,11 @@
-// Queue bank testbench against reference queues (+test=NAME, +slots=N, +no_scrub, and for
-// the marking test +mark=zero|one|limit|above|random and +mode=port|subport)
+// Queue bank testbench against reference queues (+test=NAME, +slots=N, +no_scrub, +stretch,
+// and for the marking test +mark=zero|one|limit|above|random and +mode=port|subport)
 //
 // Besides the queues, the reference follows each crosspoint's fresh pointer and area
 // counts. Random runs also take rows out of traffic now and then, as a disable would:
-// the row drains, is reinitialized and gets a new multicast area directly.
+// the row drains, is reinitialized and gets a new multicast area directly. With +stretch,
+// waiting clocks with no phase follow phase 7 now and then, as a slot strobe out of phase
+// makes them.
 
 `timescale 1ns / 1ps
 
@@ -97,6 +99,7 @@ module tb_qm_bank;
   int                        slots_wanted;
   int                        cycle;
   int                        phase_now;
+  int                        prev_phase;
   bit                        running;
   int                        slot_count;
 
@@ -143,6 +146,21 @@ module tb_qm_bank;
   int                        area_moves;
   int                        moved_allocations;
   int                        count_checks;
+
+  // Waiting clocks after phase 7 (phase_now is -1 in one)
+  bit                        stretch;
+  int                        wait_left;
+  int                        waits;
+  int                        waiting_clocks;
+  int                        long_waits;
+
+  // Scrubber sweep: a word read at every phase 5 and 7 is written back at the next phase 6
+  // or 0, words in turn
+  bit                        scrub_due;
+  int                        scrub_ptr_word;
+  int                        scrub_link_word;
+  int                        scrub_checks;
+  int                        scrub_after_wait;
 
   // Row taken out of traffic: 0 none, 1 draining, 2 reinitialized, 3 area moved
   int                        held_row;
@@ -238,6 +256,54 @@ module tb_qm_bank;
         && model.area_of(0, int'(slot_arrival[dec_row].subport)) == area) begin
       same_area++;
       if (!dec_last && threshold != 0 && dec_count + 1 == threshold) same_area_edge++;
+    end
+  endtask
+
+  // Waiting clocks after a phase 7: one to seven, and now and then more, as further strobes
+  // during the wait make
+  function automatic int next_wait();
+    int clocks;
+    clocks = $urandom_range(1, 7);
+    while ($urandom_range(3) == 0) clocks += $urandom_range(1, 8);
+    return clocks;
+  endfunction
+
+  // Nothing is taken or left in a waiting clock
+  task automatic check_waiting();
+    if (enqueue !== '0 || violation !== '0 || fence_drop !== '0 || dequeue.valid !== 1'b0) begin
+      fail($sformatf("slot %0d: arrival outcome or dequeue in a waiting clock", slot_count));
+    end
+  endtask
+
+  task automatic check_scrub();
+    logic ptr_write;
+    logic link_write;
+    ptr_write  = u_dut.ptr_scrub_write;
+    link_write = u_dut.link_scrub_write;
+    if (phase_now == 6 || phase_now == 0) begin
+      if (scrub_due) begin
+        if (ptr_write !== 1'b1 || int'(u_dut.ptr_scrub_addr) != scrub_ptr_word
+            || link_write !== 1'b1 || int'(u_dut.link_scrub_addr) != scrub_link_word) begin
+          fail($sformatf(
+               "slot %0d phase %0d: scrub writes %b %b at words %0d %0d, expected words %0d %0d",
+               slot_count, phase_now, ptr_write, link_write, u_dut.ptr_scrub_addr,
+               u_dut.link_scrub_addr, scrub_ptr_word, scrub_link_word));
+        end
+        scrub_ptr_word  = (scrub_ptr_word + 1) % XP_QUEUES;
+        scrub_link_word = (scrub_link_word + 1) % XP_DEPTH;
+        scrub_checks++;
+        if (phase_now == 0 && prev_phase < 0) scrub_after_wait++;
+      end else if (ptr_write === 1'b1 || link_write === 1'b1) begin
+        fail($sformatf("slot %0d: scrub write with no scrub read", slot_count));
+      end
+    end else if (ptr_write !== 1'b0 || link_write !== 1'b0) begin
+      fail($sformatf("slot %0d phase %0d: scrub write outside phases 6 and 0", slot_count,
+                     phase_now));
+    end
+    // A read stays due through waiting clocks
+    if (phase_now >= 0) begin
+      scrub_due = (phase_now == 5 || phase_now == SLOT_CYCLES - 1) && init_done && aligned
+               && scrub_enable;
     end
   endtask
 
@@ -589,12 +655,13 @@ module tb_qm_bank;
   // Fences and error reports, every clock
   task automatic watch_errors();
     int lost_expected;
-    lost_expected = (phase_now == 0) ? expected_lost : 0;
+    // The count leaves in the clock after the reinit's phase 7, waiting or not
+    lost_expected = (prev_phase == SLOT_CYCLES - 1) ? expected_lost : 0;
     if (cells_lost !== (COUNT_W + 2)'(lost_expected)) begin
       fail($sformatf("slot %0d: %0d cells lost, expected %0d", slot_count, cells_lost, lost_expected
            ));
     end
-    if (phase_now == 0) expected_lost = 0;
+    if (prev_phase == SLOT_CYCLES - 1) expected_lost = 0;
     if (ram_single === 1'b1) singles++;
     for (int row = 0; row < BANK_ROWS; row++) begin
       int x;
@@ -725,10 +792,15 @@ module tb_qm_bank;
       suppressed[row]   = 0;
       fenced_since[row] = -1;
     end
+    scrub_due       = 1'b0;
+    scrub_ptr_word  = 0;
+    scrub_link_word = 0;
+    wait_left       = 0;
     rst_n   <= 1'b1;
     aligned <= 1'b1;
     phase   <= phase_onehot(0);
-    phase_now = 0;
+    phase_now  = 0;
+    prev_phase = -1;
     resets++;
 
     // The init sweep ends within XP_DEPTH + 8 clocks
@@ -736,6 +808,7 @@ module tb_qm_bank;
     while (!init_done) begin
       @(posedge clk);
       wait_cycles++;
+      prev_phase = phase_now;
       phase_now = (phase_now + 1) % SLOT_CYCLES;
       phase <= phase_onehot(phase_now);
       if (wait_cycles > XP_DEPTH + 8 + 1) begin
@@ -744,6 +817,8 @@ module tb_qm_bank;
       end
     end
     if (nonempty !== '0 || fence !== '0) fail("flags not clear after reset");
+    // The last clock of the sweep may already read a word for the scrubber
+    scrub_due = (prev_phase == 5 || prev_phase == SLOT_CYCLES - 1) && scrub_enable;
     force_all_rows = 1'b1;
   endtask
 
@@ -758,6 +833,7 @@ module tb_qm_bank;
     p_multicast = 30;
     p_decide = 90;
     scrub_enable = !$test$plusargs("no_scrub");
+    stretch = $test$plusargs("stretch");
     next_reset = -1;
     next_injection = 1 << 30;
     directed_row = 0;
@@ -838,6 +914,8 @@ module tb_qm_bank;
       end
 
       watch_errors();
+      check_scrub();
+      if (phase_now < 0) check_waiting();
       if (phase_now == 0) check_phase0();
       if (phase_now == 2) check_heads();
       if (phase_now == SLOT_CYCLES - 1) begin
@@ -861,9 +939,22 @@ module tb_qm_bank;
         continue;
       end
 
-      // Next clock
-      phase_now = (phase_now + 1) % SLOT_CYCLES;
-      phase <= phase_onehot(phase_now);
+      // Next clock, a waiting one after phase 7 now and then
+      if (stretch && phase_now == SLOT_CYCLES - 1 && init_done && random_percent() < 40) begin
+        wait_left = next_wait();
+        waits++;
+        if (wait_left > SLOT_CYCLES - 1) long_waits++;
+      end
+      prev_phase = phase_now;
+      if (wait_left > 0) begin
+        wait_left--;
+        waiting_clocks++;
+        phase_now = -1;
+        phase <= '0;
+      end else begin
+        phase_now = (phase_now + 1) % SLOT_CYCLES;
+        phase <= phase_onehot(phase_now);
+      end
       if (test_name == "errors" || test_name == "scrub" || test_name == "qm_1") begin
         drive_injection();
       end
@@ -976,6 +1067,10 @@ module tb_qm_bank;
              area_moves, moved_allocations, count_checks);
     $display("slots with an enqueue and a dequeue of one queue %0d", same_queue_slots);
     $display("multicast heads checked %0d", head_checks);
+    $display("scrub write-backs checked %0d (%0d after waiting clocks)", scrub_checks,
+             scrub_after_wait);
+    $display("waits %0d (%0d longer than seven clocks), waiting clocks %0d", waits, long_waits,
+             waiting_clocks);
     $display(
         "marking: %0d records checked (contended %0d, not %0d), backlog set %0d, clear with cells %0d, at the threshold %0d",
         mark_checks, contended_seen[1], contended_seen[0], mark_set, mark_clear, at_threshold);
@@ -994,6 +1089,10 @@ module tb_qm_bank;
       fail("random test saw no violation or too few dequeues");
     end
     if (test_name == "random" && head_checks == 0) fail("no multicast head was checked");
+    if (scrub_enable && scrub_checks < slot_count) fail("too few scrub write-backs checked");
+    if (stretch && (waits == 0 || long_waits == 0 || (scrub_enable && scrub_after_wait == 0))) begin
+      fail("no waits, no long wait, or no scrub write-back after one");
+    end
     if ((test_name == "errors" || test_name == "scrub" || test_name == "qm_1") && singles == 0) begin
       fail("no single error was reported");
     end
