@@ -38,6 +38,31 @@ module rdg_tb_selftest;
     if (seen != expected) tb_error($sformatf("%s: %0d, expected %0d", what, seen, expected));
   endtask
 
+  // Phase counter from a reset release: one strobe level a clock ('1' or
+  // '0') in, one phase a clock ('-' for a waiting clock) out
+  function automatic string phase_trace(string strobes, output int first, output int counted);
+    rdg_slot_tracker timer = new();
+    string phases = "";
+    first = 0;
+    counted = 0;
+    for (int clock = 0; clock < strobes.len(); clock++) begin
+      int phase = timer.next_clock(clock == 0);
+      strobe_edge_e kind = timer.sample(strobes[clock] == "1", 0);
+      phases = {phases, phase < 0 ? "-" : $sformatf("%0d", phase)};
+      if (kind == EDGE_FIRST) first++;
+      if (kind == EDGE_OUT_OF_PHASE) counted++;
+    end
+    return phases;
+  endfunction
+
+  task automatic expect_phases(string what, string strobes, string expected, int expected_counted);
+    int first, counted;
+    string phases = phase_trace(strobes, first, counted);
+    if (phases != expected) tb_error($sformatf("%s: phases %s, expected %s", what, phases, expected));
+    expect_int({what, ": first edges"}, first, strobes.len() > 0 && strobes != {strobes.len(){"0"}});
+    expect_int({what, ": edges counted"}, counted, expected_counted);
+  endtask
+
   // Declarations with initial values must be automatic, so the body is a task
   task automatic run_all();
     rdg_cfg cfg = new();
@@ -282,6 +307,34 @@ module rdg_tb_selftest;
       expect_int("CNT_MARKED of the model", model.marks.cnt_marked[port], 2);
       expect_int("marks of the flow", model.marks.flow_marked(1, port), 2);
       expect_int("contention marks of the flow", model.marks.flow_contention(1, port, 0, 5), 2);
+    end
+
+    // Phase counter, cases worked by hand from the slot rules
+    expect_phases("free-running", "0000000000000000", "0123456701234567", 0);
+    expect_phases("strobe in the first clock after reset", "1000000000000000", "0123456701234567", 0);
+    expect_phases("first strobe in phase 3", "0001000000000000", "01234567---01234", 0);
+    expect_phases("strobe in phase 5 of an aligned slot", "100000001000010000000000",
+                  "0123456701234567-----012", 1);
+    expect_phases("strobe in phase 7, then in a waiting clock", "100000000000000100100000000000",
+                  "0123456701234567----------0123", 2);
+    expect_phases("strobe held for 12 clocks from phase 2", "100000000011111111111100000",
+                  "0123456701234567--012345670", 1);
+    expect_phases("strobes three clocks apart", "10000000010010010000000000",
+                  "0123456701234567-------012", 3);
+    begin
+      rdg_slot_tracker timer = new();
+      void'(timer.next_clock(1));
+      for (int clock = 1; clock <= 2; clock++) void'(timer.next_clock(0));
+      expect_int("free-running phase 2, clocks to phase 0", timer.clocks_to(0), 6);
+      expect_int("free-running phase 2, clocks to phase 2", timer.clocks_to(2), 8);
+      expect_int("free-running, no waiting clock", timer.clocks_to(-1), -1);
+      expect_int("a release 3 clocks on", timer.clocks_to(1, 3), 4);
+      for (int clock = 3; clock <= 5; clock++) void'(timer.next_clock(0));
+      expect_int("first edge in phase 5", timer.sample(1, 0), EDGE_FIRST);
+      expect_int("edge in phase 5, its phase", timer.phase, 5);
+      expect_int("edge in phase 5, clocks to phase 7", timer.clocks_to(7), 2);
+      expect_int("edge in phase 5, clocks to a waiting clock", timer.clocks_to(-1), 3);
+      expect_int("edge in phase 5, clocks to phase 0", timer.clocks_to(0), 8);
     end
 
     if (error_count == 0) $display("TEST PASSED");
