@@ -45,6 +45,7 @@ class rdg_drain_model;
   int row_revoke_slot;
   int output_revoke_slot;
   int check_start;
+  int timeout_slots;
   int apply_slot;
   int done_slot;
   int grant_base;
@@ -272,6 +273,7 @@ class rdg_drain_model;
           if (row != port || row_revoke_slot < 0) affected.push_back(code);
         end
     check_start = u + cfg.drain_time[group];
+    timeout_slots = cfg.drain_timeout[group];
     step = STEP_WAIT;
   endfunction
 
@@ -366,7 +368,7 @@ class rdg_drain_model;
   // Checks run in slots S1 to S1 + DRAIN_TIMEOUT - 1; the slot after them
   // aborts without a check of its own.
   function void check(int u);
-    if (u >= check_start + cfg.drain_timeout[group]) begin
+    if (u >= check_start + timeout_slots) begin
       abort(u);
     end else if (covered_empty()) begin
       apply_slot = u + 2;
