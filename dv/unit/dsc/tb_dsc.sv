@@ -43,11 +43,22 @@ module tb_dsc;
   );
 
   // Model state
+  // The phase is -1 in a waiting clock. An edge in clock E makes clock E + 8 phase 0, and a
+  // slot runs whole to its phase 7 and then waits for that clock.
+  localparam int Waiting = -1;
+
   int unsigned cycle;
-  int unsigned model_phase;
+  int model_phase;
   bit model_aligned;
+  longint model_clock;
+  longint model_due;
+  bit model_last_sync;
+  bit model_edge_seen;
   bit strobe_request;
   bit traffic;
+  bit stretching;
+  int unsigned stretch_percent;
+  int unsigned seen_wait;
 
   // Expectations for the current clock, made at the rising edge before it
   bit expect_store_valid[NUM_INPUTS];
@@ -62,10 +73,30 @@ module tb_dsc;
   int unsigned seen_multicast_retrieve;
   int unsigned seen_discard;
 
+  function automatic void step_slot(input bit sync);
+    bit rise;
+    int next;
+    rise = sync && !model_last_sync;
+    if (rise) model_due = model_clock + SLOT_CYCLES;
+    if (model_phase != Waiting && model_phase < SLOT_CYCLES - 1) next = model_phase + 1;
+    else if (model_due < 0 || model_clock + 1 == model_due) next = 0;
+    else next = Waiting;
+    if (model_clock + 1 == model_due) model_due = -1;
+    model_edge_seen = model_edge_seen || rise;
+    model_aligned = model_aligned || (model_edge_seen && next == 0);
+    model_last_sync = sync;
+    model_phase = next;
+    model_clock++;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_phase   = 0;
       model_aligned = 1'b0;
+      model_clock = 0;
+      model_due = -1;
+      model_last_sync = 1'b0;
+      model_edge_seen = 1'b0;
       for (int i = 0; i < NUM_INPUTS; i++) expect_store_valid[i] = 1'b0;
       for (int o = 0; o < NUM_OUTPUTS; o++) begin
         held_valid[o] = 1'b0;
@@ -90,8 +121,8 @@ module tb_dsc;
         end
       end
 
-      model_aligned = model_aligned || slot_sync;
-      model_phase   = slot_sync ? 1 : (model_phase + 1) % SLOT_CYCLES;
+      step_slot(slot_sync);
+      seen_wait += model_phase == Waiting;
     end
   end
 
@@ -171,6 +202,7 @@ module tb_dsc;
     cycle++;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
     compare_outputs();
+    if (stretching && $urandom_range(99) < stretch_percent) strobe_request = 1'b1;
     slot_sync = strobe_request;
     strobe_request = 1'b0;
     drive_records();
@@ -188,7 +220,7 @@ module tb_dsc;
     check_bit($sformatf("cycle %0d: %s", cycle, what), value, expected);
   endtask
 
-  // One store and one departure with known content, in the first slot after a strobe
+  // One store and one departure with known content, in the first aligned slot after a strobe
   task automatic test_first_slot();
     store_cmd_t known_store;
     dequeue_t   known_departure;
@@ -209,6 +241,7 @@ module tb_dsc;
     };
 
     // Departure in phase 7 of the first slot
+    while (!model_aligned) tick();
     wait_phase(7);
     dequeue[0] = known_departure;
     wait_phase(2);
@@ -240,6 +273,54 @@ module tb_dsc;
     check_flag("store gone after phase 1", store_cmd[NUM_INPUTS-1].valid, 1'b0);
   endtask
 
+  // A strobe in phase k stretches the slot by k waiting clocks. The store handed over after
+  // phase 7 is held through them, as the queue manager holds it, and leaves in phase 1; the
+  // departure of that phase 7 leaves in phase 3 of the next slot.
+  task automatic test_stretched_handoff();
+    store_cmd_t known_store;
+    dequeue_t   known_departure;
+    int unsigned waits;
+    for (int unsigned k = 1; k < SLOT_CYCLES; k++) begin
+      known_store = '{
+          valid: 1'b1,
+          cell_type: cell_type_e'(k % 2),
+          fanout: NUM_OUTPUTS'(k),
+          addr: ADDR_W'(k)
+      };
+      known_departure = '{
+          valid: 1'b1,
+          discard: 1'b0,
+          cell_type: CELL_MULTICAST,
+          row: INPUT_W'(k % NUM_INPUTS),
+          subport: 2'd0,
+          cls: 3'd1,
+          addr: ADDR_W'(XP_DEPTH - k)
+      };
+      wait_phase(0);
+      ticks(SLOT_CYCLES);
+      wait_phase(k - 1);
+      strobe_request = 1'b1;
+      wait_phase(7);
+      dequeue[0] = known_departure;
+      waits = 0;
+      tick();
+      while (model_phase == Waiting) begin
+        store[0] = known_store;
+        waits++;
+        tick();
+      end
+      check_flag($sformatf("waiting clocks after a strobe in phase %0d", k), waits == k, 1'b1);
+      store[0] = known_store;
+      tick();
+      check_flag($sformatf("store after %0d waiting clocks", k),
+                 store_cmd[0] == known_store && model_phase == 1, 1'b1);
+      wait_phase(3);
+      check_flag($sformatf("retrieve after %0d waiting clocks", k),
+                 retrieve_cmd[0].valid && retrieve_cmd[0].addr == known_departure.addr &&
+                 retrieve_cmd[0].row == known_departure.row, 1'b1);
+    end
+  endtask
+
   task automatic test_reset_mid_traffic();
     ticks($urandom_range(4 * SLOT_CYCLES, SLOT_CYCLES));
     #1;
@@ -266,6 +347,8 @@ module tb_dsc;
     traffic = 1'b1;
     drive_records();
     if (!$value$plusargs("slots=%d", slots)) slots = 2000;
+    if (!$value$plusargs("stretch=%d", stretch_percent)) stretch_percent = 0;
+    stretching = 1'b0;
     $display("%0d inputs, %0d outputs, %0d slots", NUM_INPUTS, NUM_OUTPUTS, slots);
 
     ticks(4);
@@ -279,10 +362,16 @@ module tb_dsc;
 
     ticks(slots * SLOT_CYCLES / 2);
 
-    // An out-of-phase strobe realigns the slot and the commands follow the new phases
+    // An out-of-phase strobe stretches the slot, and no command is lost or moved
     wait_phase(5);
     strobe_request = 1'b1;
+    ticks(SLOT_CYCLES);
+    test_stretched_handoff();
+
+    // Random strobes in any phase or waiting clock
+    stretching = stretch_percent != 0;
     ticks(slots * SLOT_CYCLES / 2);
+    stretching = 1'b0;
 
     // Idle records give no commands
     traffic = 1'b0;
@@ -293,8 +382,8 @@ module tb_dsc;
     test_reset_mid_traffic();
     ticks(20 * SLOT_CYCLES);
 
-    $display("seen: %0d stores, %0d retrieves (%0d multicast), %0d discards", seen_store,
-             seen_retrieve, seen_multicast_retrieve, seen_discard);
+    $display("seen: %0d stores, %0d retrieves (%0d multicast), %0d discards, %0d waiting clocks",
+             seen_store, seen_retrieve, seen_multicast_retrieve, seen_discard, seen_wait);
     if (seen_store == 0 || seen_retrieve == 0 || seen_multicast_retrieve == 0 ||
         seen_discard == 0) begin
       fail("a command kind was never seen");
