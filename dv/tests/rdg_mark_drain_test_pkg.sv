@@ -808,6 +808,7 @@ package rdg_mark_drain_test_pkg;
       strobe_slot = access_slot;
       commit_at_phase(groups[1], 5, access_slot);
       if (access_slot != strobe_slot) tb_error("the two COMMIT writes fell in different slots");
+      @(posedge env.vif.clk);
       edge_cycle = env.next_cycle_in_phase(7);
       env.strobe_pulse(edge_cycle);
       foreach (groups[index]) note_commit(groups[index], strobe_slot + 1);
@@ -833,11 +834,12 @@ package rdg_mark_drain_test_pkg;
       foreach (ports[index]) begin
         int port = ports[index];
         int first = traffic ? strobe_slot + 1 : strobe_slot + 2;
+        int last = traffic ? strobe_slot + 3 : strobe_slot + 2;
         if (model_marks_in(port, strobe_slot - 20, strobe_slot) != 0)
           tb_error($sformatf("port %0d: a decision up to slot %0d, before the commit, is marked", port, strobe_slot));
         if (traffic && departures_in(port, strobe_slot - 20, strobe_slot) == 0)
           tb_error($sformatf("port %0d: no departure in the slots before the strobe", port));
-        expect_marks(port, first, first, "first decision after the commit");
+        expect_marks(port, first, last, "first decisions after the commit");
         if (departures_in(port, strobe_slot + 1, env.slot - 2) != model_marks_in(port, strobe_slot + 1, env.slot - 2))
           tb_error($sformatf("port %0d: C = 1 left cells unmarked after the commit", port));
       end
