@@ -94,10 +94,21 @@ module tb_ehb;
   endfunction
 
   // Model state
+  // The phase is -1 in a waiting clock. An edge in clock E makes clock E + 8 phase 0, and a
+  // slot runs whole to its phase 7 and then waits for that clock.
+  localparam int Waiting = -1;
+
   int unsigned cycle;
-  int unsigned model_phase;
+  int model_phase;
   bit model_aligned;
+  longint model_clock;
+  longint model_due;
+  bit model_last_sync;
+  bit model_edge_seen;
   bit strobe_request;
+  bit stretching;
+  int unsigned stretch_percent;
+  int unsigned seen_wait;
   int unsigned departure_percent;
   int unsigned condition_percent;
   int unsigned mask_percent;
@@ -120,12 +131,32 @@ module tb_ehb;
   int unsigned seen_marked_multicast;
   int unsigned seen_masked;
 
+  function automatic void step_slot(input bit sync);
+    bit rise;
+    int next;
+    rise = sync && !model_last_sync;
+    if (rise) model_due = model_clock + SLOT_CYCLES;
+    if (model_phase != Waiting && model_phase < SLOT_CYCLES - 1) next = model_phase + 1;
+    else if (model_due < 0 || model_clock + 1 == model_due) next = 0;
+    else next = Waiting;
+    if (model_clock + 1 == model_due) model_due = -1;
+    model_edge_seen = model_edge_seen || rise;
+    model_aligned = model_aligned || (model_edge_seen && next == 0);
+    model_last_sync = sync;
+    model_phase = next;
+    model_clock++;
+  endfunction
+
   // The departure of phase 7 and the update of phase 2 of the next slot make one header,
   // shown during phase 3.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_phase = 0;
       model_aligned = 1'b0;
+      model_clock = 0;
+      model_due = -1;
+      model_last_sync = 1'b0;
+      model_edge_seen = 1'b0;
       expect_header_phase = 1'b0;
       for (int o = 0; o < NUM_OUTPUTS; o++) begin
         held_valid[o]  = 1'b0;
@@ -169,8 +200,8 @@ module tb_ehb;
           if (dequeue[o].valid && dequeue[o].discard) seen_discard++;
         end
       end
-      model_aligned = model_aligned || slot_sync;
-      model_phase   = slot_sync ? 1 : (model_phase + 1) % SLOT_CYCLES;
+      step_slot(slot_sync);
+      seen_wait += model_phase == Waiting;
     end
   end
 
@@ -269,6 +300,7 @@ module tb_ehb;
     cycle++;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
     compare_outputs();
+    if (stretching && $urandom_range(99) < stretch_percent) strobe_request = 1'b1;
     slot_sync = strobe_request;
     strobe_request = 1'b0;
     drive_records();
@@ -278,7 +310,7 @@ module tb_ehb;
     repeat (count) tick();
   endtask
 
-  task automatic wait_phase(input int unsigned target);
+  task automatic wait_phase(input int target);
     do tick(); while (model_phase != target);
   endtask
 
@@ -286,8 +318,8 @@ module tb_ehb;
     check_bit($sformatf("cycle %0d: %s", cycle, what), value, expected);
   endtask
 
-  // Known headers in the first slots after a strobe: a multicast with a stray sub-port,
-  // a unicast, and an idle header. Every condition is off, so none is marked.
+  // Known headers in the first aligned slots after a strobe: a multicast with a stray
+  // sub-port, a unicast, and an idle header. Every condition is off, so none is marked.
   task automatic test_first_slots();
     dequeue_t multicast_departure;
     credit_update_t update;
@@ -305,6 +337,7 @@ module tb_ehb;
     };
     update = '{revoke: 1'b0, domain: 9'd258, total: 8'd77};
 
+    while (!model_aligned) tick();
     wait_phase(7);
     dequeue[0] = multicast_departure;
     wait_phase(2);
@@ -451,6 +484,44 @@ module tb_ehb;
     if (marks != 20) fail($sformatf("mark table has %0d marks, expected 20", marks));
   endtask
 
+  // A strobe in phase k stretches the slot by k waiting clocks, and the departure of that
+  // phase 7, with its mark, makes the header of the next slot.
+  task automatic test_stretched();
+    int unsigned waits;
+    for (int unsigned k = 1; k < SLOT_CYCLES; k++) begin
+      wait_phase(0);
+      ticks(SLOT_CYCLES);
+      wait_phase(k - 1);
+      strobe_request = 1'b1;
+      wait_phase(7);
+      dequeue[0] = '{
+          valid: 1'b1,
+          discard: 1'b0,
+          cell_type: CELL_UNICAST,
+          row: '0,
+          subport: 2'(k),
+          cls: 3'(k),
+          addr: '0,
+          contended: 1'b1,
+          last: 1'b0,
+          uc_backlog: 1'b0
+      };
+      mark_cfg[0].class_mask = '1;
+      waits = 0;
+      do begin
+        tick();
+        waits += model_phase == Waiting;
+      end while (model_phase != 2);
+      check_flag($sformatf("waiting clocks after a strobe in phase %0d", k), waits == k, 1'b1);
+      credit_update[0] = '{revoke: 1'b0, domain: 9'(k), total: 8'(k)};
+      tick();
+      check_flag($sformatf("marked cell after %0d waiting clocks", k),
+                 egress_valid[0] && marked[0] &&
+                 egress_hdr[0] == make_egress(1'b1, 1'b0, 1'b0, 9'(k), 8'(k), 3'(k), 2'(k)),
+                 1'b1);
+    end
+  endtask
+
   task automatic test_reset_mid_traffic();
     ticks($urandom_range(4 * SLOT_CYCLES, SLOT_CYCLES));
     #1;
@@ -490,6 +561,8 @@ module tb_ehb;
     drive_records();
     if (!$value$plusargs("slots=%d", slots)) slots = 2000;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("stretch=%d", stretch_percent)) stretch_percent = 0;
+    stretching = 1'b0;
     $display("%0d outputs, %0d slots, test %s", NUM_OUTPUTS, slots, test_name);
     check_reference();
 
@@ -511,16 +584,21 @@ module tb_ehb;
       wait_phase(4);
       strobe_request = 1'b1;
       mask_percent   = 90;
+      stretching = stretch_percent != 0;
       ticks(slots * SLOT_CYCLES / 2);
+      stretching = 1'b0;
       test_reset_mid_traffic();
       test_mark_table();
     end else begin
       ticks(slots * SLOT_CYCLES / 2);
 
-      // An out-of-phase strobe realigns the slot
+      // Out-of-phase strobes stretch the slot
       wait_phase(4);
       strobe_request = 1'b1;
+      test_stretched();
+      stretching = stretch_percent != 0;
       ticks(slots * SLOT_CYCLES / 2);
+      stretching = 1'b0;
 
       // Idle outputs still send a header with its update every slot
       departure_percent = 0;
@@ -535,6 +613,7 @@ module tb_ehb;
              seen_cell, seen_multicast, seen_idle, seen_revoke, seen_discard);
     $display("seen: %0d marked headers (%0d multicast), %0d departures kept out by the mask",
              seen_marked, seen_marked_multicast, seen_masked);
+    $display("seen: %0d waiting clocks", seen_wait);
     if (seen_cell == 0 || seen_idle == 0 || seen_multicast == 0 || seen_revoke == 0 ||
         seen_discard == 0 || seen_marked == 0 || seen_marked_multicast == 0 || seen_masked == 0)
         begin
