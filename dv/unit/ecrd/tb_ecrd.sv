@@ -10,6 +10,7 @@ module tb_ecrd;
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned WatchdogCycles = 200_000;
   localparam int unsigned MaxDelay = 4;
+  localparam int Waiting = -1;
 
   logic                                                         clk;
   logic                                                         rst_n;
@@ -79,7 +80,11 @@ module tb_ecrd;
 
   // Run state
   string       test_name;
-  int unsigned phase_index;
+  int          phase_index;
+  int unsigned wait_left;
+  int unsigned stretch_percent;
+  int unsigned waits_seen;
+  bit          reload_due      [NUM_OUTPUTS];
   longint      slot;
   longint      cycles;
   int unsigned cells_sent      [NUM_OUTPUTS] [NUM_AREAS];
@@ -92,7 +97,7 @@ module tb_ecrd;
     forever #1 clk = ~clk;
   end
 
-  assign phase = phase_onehot(phase_index);
+  assign phase = (phase_index == Waiting) ? '0 : phase_onehot(phase_index);
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -376,14 +381,32 @@ module tb_ecrd;
               report[out].valid <= 1'b0;
               dequeue[out] <= '0;
               counted[out] = 1'b0;
-              reload[out] <= reload_next[out];
+              reload_due[out] = reload_next[out];
               reload_next[out] = 1'b0;
             end
             slot++;
           end
           default: ;
         endcase
-        phase_index <= (phase_index + 1) % SLOT_CYCLES;
+
+        // With +stretch=N, N percent of the slots wait 1 to 7 clocks after phase 7. The
+        // reload of the drain is driven in phase 0 alone, as the sequencer gates it.
+        if (phase_index == SLOT_CYCLES - 1 && $urandom_range(99) < stretch_percent) begin
+          wait_left = $urandom_range(SLOT_CYCLES - 1, 1);
+          phase_index <= Waiting;
+        end else if (phase_index == Waiting && --wait_left != 0) begin
+          phase_index <= Waiting;
+        end else begin
+          phase_index <= (phase_index + 1) % SLOT_CYCLES;
+        end
+        if (phase_index == Waiting) waits_seen++;
+        if ((phase_index == SLOT_CYCLES - 1 && wait_left == 0) ||
+            (phase_index == Waiting && wait_left == 0)) begin
+          for (int out = 0; out < NUM_OUTPUTS; out++) begin
+            reload[out] <= reload_due[out];
+            reload_due[out] = 1'b0;
+          end
+        end
       end
       for (int out = 0; out < NUM_OUTPUTS; out++) begin
         if (!output_enable[out]) begin
@@ -417,6 +440,7 @@ module tb_ecrd;
     repeat (3) @(posedge clk);
     model_reset();
     phase_index <= 0;
+    wait_left = 0;
     aligned <= 1'b1;
     rst_n <= 1'b1;
   endtask
@@ -646,6 +670,9 @@ module tb_ecrd;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("delay=%d", delay)) delay = 2;
+    if (!$value$plusargs("stretch=%d", stretch_percent)) stretch_percent = 0;
+    wait_left = 0;
+    waits_seen = 0;
     $display("test %s, %0d outputs, egress delay %0d slots", test_name, NUM_OUTPUTS, delay);
     slot = 0;
     cycles = 0;
@@ -675,6 +702,7 @@ module tb_ecrd;
     for (int out = 0; out < NUM_OUTPUTS; out++) begin
       hold_unicast[out] = 1'b0;
       reload_next[out] = 1'b0;
+      reload_due[out] = 1'b0;
       counted[out] = 1'b0;
       refused[out] = 1'b0;
       counted_area[out] = 0;
@@ -703,6 +731,8 @@ module tb_ecrd;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
+    $display("%0d waiting clocks", waits_seen);
+    if (stretch_percent != 0 && waits_seen == 0) fail("no waiting clock");
     report_result();
     $finish;
   end
