@@ -253,8 +253,8 @@ module tb_rdg_fcx;
       end
     end
 
-    // Phase 0: error counts of the slot
-    wait_phase(0);
+    // Error counts of the slot in the next clock, phase 0 or a waiting clock
+    @(negedge clk);
     if (check) begin
       if (aligned && (single_error !== XCH_ERROR_W'(single_expect) ||
                       double_error !== XCH_ERROR_W'(double_expect))) begin
@@ -268,9 +268,13 @@ module tb_rdg_fcx;
     end
   endtask
 
-  // Pulses of the error counts outside phase 0, and the idle bus
+  // Pulses of the error counts outside the clock after phase 7, and the idle bus
+  bit after_last = 1'b0;
+
+  always @(posedge clk) after_last <= rst_n && phase[SLOT_CYCLES-1];
+
   always @(posedge clk) begin
-    if (rst_n && !phase[0] && (single_error != 0 || double_error != 0)) begin
+    if (rst_n && !after_last && (single_error != 0 || double_error != 0)) begin
       fail("error count outside its clock");
     end
     if (rst_n && !phase[PH_XCH_OUT] && xch_out !== '0) fail("xch_o not idle outside phase 5");
@@ -297,9 +301,25 @@ module tb_rdg_fcx;
   end
 
   // Phase counter
+  // With +stretch=N, N percent of the slots wait 1 to 7 clocks with no phase after phase 7.
+  int unsigned stretch_percent;
+  int unsigned wait_left;
+  int unsigned waits_seen = 0;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) phase <= 8'd1;
-    else phase <= {phase[SLOT_CYCLES-2:0], phase[SLOT_CYCLES-1]};
+    if (!rst_n) begin
+      phase <= 8'd1;
+      wait_left = 0;
+    end else if (phase[SLOT_CYCLES-1] && $urandom_range(99) < stretch_percent) begin
+      wait_left = $urandom_range(SLOT_CYCLES - 1, 1);
+      phase <= '0;
+    end else if (phase == '0) begin
+      waits_seen++;
+      wait_left--;
+      if (wait_left == 0) phase <= 8'd1;
+    end else begin
+      phase <= {phase[SLOT_CYCLES-2:0], phase[SLOT_CYCLES-1]};
+    end
   end
 
   task automatic reset_and_align();
@@ -322,6 +342,7 @@ module tb_rdg_fcx;
     flip_t flip;
     int unsigned count;
 
+    if (!$value$plusargs("stretch=%d", stretch_percent)) stretch_percent = 0;
     rst_n = 1'b0;
     aligned = 1'b0;
     records_in = '0;
@@ -429,8 +450,9 @@ module tb_rdg_fcx;
       fail($sformatf("counted %0d/%0d errors, injected %0d/%0d", single_seen, double_seen,
                      single_total, double_total));
     end
-    $display("fcx: %0d single and %0d double errors corrected or dropped", single_total,
-             double_total);
+    $display("fcx: %0d single and %0d double errors corrected or dropped, %0d waiting clocks",
+             single_total, double_total, waits_seen);
+    if (stretch_percent != 0 && waits_seen == 0) fail("no waiting clock");
     report_result();
     $finish;
   end
