@@ -79,7 +79,7 @@ module rdg_mcam
 
   assign fence_release_o = all_fenced;
 
-  // Events for phase 0
+  // Events of the arrivals, in the clock after phase 7
   violation_t [NUM_INPUTS-1:0] violation_d;
   violation_t [NUM_INPUTS-1:0] violation_q;
   logic       [NUM_INPUTS-1:0] fence_drop_q;
@@ -341,7 +341,7 @@ module rdg_mcam
   rdg_mcam_occupancy u_occupancy (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .phase_i     (phase_i[3:0]),
+      .phase_i     (phase_i[2:0]),
       .aligned_i   (aligned_i),
       .query_i     (occ_query_i),
       .live_count_i(live_count),
@@ -388,8 +388,7 @@ module rdg_mcam
     end
   end
 
-  // A slot strobe out of phase can follow phase 6 with phase 1, so the flag is gated
-  assign mc_backlog_o = backlog_q & {NUM_OUTPUTS{aligned_i && phase_i[PH_ARRIVAL]}};
+  assign mc_backlog_o = backlog_q;
 
   // Assertions
 `ifndef SYNTHESIS

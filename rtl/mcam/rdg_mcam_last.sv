@@ -152,10 +152,9 @@ module rdg_mcam_last
 
   assign release_o = last;
 
-  // Departures, registered for the clear of their fan-out bits in the next clock (phase 5,
-  // or phase 1 after a slot strobe in phase 4) and the count of emptied addresses after
-  // it. The valid bits last that one clock, so no bit is cleared twice, and the release
-  // bits and rows stay for the count.
+  // Departures, registered for the clear of their fan-out bits at phase 5 and the count of
+  // emptied addresses after it. The valid bits last that one clock, so no bit is cleared
+  // twice, and the release bits and rows stay for the count.
   mc_departure_t [NUM_OUTPUTS-1:0] departure_q;
   logic          [NUM_OUTPUTS-1:0] released_q;
   logic                            clear_q;

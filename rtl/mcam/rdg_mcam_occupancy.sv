@@ -14,7 +14,7 @@ module rdg_mcam_occupancy
 (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
-    input  logic       [           3:0]                 phase_i,
+    input  logic       [           2:0]                 phase_i,
     input  logic                                        aligned_i,
     input  occ_query_t                                  query_i,
     input  logic       [NUM_INPUTS-1:0][MC_COUNT_W-1:0] live_count_i,
@@ -69,8 +69,7 @@ module rdg_mcam_occupancy
   assign lookup_valid_o = row_valid_q;
   assign lookup_row_o   = row_q;
 
-  // A slot strobe out of phase can follow phase 2 with phase 1, so the answer is gated
-  assign occupancy_o = phase_i[3] ? occupancy_q : '0;
+  assign occupancy_o = occupancy_q;
 
   `RDG_ASSERT(a_sent_within_pending, phase_i[2] && row_valid_q |-> sent <= pending_q, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_query_known, query_q, clk_i, rst_ni)

@@ -126,10 +126,6 @@ module rdg_mcam_reinit
           record_q[o].valid <= take[o];
           record_q[o].row   <= take[o] ? select_row_q : '0;
         end
-      end else if (phase_i[PH_REINIT]) begin
-        // A strobe out of phase may restart the slot at phase 1, so a pick is used once
-        select_valid_q <= 1'b0;
-        sent_valid_q   <= 1'b0;
       end else if (phase_i[PH_RELEASE]) begin
         record_q <= '0;
       end

@@ -77,11 +77,10 @@ module rdg_mcam_props
 
   // Release records owed to the row: addresses emptied, less records seen. A departure's
   // record can come at phase 4 of its own slot, before the bits clear, so the count is
-  // judged at the end of phase 7 of a slot whose phases 4 to 7 ran in order.
+  // judged at the end of phase 7.
   logic [RecordW-1:0] records;
   logic signed [OwedW:0] owed_q;
   logic signed [OwedW:0] owed_next;
-  logic [2:0] in_order_q;
 
   always_comb begin
     records = '0;
@@ -93,13 +92,8 @@ module rdg_mcam_props
   assign owed_next = owed_q + (OwedW + 1)'(emptied) - (OwedW + 1)'(records);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q <= '0;
-      in_order_q <= '0;
-    end else begin
-      owed_q <= owed_next;
-      in_order_q <= {in_order_q[1:0], phase_i[4]} & {phase_i[6], phase_i[5], 1'b1};
-    end
+    if (!rst_ni) owed_q <= '0;
+    else owed_q <= owed_next;
   end
 
   // Pool full at the allocation, for the violation one clock later
@@ -119,7 +113,7 @@ module rdg_mcam_props
                         && (COUNT_W'(mc_alloc_i[track_row_i].addr) >= mc_area_i[track_row_i]
                             || live_before[mc_alloc_i[track_row_i].addr[$clog2(MC_AREA_MAX)-1:0]]));
   assign violation_full = !(violation_i[track_row_i].valid && !full_q);
-  assign record_owed = !(step && in_order_q[2] && owed_next < 0);
+  assign record_owed = !(step && owed_next < 0);
 
 `ifdef FORMAL
   a_alloc_free : assert property (@(posedge clk_i) !rst_ni || alloc_free);
@@ -139,7 +133,7 @@ module rdg_mcam_props
   else $error("row %0d: pool empty while an address of the area was free", track_row_i);
   a_record_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   step && in_order_q[2] |-> owed_next >= 0)
+                   step |-> owed_next >= 0)
   else $error("row %0d: more release records than emptied addresses", track_row_i);
 `endif
 

@@ -20,6 +20,9 @@
 // 4 of every slot. With +mark each output gets a new multicast backlog threshold at every
 // phase 0 (off, 1, the decided row's backlog, one above it, or random), and mc_backlog_o
 // is checked at phase 7 against the backlog of the decided row at phase 4.
+//
+// One epoch puts waiting clocks with no phase after phase 7 now and then, as slot strobes
+// out of phase make them, and +stretch does so in every random epoch.
 
 module tb_mcam;
 
@@ -32,6 +35,7 @@ module tb_mcam;
   localparam int unsigned AreaMax = MC_AREA_MAX;
   localparam int unsigned LastPhase = SLOT_CYCLES - 1;
   localparam int unsigned ReleasePhase = 4;
+  localparam int unsigned Waiting = SLOT_CYCLES;
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned MaxReports = 30;
   localparam int unsigned CountW = rdg_mcam_pkg::MC_COUNT_W;
@@ -91,15 +95,17 @@ module tb_mcam;
       .mc_backlog_o   (mc_backlog)
   );
 
-  // Slot timing as the slot timer gives it
+  // Slot timing as the slot timer gives it: slot_phase is Waiting in a waiting clock, and
+  // a strobe requested at phase 0 aligns the unit from the next phase 0
   int unsigned                  cycle;
   int unsigned                  slot_phase;
   bit                           slot_aligned;
   bit                           strobe_request;
-  bit                           strobe_now;
+  bit                           align_pending;
   bit                           in_reset;
-  int unsigned                  realign_permille;
-  int unsigned                  loose_slots;
+  int unsigned                  wait_permille;
+  int unsigned                  stretch_permille;
+  int unsigned                  wait_left;
 
   // Pool model: fan-out bits per row and address, and the queued copies
   logic        [NO-1:0]         pool                    [NI] [AreaMax];
@@ -181,8 +187,9 @@ module tb_mcam;
   int unsigned                  count_first_slot;
   int unsigned                  count_refill;
   int unsigned                  count_resets;
-  int unsigned                  count_realigns;
-  int unsigned                  count_realign_lost;
+  int unsigned                  count_waits;
+  int unsigned                  count_long_waits;
+  int unsigned                  count_waiting_clocks;
   int unsigned                  count_reinit;
   int unsigned                  count_reinit_release;
   int unsigned                  count_reinit_record;
@@ -425,8 +432,7 @@ module tb_mcam;
         int unsigned count;
         plan_valid[o] = 1'b0;
         planned_early[o] = 1'b0;
-        if (!directed && loose_slots == 0 && realign_permille == 0
-            && $urandom_range(99) < departure_percent) begin
+        if (!directed && $urandom_range(99) < departure_percent) begin
           plan_departure(o);
           planned_early[o] = 1'b1;
         end
@@ -444,9 +450,8 @@ module tb_mcam;
       end
     end
 
-    // Pick at phase 1: the plan of each output, or a pick that is not multicast. No
-    // departure is planned while strobes out of phase may cut the slot. An early plan whose
-    // crosspoint was fenced since phase 0 is made again.
+    // Pick at phase 1: the plan of each output, or a pick that is not multicast. An early
+    // plan whose crosspoint was fenced since phase 0 is made again.
     for (int unsigned o = 0; o < NO; o++) begin
       pick[o] = junk ? pick_t'($urandom()) : '0;
       pick[o].valid = 1'b0;
@@ -456,15 +461,14 @@ module tb_mcam;
           if (directed_depart[o] >= 0) plan_directed(o, directed_depart[o]);
           directed_depart[o] = -1;
         end else if (mark_test) begin
-          if (!planned_early[o] || loose_slots != 0 || realign_permille != 0) begin
+          if (!planned_early[o]) begin
             plan_valid[o] = 1'b0;
           end else if (plan_valid[o] && fence[o][plan_row[o]]) begin
             plan_departure(o);
           end
         end else begin
           plan_valid[o] = 1'b0;
-          if (loose_slots == 0 && realign_permille == 0
-              && $urandom_range(99) < departure_percent) begin
+          if ($urandom_range(99) < departure_percent) begin
             plan_departure(o);
           end
         end
@@ -595,7 +599,6 @@ module tb_mcam;
   // Every backlog count of the DUT against the pool model, at the sample point of the
   // slot's decision
   function automatic void check_backlog_counts();
-    if (loose_slots != 0) return;
     for (int unsigned row = 0; row < NI; row++) begin
       for (int unsigned o = 0; o < NO; o++) begin
         if (u_dut.copy_count[row][o] !== CountW'(backlog(row, o))) begin
@@ -634,7 +637,7 @@ module tb_mcam;
 
     // Multicast backlog flags, valid during phase 7 only
     for (int unsigned o = 0; o < NO; o++) begin
-      if (arrival_clock && loose_slots == 0) begin
+      if (arrival_clock) begin
         if (mc_backlog[o] !== backlog_expect[o]) begin
           fail($sformatf("output %0d multicast backlog %b, expected %b (threshold %0d)", o,
                          mc_backlog[o], backlog_expect[o], mark_cfg[o].mc_backlog));
@@ -748,7 +751,7 @@ module tb_mcam;
     for (int unsigned o = 0; o < NO; o++) begin
       bit lane_of_departure;
       lane_of_departure = picked[o].valid && picked[o].cell_type == CELL_MULTICAST;
-      if (loose_slots == 0 && rst_n && slot_phase == ReleasePhase && lane_of_departure) begin
+      if (rst_n && slot_phase == ReleasePhase && lane_of_departure) begin
         if (mc_release[o].valid !== expected_lane[o]) begin
           fail($sformatf("lane %0d release %b, expected %b", o, mc_release[o].valid,
                          expected_lane[o]));
@@ -760,7 +763,7 @@ module tb_mcam;
       end else if (mc_release[o].valid === 1'b1) begin
         // A record on a lane that carries no departure releases an address of a reinit or
         // a deferred one
-        if (slot_phase != ReleasePhase && loose_slots == 0) begin
+        if (slot_phase != ReleasePhase) begin
           fail($sformatf("lane %0d record outside phase 4", o));
         end
         if (mc_release[o].row >= NI || reinit_pending[mc_release[o].row] == 0) begin
@@ -785,7 +788,7 @@ module tb_mcam;
       fail($sformatf("occupancy %0d outside phase 3", mc_occupancy));
     end
     if (rst_n && slot_phase == ReleasePhase) begin
-      if (loose_slots == 0 && lookup_valid && lookup_answer != lookup_expect) begin
+      if (lookup_valid && lookup_answer != lookup_expect) begin
         fail($sformatf("row %0d occupancy %0d, expected %0d (%0d records due)", lookup_row,
                        lookup_answer, lookup_expect, reinit_pending[lookup_row]));
       end
@@ -843,7 +846,7 @@ module tb_mcam;
       end
 
       // Records due: on the immediate bit at phase 7, the deferred ones of this slot after it
-      if (arrival_clock && loose_slots == 0) begin
+      if (arrival_clock) begin
         bit expect_pending;
         bit expect_record;
         expect_pending = reinit_pending[row] > 0 || deferred[row] > 0;
@@ -896,7 +899,6 @@ module tb_mcam;
     end
 
     if (arrival_clock) begin
-      if (loose_slots > 0) loose_slots--;
       for (int unsigned row = 0; row < NI; row++) begin
         released_last_slot[row] = released_now[row];
         released_now[row].delete();
@@ -951,29 +953,44 @@ module tb_mcam;
       $display("TEST FAILED");
       $finish;
     end
-    // The first clock after reset is phase 0, and the clock after a strobe is phase 1
+    // The first clock after reset is phase 0, and waiting clocks follow phase 7 now and then
+    // once a strobe has come
     if (!rst_n) begin
-      slot_phase   = 0;
-      slot_aligned = 1'b0;
-      strobe_now   = 1'b0;
-      in_reset     = 1'b1;
+      slot_phase    = 0;
+      slot_aligned  = 1'b0;
+      align_pending = 1'b0;
+      wait_left     = 0;
+      in_reset      = 1'b1;
     end else begin
-      if (in_reset) slot_phase = 0;
-      else if (strobe_now) slot_phase = 1;
-      else slot_phase = (slot_phase + 1) % SLOT_CYCLES;
-      in_reset     = 1'b0;
-      slot_aligned = slot_aligned || strobe_now;
-      strobe_now   = 1'b0;
+      if (in_reset) begin
+        slot_phase = 0;
+      end else if (slot_phase == LastPhase && (slot_aligned || align_pending)
+                   && $urandom_range(999) < wait_permille) begin
+        wait_left = $urandom_range(7, 1);
+        while ($urandom_range(3) == 0) wait_left += $urandom_range(8, 1);
+        count_waits++;
+        if (wait_left >= SLOT_CYCLES) count_long_waits++;
+        slot_phase = Waiting;
+      end else if (slot_phase == Waiting) begin
+        if (wait_left == 0) slot_phase = 0;
+      end else begin
+        slot_phase = (slot_phase + 1) % SLOT_CYCLES;
+      end
+      if (slot_phase == Waiting) begin
+        wait_left--;
+        count_waiting_clocks++;
+      end
+      in_reset = 1'b0;
+      if (slot_phase == 0 && align_pending) begin
+        slot_aligned  = 1'b1;
+        align_pending = 1'b0;
+      end
       if (slot_phase == 0 && strobe_request) begin
-        strobe_now = 1'b1;
+        align_pending  = 1'b1;
         strobe_request = 1'b0;
-      end else if (slot_aligned && $urandom_range(999) < realign_permille) begin
-        strobe_now = 1'b1;
-        count_realigns++;
-        if (loose_slots < 2) loose_slots = (slot_phase == LastPhase) ? 2 : 1;
       end
     end
-    phase   = phase_onehot(slot_phase);
+    phase   = (slot_phase == Waiting) ? '0 : phase_onehot(slot_phase);
     aligned = slot_aligned;
     drive_inputs();
     #1;
@@ -984,9 +1001,9 @@ module tb_mcam;
     repeat (count) tick();
   endtask
 
-  // Runs to the end of the next phase 7
+  // Runs to the end of the next aligned phase 7
   task automatic next_slot();
-    do tick(); while (slot_phase != LastPhase);
+    do tick(); while (!(slot_aligned && slot_phase == LastPhase));
   endtask
 
   task automatic slots(input int unsigned count);
@@ -1097,13 +1114,18 @@ module tb_mcam;
     seen_release = '{default: 1'b0};
     next_slot();
     check("arrival beside the reinit takes address 4", seen_alloc[3] && seen_alloc_addr[3] == 4);
+    // Output 2 leaves address 3 in the next slot, after the reinit cleared its bit of output
+    // 0 at phase 3, so its release is deferred
+    directed_depart[2] = 3;
     ticks(4);
     check("addresses 0 and 1 wait for reinit records", reinit_pending[3] == 2);
     check("the new copy skips the reinitialized output", pool[3][4] == NO'(2));
+    next_slot();
+    check("address 3 deferred beside the reinit", reinit_pending[3] >= 1 && deferred[3] == 0
+          && count_deferred_reinit > 0);
     slots(4);
     check("reinit records of row 3 sent", reinit_pending[3] == 0);
     directed_depart[1] = 3;
-    directed_depart[2] = 3;
     next_slot();
     directed_depart[1] = 3;
     slots(3);
@@ -1121,7 +1143,6 @@ module tb_mcam;
     count_resets++;
     reset_model();
     fence = '0;
-    loose_slots = 0;
     #1;
     check("outputs clear when reset asserts",
           violation == '0 && fence_drop == '0 && mc_release == '0);
@@ -1236,10 +1257,11 @@ module tb_mcam;
     slot_phase = 0;
     slot_aligned = 1'b0;
     strobe_request = 1'b0;
-    strobe_now = 1'b0;
+    align_pending = 1'b0;
     in_reset = 1'b1;
-    realign_permille = 0;
-    loose_slots = 0;
+    stretch_permille = $test$plusargs("stretch") ? 300 : 0;
+    wait_permille = 0;
+    wait_left = 0;
     directed = 1'b0;
     first_slot_check = 1'b0;
     junk = 1'b1;
@@ -1284,6 +1306,7 @@ module tb_mcam;
     next_slot();
 
     directed_cases();
+    wait_permille = stretch_permille;
 
     for (int unsigned row = 0; row < NI; row++) area[row] = random_area();
     area_change_percent = 20;
@@ -1297,10 +1320,9 @@ module tb_mcam;
     epoch("after reset", slot_count / 2, 80, 100, 2, 1'b0, 20);
     epoch("pairs", slot_count, 90, 100, 3, 1'b1, 10);
     epoch("balanced", slot_count, 90, 100, 0, 1'b0, 2);
-    realign_permille = 60;
-    reinit_permille  = 0;
-    epoch("strobes out of phase", slot_count / 2, 90, 100, 0, 1'b0, 2);
-    realign_permille = 0;
+    wait_permille = 400;
+    epoch("waiting clocks", slot_count / 2, 90, 100, 0, 1'b0, 2);
+    wait_permille = stretch_permille;
     slots(2);
     area_change_percent = 0;
     drain_and_refill();
@@ -1311,8 +1333,8 @@ module tb_mcam;
              count_partial_fence, count_release, count_shared_release, count_shared_upper_lane);
     $display("release beside an arrival %0d, reuse in the next slot %0d, first slot %0d,",
              count_same_slot, count_reuse, count_first_slot);
-    $display("refilled addresses %0d, resets %0d, strobes out of phase %0d (%0d records lost)",
-             count_refill, count_resets, count_realigns, count_realign_lost);
+    $display("refilled addresses %0d, resets %0d, waits %0d (%0d of eight clocks or more, %0d clocks)",
+             count_refill, count_resets, count_waits, count_long_waits, count_waiting_clocks);
     $display(
         "rows reinitialized %0d, releasing %0d addresses (%0d records, %0d while more were due),",
         count_reinit, count_reinit_release, count_reinit_record, count_reinit_spread);
@@ -1340,7 +1362,7 @@ module tb_mcam;
           count_fence_release > 0 && count_partial_fence > 0 && count_release > 0 &&
           count_shared_release > 0 && count_shared_upper_lane > 0 && count_same_slot > 0 &&
           count_reuse > 0 && count_first_slot > 0 && count_refill > 0 && count_resets > 0 &&
-          count_realigns > 0 && count_reinit_multi > 0 && count_reinit_spread > 0 &&
+          count_waits > 0 && count_long_waits > 0 && count_reinit_multi > 0 && count_reinit_spread > 0 &&
           count_reinit_departure > 0 && count_deferred_reinit > 0 && count_reinit_arrival > 0 &&
           count_lookup_pending > 0 && count_immediate_record > 0 && count_immediate_blocked > 0 &&
           count_deferred_lookup > 0);
