@@ -1,5 +1,5 @@
-// Proof harness of the drain sequencer: free requests, CRC errors, queue flags and slot
-// strobes, the live settings as the registers apply them, an ingress credit manager that is
+// Proof harness of the drain sequencer: free requests, CRC errors, queue flags and waiting
+// clocks, the live settings as the registers apply them, an ingress credit manager that is
 // busy for at most GrantSlots slots after a grant set, and no reinit release records pending
 
 module formal_drain
@@ -19,33 +19,42 @@ module formal_drain
   localparam int unsigned LastPhase = SLOT_CYCLES - 1;
   localparam int unsigned GrantSlots = 2;
 
-  // Reset in the first clock only, then aligned from phase 1. A strobe may come in any
-  // clock, and the clock after it is phase 1.
-  // The time bound needs 15 slots, which the bounded task cannot reach with free strobes
-  // in its time, so that task keeps the phases in order.
+  // Reset in the first clock only, then aligned from phase 0. After phase 7 the slot may
+  // wait any number of clocks with no phase active, as a strobe out of phase makes it.
+  // The time bound needs 15 slots, which the bounded task cannot reach with free waits in
+  // its time, so that task has none.
   logic first_q = 1'b1;
   logic rst_n;
-  logic strobe;
+  logic stretch;
 
   always_ff @(posedge clk_i) first_q <= 1'b0;
   assign rst_n = !first_q;
 
 `ifdef FORMAL_PHASES_IN_ORDER
-  assign strobe = 1'b0;
+  assign stretch = 1'b0;
 `else
-  assign strobe = slot_sync_i;
+  assign stretch = slot_sync_i;
 `endif
 
   logic [PHASE_W-1:0] phase_count_q;
+  logic waiting_q;
   logic [SLOT_CYCLES-1:0] phase;
   logic boundary;
 
   always_ff @(posedge clk_i) begin
-    phase_count_q <= (first_q || strobe) ? PHASE_W'(1) : phase_count_q + PHASE_W'(1);
+    if (first_q) begin
+      phase_count_q <= '0;
+      waiting_q <= 1'b0;
+    end else if (waiting_q || phase_count_q == PHASE_W'(LastPhase)) begin
+      phase_count_q <= '0;
+      waiting_q <= stretch;
+    end else begin
+      phase_count_q <= phase_count_q + PHASE_W'(1);
+    end
   end
 
-  assign phase = SLOT_CYCLES'(1) << phase_count_q;
-  assign boundary = rst_n && phase[LastPhase] && !strobe;
+  assign phase = waiting_q ? '0 : SLOT_CYCLES'(1) << phase_count_q;
+  assign boundary = rst_n && phase[LastPhase];
 
   // Settings held for the whole run
   logic [GROUP_W-1:0] group_id;
@@ -116,9 +125,8 @@ module formal_drain
       .group_id_i      (group_id),
       .phase_i         (phase),
       .aligned_i       (1'b1),
-      .boundary_i      (boundary),
       .req_i           (accepted),
-      .crc_error_i     (phase[0] ? '0 : crc_error_i),
+      .crc_error_i     (phase[LastPhase] ? crc_error_i : '0),
       .input_enable_i  (input_enable_q),
       .output_enable_i (output_enable_q),
       .subport_mode_i  (subport_mode_q),
@@ -164,7 +172,6 @@ module formal_drain
       .rst_ni         (rst_n),
       .phase_i        (phase),
       .aligned_i      (1'b1),
-      .boundary_i     (boundary),
       .drain_time_i   (drain_time),
       .drain_timeout_i(drain_timeout),
       .grant_slots_i  (6'(GrantSlots)),
@@ -191,16 +198,24 @@ module formal_drain
     end
   end
 
-  // Phase 0 records only in the clock after a boundary, flush changes only there, and one
-  // reinit per apply, in a phase 7 clock
+  // Phase 0 records only in the first phase 0 after a boundary, flush changes only in the
+  // clock after a boundary, and one reinit per apply, in a phase 7 clock
   logic boundary_q;
+  logic after_boundary_q;
+  logic waited_q;
+  logic reinit_q;
   logic [NUM_OUTPUTS-1:0] flush_q;
   logic reinit_seen_q;
   logic records;
 
   always_ff @(posedge clk_i) begin
     boundary_q <= boundary;
+    reinit_q <= reinit != '0;
     flush_q <= flush;
+    if (first_q || phase[0]) after_boundary_q <= 1'b0;
+    else if (boundary) after_boundary_q <= 1'b1;
+    if (first_q || boundary) waited_q <= 1'b0;
+    else if (phase == '0) waited_q <= 1'b1;
     if (first_q || boundary) reinit_seen_q <= 1'b0;
     else if (reinit != '0) reinit_seen_q <= 1'b1;
   end
@@ -208,7 +223,7 @@ module formal_drain
   assign records = revoke.valid || grant_set.valid || apply.valid || reload != '0 || clear != '0 ||
       abort;
 
-  a_records_after_boundary : assert property (@(posedge clk_i) !rst_n || !records || boundary_q);
+  a_records_after_boundary : assert property (@(posedge clk_i) !rst_n || !records || after_boundary_q);
   a_records_in_phase0 : assert property (@(posedge clk_i) !rst_n || !records || phase[0]);
   a_flush_after_boundary : assert property (@(posedge clk_i) first_q || boundary_q || flush == flush_q);
   a_reinit_in_phase7 : assert property (@(posedge clk_i) !rst_n || reinit == '0 || phase[LastPhase]);
@@ -219,6 +234,7 @@ module formal_drain
   c_disable_done : cover property (@(posedge clk_i) rst_n && done && u_drain.u_seq.op_q == DRAIN_ENABLE
                                                     && u_drain.u_seq.cover_row_q && u_drain.u_seq.cover_column_q);
   c_long : cover property (@(posedge clk_i) rst_n && u_props.held_q >= 6'd5);
-  c_reinit_after_strobe : cover property (@(posedge clk_i) rst_n && reinit != '0 && !boundary);
+  c_records_after_wait : cover property (@(posedge clk_i) rst_n && records && waited_q);
+  c_reinit_before_wait : cover property (@(posedge clk_i) rst_n && reinit_q && phase == '0);
 
 endmodule

@@ -16,7 +16,6 @@ module rdg_drain
     input logic [GROUP_W-1:0] group_id_i,
     input logic [SLOT_CYCLES-1:0] phase_i,
     input logic aligned_i,
-    input logic boundary_i,
     input drain_req_t req_i,
     input logic [NUM_INPUTS-1:0] crc_error_i,
     input logic [NUM_INPUTS-1:0] input_enable_i,
@@ -81,7 +80,6 @@ module rdg_drain
       .group_id_i      (group_id_i),
       .phase_i         (phase_i),
       .aligned_i       (aligned_i),
-      .boundary_i      (boundary_i),
       .input_enable_i  (input_enable_i),
       .output_enable_i (output_enable_i),
       .subport_mode_i  (subport_mode_i),
@@ -135,9 +133,8 @@ module rdg_drain
   `RDG_ASSERT(a_records_only_aligned,
               !aligned_i |-> !(revoke_o.valid || grant_o.valid || apply_o.valid || done_o), clk_i,
               rst_ni)
-  // Header CRC errors come in phase 7, or in phase 1 after a strobe in phase 6. The
-  // sequencer's late guard needs only that none comes in phase 0.
-  `RDG_ASSERT(a_crc_outside_phase0, crc_error_i != '0 |-> !phase_i[0], clk_i, rst_ni)
+  // The sequencer's late resync guard needs header CRC errors in phase 7 only
+  `RDG_ASSERT(a_crc_in_phase7, crc_error_i != '0 |-> phase_i[SLOT_CYCLES-1], clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_request_known, req_i.valid, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_request_fields_known, req_i, req_i.valid, clk_i, rst_ni)
 

@@ -5,9 +5,8 @@
 // queues every slot from S1 until they are clear, applies two slots after the first good
 // check and then waits until the ingress credit manager has sent every grant. The row's
 // grant set waits while reinit release records of the row are still to go out. States
-// change only at a slot boundary (boundary_i, a phase 7 clock that the next phase 0
-// follows), and every record to another unit comes from a register that is loaded at the
-// edge before its phase.
+// change only at a slot boundary, the end of an aligned phase 7 clock. The phase 0 records
+// are loaded there and shown in the next phase 0 clock, after any waiting clocks.
 
 `include "rdg_assert.svh"
 
@@ -20,7 +19,6 @@ module rdg_drain_seq
     input  logic         [                   GROUP_W-1:0]                 group_id_i,
     input  logic         [               SLOT_CYCLES-1:0]                 phase_i,
     input  logic                                                          aligned_i,
-    input  logic                                                          boundary_i,
     input  logic         [                NUM_INPUTS-1:0]                 input_enable_i,
     input  logic         [               NUM_OUTPUTS-1:0]                 output_enable_i,
     input  logic         [               NUM_OUTPUTS-1:0]                 subport_mode_i,
@@ -64,10 +62,9 @@ module rdg_drain_seq
     end
   endfunction
 
-  // A strobe in a phase 7 clock cancels the boundary, so every step and phase 0 record
-  // waits for the next real phase 0.
+  // Slot boundary
   logic tick;
-  assign tick = boundary_i;
+  assign tick = aligned_i && phase_i[SLOT_CYCLES-1];
 
   // Judging the software candidate
   // Port p is row p when p < NUM_INPUTS and local output p mod NUM_OUTPUTS when its
@@ -163,14 +160,13 @@ module rdg_drain_seq
   logic                               second_grant_q;
   logic         [          TimeW-1:0] wait_q;
   logic         [DRAIN_TIMEOUT_W-1:0] timeout_q;
+  logic                               timeout_zero_q;
 
-  // Counter ends, decrements and zero settings, registered so that no compare or carry
-  // chain reaches the slot-end decision. The counters change only at a boundary, at least
-  // eight clocks apart, and the settings are registers of rdg_csr, so a one-clock lag is
-  // harmless.
+  // Counter ends and decrements, registered so that no compare or carry chain reaches the
+  // slot-end decision. The counters change only at a boundary, at least eight clocks apart,
+  // so a one-clock lag is harmless.
   logic                               wait_last_q;
   logic                               timeout_last_q;
-  logic                               timeout_zero_q;
   logic         [          TimeW-1:0] wait_less_q;
   logic         [DRAIN_TIMEOUT_W-1:0] timeout_less_q;
 
@@ -178,13 +174,11 @@ module rdg_drain_seq
     if (!rst_ni) begin
       wait_last_q    <= 1'b0;
       timeout_last_q <= 1'b0;
-      timeout_zero_q <= 1'b0;
       wait_less_q    <= '0;
       timeout_less_q <= '0;
     end else begin
       wait_last_q    <= wait_q <= TimeW'(1);
       timeout_last_q <= timeout_q == DRAIN_TIMEOUT_W'(1);
-      timeout_zero_q <= drain_timeout_i == '0;
       wait_less_q    <= wait_q - 1'b1;
       timeout_less_q <= timeout_q - 1'b1;
     end
@@ -252,7 +246,8 @@ module rdg_drain_seq
   end
 
   // Step changes. A DRAIN_TIME of 0 acts as 1, so that S1 never falls in S0 and no
-  // record of a new request depends on more than its revoke.
+  // record of a new request depends on more than its revoke. Both times are taken at the
+  // start, so a write in the boundary clock of the start applies to the next request.
   logic reach_s1;
   logic check_fail;
   logic enter_apply;
@@ -298,6 +293,7 @@ module rdg_drain_seq
       hardware_q     <= 1'b0;
       wait_q         <= '0;
       timeout_q      <= '0;
+      timeout_zero_q <= 1'b0;
     end else begin
       state_q <= state_d;
       if (start) begin
@@ -310,12 +306,11 @@ module rdg_drain_seq
         cover_column_q <= start_cover_column;
         hardware_q     <= start_hw;
         wait_q         <= drain_time_i;
+        timeout_q      <= drain_timeout_i;
+        timeout_zero_q <= drain_timeout_i == '0;
       end else if (tick && state_q == ST_WAIT) begin
         wait_q <= wait_less_q;
-      end
-      if (state_q != ST_CHECK) begin
-        timeout_q <= drain_timeout_i;
-      end else if (tick) begin
+      end else if (tick && state_q == ST_CHECK) begin
         timeout_q <= timeout_less_q;
       end
     end
@@ -340,7 +335,8 @@ module rdg_drain_seq
     end
   end
 
-  assign revoke_o = revoke_q;
+  // Phase 0 records wait in their registers through the waiting clocks
+  assign revoke_o = phase_i[0] ? revoke_q : '0;
 
   // Apply, reload, grants and abort at phase 0
   // Slot A (or the abort slot) grants the row, or the output alone. A request that covers
@@ -450,11 +446,11 @@ module rdg_drain_seq
     end
   end
 
-  assign apply_o  = apply_q;
-  assign grant_o  = grant_q;
-  assign reload_o = reload_q;
-  assign clear_o  = clear_q;
-  assign abort_o  = abort_q;
+  assign apply_o  = phase_i[0] ? apply_q : '0;
+  assign grant_o  = phase_i[0] ? grant_q : '0;
+  assign reload_o = phase_i[0] ? reload_q : '0;
+  assign clear_o  = phase_i[0] ? clear_q : '0;
+  assign abort_o  = phase_i[0] && abort_q;
 
   // Flush of a disabled output from S1 until the end of the slot before A or the abort
   logic [NUM_OUTPUTS-1:0] flush_q;
@@ -478,27 +474,13 @@ module rdg_drain_seq
 
   // Reinit at phase 7 of slot A
   // A resize and a disable clear every covered crosspoint, a mode change and a resync
-  // only the fenced ones, as the fence stands at phase 6.
-  // A strobe out of phase in slot A may follow phase 6 with phase 1, or repeat phases 1 to
-  // 7 before the boundary. So the reinit stays due from the apply's phase 0 until the first
-  // phase 7 clock, and the output is masked outside phase 7.
+  // only the fenced ones, as the fence stands at phase 6. Phase 7 always follows phase 6.
   logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_q;
-  logic                                   reinit_due_q;
   logic                                   reinit_all;
   logic                                   reinit_now;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reinit_due_q <= 1'b0;
-    end else if (tick) begin
-      reinit_due_q <= enter_apply;
-    end else if (phase_i[SLOT_CYCLES-1]) begin
-      reinit_due_q <= 1'b0;
-    end
-  end
-
   assign reinit_all = op_q == DRAIN_RESIZE || op_q == DRAIN_ENABLE;
-  assign reinit_now = aligned_i && phase_i[SLOT_CYCLES-2] && reinit_due_q;
+  assign reinit_now = phase_i[SLOT_CYCLES-2] && state_q == ST_APPLY;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -516,7 +498,7 @@ module rdg_drain_seq
     end
   end
 
-  assign reinit_o = phase_i[SLOT_CYCLES-1] ? reinit_q : '0;
+  assign reinit_o = reinit_q;
 
   // Status
   logic aborted_q;
@@ -541,7 +523,7 @@ module rdg_drain_seq
   assign column_o = column_q;
 
   // The guard is registered a clock late to keep it off the start path. Header CRC
-  // errors never come in phase 0, so the late clock never sees one.
+  // errors come in phase 7 only, so the clock after a boundary never sees one.
   logic [NUM_INPUTS-1:0] suppress_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -564,17 +546,13 @@ module rdg_drain_seq
   `RDG_ASSERT(a_reload_in_phase0, |reload_o |-> phase_i[0], clk_i, rst_ni)
   `RDG_ASSERT(a_clear_in_phase0, |clear_o |-> phase_i[0], clk_i, rst_ni)
   `RDG_ASSERT(a_abort_in_phase0, abort_o |-> phase_i[0], clk_i, rst_ni)
-  `RDG_ASSERT(a_records_after_boundary,
+  `RDG_ASSERT(a_records_aligned,
               (revoke_o.valid || grant_o.valid || apply_o.valid || |reload_o || |clear_o ||
-               abort_o) |-> $past(boundary_i), clk_i, rst_ni)
-  `RDG_ASSERT(a_boundary_in_phase7, boundary_i |-> aligned_i && phase_i[SLOT_CYCLES-1], clk_i,
-              rst_ni)
+               abort_o) |-> aligned_i, clk_i, rst_ni)
   `RDG_ASSERT(a_reinit_in_phase7, |reinit_o |-> phase_i[SLOT_CYCLES-1], clk_i, rst_ni)
   `RDG_ASSERT(a_reinit_in_apply, |reinit_o |-> state_q == ST_APPLY, clk_i, rst_ni)
-  `RDG_ASSERT(a_one_reinit, |reinit_o |=> !reinit_due_q, clk_i, rst_ni)
   `RDG_ASSERT(a_one_flush, $onehot0(flush_o), clk_i, rst_ni)
-  `RDG_ASSERT(a_flush_steady, !phase_i[0] |-> $stable(flush_o), clk_i, rst_ni)
-  `RDG_ASSERT(a_flush_at_boundary, !$past(boundary_i) |-> $stable(flush_o), clk_i, rst_ni)
+  `RDG_ASSERT(a_flush_at_boundary, !$past(tick) |-> $stable(flush_o), clk_i, rst_ni)
   `RDG_ASSERT(a_one_grant_per_slot, !(second_grant_q && tick && (grant_due || row_release)),
               clk_i, rst_ni)
   `RDG_ASSERT(a_hold_after_grant_due, row_hold_q |-> state_q inside {ST_APPLY, ST_ABORT, ST_GRANT},

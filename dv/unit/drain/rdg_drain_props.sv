@@ -16,7 +16,6 @@ module rdg_drain_props
     input logic                                     rst_ni,
     input logic         [SLOT_CYCLES-1:0]           phase_i,
     input logic                                     aligned_i,
-    input logic                                     boundary_i,
     input logic         [rdg_icrd_pkg::DRAIN_TIME_W-1:0] drain_time_i,
     input logic         [rdg_drain_pkg::DRAIN_TIMEOUT_W-1:0] drain_timeout_i,
     input logic         [SLOT_COUNT_W-1:0]          grant_slots_i,
@@ -34,9 +33,9 @@ module rdg_drain_props
     input logic         [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit_i
 );
 
-  // Slots end at a boundary, so a slot that a strobe out of phase stretches counts once
+  // Slots end at the end of an aligned phase 7 clock, so a stretched slot counts once
   logic tick;
-  assign tick = boundary_i;
+  assign tick = aligned_i && phase_i[SLOT_CYCLES-1];
 
   // Slots the running request has held the sequencer, counted at each slot end
   logic [SLOT_COUNT_W-1:0] held_q;
@@ -93,7 +92,7 @@ module rdg_drain_props
       || (revoke_i.scope == SCOPE_OUTPUT && cover_column_i && revoke_i.output_index == column_i);
   // The output grant set of a disable goes out in the slot after the request finished, and
   // the next request may have started at that slot's beginning, so it may name the request
-  // of the clock before.
+  // of the slot before.
   logic [INPUT_W-1:0] row_q;
   logic [OUTPUT_W-1:0] column_q;
   logic cover_row_q;
@@ -105,7 +104,7 @@ module rdg_drain_props
       column_q <= '0;
       cover_row_q <= 1'b0;
       cover_column_q <= 1'b0;
-    end else begin
+    end else if (tick) begin
       row_q <= row_i;
       column_q <= column_i;
       cover_row_q <= cover_row_i;

@@ -4,8 +4,8 @@
 // record of the sequencer in every clock. The testbench plays the register block (it
 // applies the apply records to its copy of the settings), the queue flags, the fences,
 // the egress idle flags, the grant walker of the ingress credit manager and the reinit
-// records still pending in the multicast address manager. The phase, alignment and
-// boundary come from a model of the slot timer that takes a slot strobe in any clock.
+// records still pending in the multicast address manager. The phase and alignment come
+// from a model of the slot timer that takes a rising edge of the slot strobe in any clock.
 
 `timescale 1ns / 1ps
 
@@ -20,6 +20,7 @@ module tb_rdg_drain;
   localparam int unsigned TimeW = rdg_icrd_pkg::DRAIN_TIME_W;
   localparam int unsigned MaxCycles = 4_000_000;
   localparam int Never = 32'h7fff_ffff;
+  localparam int Waiting = SLOT_CYCLES;
 
   // DUT
   logic                                                    clk;
@@ -27,7 +28,6 @@ module tb_rdg_drain;
   logic         [        GROUP_W-1:0]                      group;
   logic         [    SLOT_CYCLES-1:0]                      phase;
   logic                                                    aligned;
-  logic                                                    boundary;
   drain_req_t                                              req;
   logic         [             NI-1:0]                      crc_error;
   logic         [             NI-1:0]                      input_enable;
@@ -62,7 +62,6 @@ module tb_rdg_drain;
       .group_id_i      (group),
       .phase_i         (phase),
       .aligned_i       (aligned),
-      .boundary_i      (boundary),
       .req_i           (req),
       .crc_error_i     (crc_error),
       .input_enable_i  (input_enable),
@@ -108,10 +107,14 @@ module tb_rdg_drain;
     end
   endtask
 
-  // Slot counter of the testbench, with the strobe and boundary of the clock before
+  // Slot counter of the testbench. phase_index is Waiting in a waiting clock, and the
+  // boundary is the end of an aligned phase 7 clock.
   int                         slot = 0;
   int                         phase_index = 0;
   bit                         sync;
+  bit                         boundary;
+  int                         edge_age = Never;
+  bit                         edge_seen = 1'b0;
   int                         last_phase = 0;
   bit                         last_boundary = 1'b0;
   logic [NO-1:0]              last_flush = '0;
@@ -129,7 +132,6 @@ module tb_rdg_drain;
   logic [NO-1:0]              judge_output_enable;
   logic [NO-1:0]              judge_mode;
   logic [NI-1:0][COUNT_W-1:0] judge_area;
-  int                         timeout_before;
   int                         queue_before;
 
   // Reference model
@@ -240,10 +242,11 @@ module tb_rdg_drain;
       end
       default: m_kind = KindNoop;
     endcase
+    // Both times as the registers hold them in the boundary clock of the start. A DRAIN_TIME
+    // of 0 acts as 1.
     m_s0 = slot + 1;
-    // A DRAIN_TIME of 0 acts as 1
-    m_s1 = m_s0 + ((cfg_time == 0) ? 1 : cfg_time);
-    m_timeout = cfg_timeout;
+    m_s1 = m_s0 + ((drain_time == 0) ? 1 : int'(drain_time));
+    m_timeout = int'(drain_timeout);
     m_apply_slot = -1;
     m_abort_slot = -1;
     m_reinit_slot = -1;
@@ -424,15 +427,16 @@ module tb_rdg_drain;
     if (full !== (m_queue.size() == DRAIN_QUEUE_DEPTH)) fail($sformatf("full %b", full));
     if (resync_pending !== (m_pending != '0)) fail($sformatf("pending %b", resync_pending));
 
-    // Phase 0 records only in the phase 0 clock after a boundary, and flush changes there
+    // Phase 0 records only in an aligned phase 0 clock, never in a waiting clock, and flush
+    // changes only at a boundary
     if ((revoke.valid || grant.valid || apply.valid || reload != '0 || clear != '0 || abort) &&
-        !(phase_index == 0 && last_boundary)) begin
-      fail("a phase 0 record outside the phase 0 clock after a boundary");
+        !(phase_index == 0 && aligned)) begin
+      fail("a phase 0 record outside an aligned phase 0 clock");
     end
-    if (flush !== last_flush && !last_boundary) fail("flush changed away from the start of phase 0");
+    if (flush !== last_flush && !last_boundary) fail("flush changed away from a boundary");
     if (reinit != '0 && phase_index != 7) fail("reinit outside a phase 7 clock");
     if (apply.valid) n_apply_seen++;
-    if (crc_error != '0 && phase_index == 1) n_crc_phase1++;
+    if (abort) abort_seen_slot = slot;
     if (e_flush != '0 && phase_index == 0) n_flush_slots++;
     if (e_reinit != '0 && (m_req.op == 1 || m_req.op == 4) && (e_reinit & fence) != '0)
       n_reinit_fenced++;
@@ -547,10 +551,6 @@ module tb_rdg_drain;
       end else if (queue_before > 0) begin
         model_start(m_queue.pop_front(), 1'b0);
       end
-    end
-    // DRAIN_TIMEOUT counts as it stands when S1 begins, its zero test a clock earlier
-    if (m_run && m_kind == KindDrain && m_req.op != 4 && slot + 1 == m_s1) begin
-      m_timeout = (timeout_before == 0) ? 0 : int'(drain_timeout);
     end
     if (m_run && m_kind == KindDrain && m_req.op != 4 && m_apply_slot < 0 &&
         m_abort_slot < 0 && slot + 1 == m_s1 + m_timeout) begin
@@ -678,11 +678,14 @@ module tb_rdg_drain;
   endtask
 
   // Slot timer
-  // A strobe marks phase 0 of its clock, so the next clock is phase 1. The boundary is an
-  // aligned phase 7 clock without a strobe, the only clock that a phase 0 follows.
+  // A rising edge of the strobe puts phase 0 eight clocks after it. The running slot goes on
+  // to its phase 7 and then waits with no phase active. The first edge after reset aligns
+  // from the phase 0 that it places. Edges closer than eight clocks stop the slots.
   bit strobe_next = 1'b0;
-  bit strobe_every_phase7 = 1'b0;
+  bit edge_storm = 1'b0;
+  int storm_gap = 1;
   int strobe_percent[SLOT_CYCLES] = '{default: 0};
+  int wait_strobe_percent = 0;
 
   // Aborts are few, so the phase 7 clock before one takes a strobe every other time
   function automatic bit abort_next();
@@ -693,7 +696,11 @@ module tb_rdg_drain;
   function automatic bit strobe_due();
     if (strobe_next) return 1'b1;
     if (!aligned) return 1'b0;
-    if (strobe_every_phase7 && phase_index == 7) return 1'b1;
+    if (edge_storm && edge_age >= storm_gap) begin
+      storm_gap = $urandom_range(SLOT_CYCLES - 1, 1);
+      return 1'b1;
+    end
+    if (phase_index == Waiting) return $urandom_range(99, 0) < wait_strobe_percent;
     if (strobe_percent[7] > 0 && phase_index == 7 && abort_next()) return $urandom_range(1, 0);
     return $urandom_range(99, 0) < strobe_percent[phase_index];
   endfunction
@@ -703,39 +710,60 @@ module tb_rdg_drain;
     clock();
   endtask
 
-  // Strobes out of phase by what they delay, so that the strobe test can show its reach
-  int n_strobe_other = 0;
-  int n_skip = 0;
-  int n_skip_start = 0;
-  int n_skip_revoke = 0;
-  int n_skip_flush = 0;
-  int n_skip_apply = 0;
-  int n_skip_reinit = 0;
-  int n_skip_abort = 0;
-  int n_skip_done = 0;
-  int n_reinit_phase6 = 0;
+  // Stretched slots by what waits across them, so that the strobe test can show its reach.
+  // A stretch is noted in its first waiting clock, where the model already names the next
+  // slot.
+  int n_edge_out = 0;
+  int n_edge_wait = 0;
+  int n_edge_slot_a = 0;
+  int n_wait_clocks = 0;
+  int n_stretch = 0;
+  int n_stretch_row = 0;
+  int n_wait_start = 0;
+  int n_wait_revoke = 0;
+  int n_wait_flush = 0;
+  int n_wait_apply = 0;
+  int n_wait_reinit = 0;
+  int n_wait_abort = 0;
+  int n_wait_grant = 0;
+  int n_wait_done = 0;
+  int n_wait_crc = 0;
   int n_apply_seen = 0;
-  int n_crc_phase1 = 0;
+  int n_sample_cases = 0;
+  int abort_seen_slot = -1;
+  bit began_after_wait = 1'b0;
+  bit last_done = 1'b0;
+  bit last_reinit = 1'b0;
+  bit last_crc = 1'b0;
+  logic [NO-1:0] last_e_flush = '0;
 
-  task automatic strobe_note();
-    if (!sync || !aligned || phase_index == 0) return;
-    if (phase_index != 7) begin
-      n_strobe_other++;
-      if (phase_index == 6 && m_run && m_kind == KindDrain && slot == m_apply_slot) n_reinit_phase6++;
-      return;
+  task automatic stretch_note();
+    int g;
+    if (!aligned) return;
+    if (sync && phase_index == Waiting) n_edge_wait++;
+    if (sync && phase_index != 0 && phase_index != Waiting) begin
+      n_edge_out++;
+      if (phase_index < 7 && m_run && m_kind == KindDrain && slot == m_apply_slot) n_edge_slot_a++;
     end
-    n_skip++;
-    if (!m_run && (m_queue.size() > 0 || m_pending != '0)) n_skip_start++;
-    if (!m_run || m_kind != KindDrain) begin
-      if (done_due()) n_skip_done++;
-      return;
-    end
-    if (slot == m_s0) n_skip_revoke++;
-    if (e_flush != '0 || (m_req.op == 3 && m_cover_column && slot + 1 == m_s1)) n_skip_flush++;
-    if (slot + 1 == m_apply_slot) n_skip_apply++;
-    if (slot == m_apply_slot) n_skip_reinit++;
-    if (abort_next()) n_skip_abort++;
-    if (done_due()) n_skip_done++;
+    if (phase_index == 0) began_after_wait = last_phase == Waiting;
+    if (phase_index != Waiting) return;
+    n_wait_clocks++;
+    if (phase != '0) fail($sformatf("phase %b in a waiting clock", phase));
+    if (last_phase != 7) return;
+    n_stretch++;
+    if (began_after_wait) n_stretch_row++;
+    if (last_done) n_wait_done++;
+    if (last_reinit) n_wait_reinit++;
+    if (last_crc) n_wait_crc++;
+    if (e_flush !== last_e_flush) n_wait_flush++;
+    if (!m_run) return;
+    if (slot == m_s0) n_wait_start++;
+    if (m_kind != KindDrain) return;
+    g = first_grant_slot();
+    if (slot == m_s0 || (slot == m_s0 + 1 && two_grants())) n_wait_revoke++;
+    if (slot == m_apply_slot) n_wait_apply++;
+    if (slot == m_abort_slot) n_wait_abort++;
+    if ((g >= 0 && slot == g) || slot == m_second_slot) n_wait_grant++;
   endtask
 
   // Clock loop
@@ -763,21 +791,20 @@ module tb_rdg_drain;
       $finish;
     end
     phase = rdg_unit_check_pkg::phase_onehot(phase_index);
+    if (phase_index == 0 && edge_seen) aligned = 1'b1;
     sync = strobe_due();
     strobe_next = 1'b0;
-    boundary = aligned && phase_index == 7 && !sync;
+    boundary = aligned && phase_index == 7;
     judge_input_enable = input_enable;
     judge_output_enable = output_enable;
     judge_mode = subport_mode;
     judge_area = mc_area;
-    timeout_before = int'(drain_timeout);
     drive_settings();
     req = next_req;
     next_req = '0;
-    // The header receiver evaluates in phase 6, so its errors show in the next clock, which
-    // a strobe in phase 6 makes phase 1
-    crc_error = (last_phase == 6) ? next_crc | crc_every_slot : '0;
-    if (last_phase == 6) next_crc = '0;
+    // The header receiver evaluates in phase 6, so its errors show in phase 7
+    crc_error = (phase_index == 7) ? next_crc | crc_every_slot : '0;
+    if (phase_index == 7) next_crc = '0;
     if (phase_index == 1) drive_flags();
     for (int o = 0; o < NO; o++) uc_idle[o] = slot >= idle_from[o];
     grant_busy = grants_ready + grants_new > 0 || enable_wait > 0;
@@ -785,7 +812,7 @@ module tb_rdg_drain;
     #0.2;
     model_expect();
     compare();
-    strobe_note();
+    stretch_note();
     order_watch();
     note_reinit_records();
     model_step();
@@ -793,9 +820,20 @@ module tb_rdg_drain;
     last_phase = phase_index;
     last_boundary = boundary;
     last_flush = flush;
+    last_e_flush = e_flush;
+    last_done = done;
+    last_reinit = reinit != '0;
+    last_crc = crc_error != '0;
     if (boundary) slot++;
-    phase_index = sync ? 1 : (phase_index + 1) % SLOT_CYCLES;
-    if (sync) aligned = 1'b1;
+
+    // Next phase: phase 0 comes eight clocks after the last edge
+    if (sync) begin
+      edge_age = 0;
+      edge_seen = 1'b1;
+    end
+    if (edge_age < Never) edge_age++;
+    if (phase_index < SLOT_CYCLES - 1) phase_index++;
+    else phase_index = (edge_age >= SLOT_CYCLES) ? 0 : Waiting;
   endtask
 
   // A request as the register block sends it: one clock, never into a full queue, and
@@ -812,8 +850,11 @@ module tb_rdg_drain;
     clock();
   endtask
 
+  // Slots as phase 7 clocks, aligned or not
   task automatic wait_slots(int n);
-    repeat (n * SLOT_CYCLES) clock();
+    repeat (n) begin
+      do clock(); while (last_phase != SLOT_CYCLES - 1);
+    end
   endtask
 
   task automatic wait_idle();
@@ -829,7 +870,7 @@ module tb_rdg_drain;
   endtask
 
   task automatic raise_crc(int row);
-    while (last_phase == 6) clock();
+    while (phase_index == 7) clock();
     next_crc[row] = 1'b1;
   endtask
 
@@ -839,6 +880,8 @@ module tb_rdg_drain;
     boundary = 1'b0;
     sync = 1'b0;
     strobe_next = 1'b0;
+    edge_age = Never;
+    edge_seen = 1'b0;
     last_boundary = 1'b0;
     last_flush = '0;
     last_phase = 0;
@@ -1237,41 +1280,142 @@ module tb_rdg_drain;
     wait_idle();
   endtask
 
+  // DRAIN_TIME and DRAIN_TIMEOUT are taken at the boundary at which a request starts. The
+  // register output changes in the clock after a write's access phase, so a write in the
+  // clock before that boundary counts, and one in the boundary clock, or in the boundary
+  // clock before S1, applies to the next request only. Each request is a resize of a row
+  // that never empties, so it aborts in S1 + DRAIN_TIMEOUT.
+  localparam int SampleBefore = 0;
+  localparam int SampleStart = 1;
+  localparam int SampleBeforeS1 = 2;
+
+  task automatic sample_case(int what, int when);
+    int row;
+    int old_time;
+    int new_time;
+    int old_timeout;
+    int new_timeout;
+    int expected_time;
+    int expected_timeout;
+    int s0;
+    string where;
+    case (what)
+      0: begin
+        old_time = 2;
+        new_time = 2;
+        old_timeout = 4;
+        new_timeout = 0;
+      end
+      1: begin
+        old_time = 1;
+        new_time = 1;
+        old_timeout = 0;
+        new_timeout = 3;
+      end
+      default: begin
+        old_time = 2;
+        new_time = 5;
+        old_timeout = 2;
+        new_timeout = 2;
+      end
+    endcase
+    where = $sformatf("DRAIN_TIME %0d to %0d, DRAIN_TIMEOUT %0d to %0d, %s", old_time, new_time,
+                      old_timeout, new_timeout,
+                      (when == SampleBefore) ? "in the clock before the start" :
+                      (when == SampleStart) ? "in the boundary clock of the start" :
+                      "in the boundary clock before S1");
+    expected_time = (when == SampleBefore) ? new_time : old_time;
+    expected_timeout = (when == SampleBefore) ? new_timeout : old_timeout;
+
+    wait_idle();
+    busy_list.delete();
+    fence = '0;
+    cfg_time = old_time;
+    cfg_timeout = old_timeout;
+    row = $urandom_range(NI - 1, 0);
+    cfg_input_enable[row] = 1'b1;
+    fill_covered(2, row, 0, 1'b1);
+
+    // The request reaches the queue in phases 1 and 2 and starts at the end of phase 7
+    while (!(aligned && phase_index == 1)) clock();
+    write_request(2, row, (cfg_area[row] + 1) % (MC_AREA_MAX + 1));
+    while (phase_index != 6) clock();
+    if (m_run) fail({where, ": the sequencer is busy"});
+    clock();
+    if (when == SampleBefore) begin
+      cfg_time = new_time;
+      cfg_timeout = new_timeout;
+    end
+    clock();
+    if (!(last_boundary && m_run && m_s0 == slot)) fail({where, ": the request did not start"});
+    s0 = slot;
+    if (when == SampleStart) begin
+      cfg_time = new_time;
+      cfg_timeout = new_timeout;
+    end
+    while (!(last_boundary && slot == s0 + ((expected_time == 0) ? 1 : expected_time))) clock();
+    if (when == SampleBeforeS1) begin
+      cfg_time = new_time;
+      cfg_timeout = new_timeout;
+    end
+    abort_seen_slot = -1;
+    wait_idle();
+    if (abort_seen_slot != s0 + ((expected_time == 0) ? 1 : expected_time) + expected_timeout) begin
+      fail($sformatf("%s: abort in slot %0d, expected %0d", where, abort_seen_slot - s0,
+                     ((expected_time == 0) ? 1 : expected_time) + expected_timeout));
+    end
+    n_sample_cases++;
+    busy_list.delete();
+  endtask
+
+  task automatic test_sample();
+    set_enables(100);
+    for (int when = SampleBefore; when <= SampleBeforeS1; when++) begin
+      for (int what = 0; what < 3; what++) sample_case(what, when);
+    end
+  endtask
+
   // Slot strobes out of phase while drains of every kind run. The model counts slots in
-  // boundaries, so every step it predicts comes one slot later for each skipped phase 0.
+  // boundaries, so a stretched slot moves no step to another slot.
   task automatic test_strobe();
     int row;
     int applies;
+    int waits;
     set_enables(100);
     cfg_time = 3;
     cfg_timeout = 20;
 
-    // A resize of a disabled row under a strobe in every phase 7 clock applies once, at
-    // the first phase 0 after the strobes stop
+    // A resize of a disabled row while edges closer than a slot stop the slots applies once,
+    // at the first phase 0 after they stop
     row = $urandom_range(NI - 1, 0);
     cfg_input_enable[row] = 1'b0;
     applies = n_apply_seen;
-    strobe_every_phase7 = 1'b1;
+    waits = n_wait_clocks;
+    edge_storm = 1'b1;
     write_request(2, row, (cfg_area[row] + 1) % (MC_AREA_MAX + 1));
     repeat (6 * SLOT_CYCLES) clock();
-    if (n_apply_seen != applies) fail("apply under a strobe in every phase 7 clock");
-    strobe_every_phase7 = 1'b0;
+    if (n_apply_seen != applies) fail("apply while edges stopped the slots");
+    if (n_wait_clocks - waits < 4 * SLOT_CYCLES) fail("edges closer than a slot did not stop it");
+    edge_storm = 1'b0;
     wait_idle();
     if (n_apply_seen != applies + 1) begin
       fail($sformatf("%0d apply clocks for one direct resize", n_apply_seen - applies));
     end
 
-    // Random strobes, most of them in phase 7 and phase 6
+    // Random edges, most of them in phases 6 and 7, and some in the waits
     strobe_percent = '{4, 3, 3, 3, 3, 3, 12, 30};
+    wait_strobe_percent = 10;
     test_operations();
     test_noop_direct();
     test_timeout();
     test_fence();
     test_queue();
     test_crc();
+    test_sample();
     test_random(200);
     test_reset();
     strobe_percent = '{default: 0};
+    wait_strobe_percent = 0;
   endtask
 
   initial begin
@@ -1304,6 +1448,7 @@ module tb_rdg_drain;
       "reset": test_reset();
       "random": test_random(400);
       "strobe": test_strobe();
+      "sample": test_sample();
       "all": begin
         test_operations();
         test_noop_direct();
@@ -1313,6 +1458,7 @@ module tb_rdg_drain;
         test_timeout();
         test_fence();
         test_reset();
+        test_sample();
         test_random(200);
       end
       default: fail($sformatf("unknown test %s", test_name));
@@ -1328,12 +1474,15 @@ module tb_rdg_drain;
              n_hw, n_flush_slots, n_reinit_fenced);
     $display("row grants held %0d (after a fenced reinit %0d), slots held %0d", n_hold,
              n_hold_fenced, n_hold_slots);
-    $display("strobes in phase 7 %0d, in phases 1 to 6 %0d", n_skip, n_strobe_other);
-    $display("  delaying a start %0d, a revoke %0d, a flush change or flush slot %0d", n_skip_start,
-             n_skip_revoke, n_skip_flush);
-    $display("  an apply %0d, an abort %0d, a finish %0d, in phase 7 of slot A %0d", n_skip_apply,
-             n_skip_abort, n_skip_done, n_skip_reinit);
-    $display("  in phase 6 of slot A %0d; CRC errors in phase 1 %0d", n_reinit_phase6, n_crc_phase1);
+    $display("edges out of phase %0d (in phases 1 to 6 of slot A %0d), in waiting clocks %0d",
+             n_edge_out, n_edge_slot_a, n_edge_wait);
+    $display("stretched slots %0d (after a stretched slot %0d), waiting clocks %0d", n_stretch,
+             n_stretch_row, n_wait_clocks);
+    $display("  before a start %0d, a revoke %0d, a flush change %0d, an apply %0d", n_wait_start,
+             n_wait_revoke, n_wait_flush, n_wait_apply);
+    $display("  before an abort %0d, a grant set %0d; after a finish %0d, a reinit %0d, a CRC error %0d",
+             n_wait_abort, n_wait_grant, n_wait_done, n_wait_reinit, n_wait_crc);
+    $display("DRAIN_TIME and DRAIN_TIMEOUT write cases %0d", n_sample_cases);
     case (test_name)
       "operations": begin
         for (int op = 1; op <= 4; op++)
@@ -1356,11 +1505,15 @@ module tb_rdg_drain;
         if (n_done[op][KindDrain] == 0) fail($sformatf("no drain of op %0d", op));
         if (n_abort == 0 || n_hw == 0 || n_hold == 0 || n_flush_slots == 0)
           fail("strobe run without an abort, a resync, a held grant or a flush");
-        if (n_skip_start == 0 || n_skip_revoke == 0 || n_skip_flush == 0 || n_skip_apply == 0 ||
-            n_skip_abort == 0 || n_skip_done == 0 || n_skip_reinit == 0 || n_reinit_phase6 == 0)
-          fail("a drain step was never delayed by a strobe");
-        if (n_crc_phase1 == 0) fail("no CRC error after a strobe in phase 6");
+        if (n_wait_start == 0 || n_wait_revoke == 0 || n_wait_flush == 0 || n_wait_apply == 0 ||
+            n_wait_abort == 0 || n_wait_grant == 0 || n_wait_done == 0 || n_wait_reinit == 0 ||
+            n_edge_slot_a == 0)
+          fail("a drain step never met a stretched slot");
+        if (n_stretch_row == 0 || n_edge_wait == 0) fail("no stretch in a row or edge in a wait");
+        if (n_wait_crc == 0) fail("no CRC error before a stretch");
+        if (n_sample_cases != 9) fail("DRAIN_TIME and DRAIN_TIMEOUT cases missing");
       end
+      "sample": if (n_sample_cases != 9) fail("DRAIN_TIME and DRAIN_TIMEOUT cases missing");
       default: ;
     endcase
     rdg_unit_check_pkg::report_result();
@@ -1376,7 +1529,6 @@ module tb_rdg_drain;
       .rst_ni         (rst_n),
       .phase_i        (phase),
       .aligned_i      (aligned),
-      .boundary_i     (boundary),
       .drain_time_i   (drain_time),
       .drain_timeout_i(drain_timeout),
       .grant_slots_i  (26'(PropGrantSlots)),
