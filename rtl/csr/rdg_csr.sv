@@ -19,7 +19,6 @@ module rdg_csr
     input  logic       [         GROUP_W-1:0]                                group_id_i,
     input  logic       [     SLOT_CYCLES-1:0]                                phase_i,
     input  logic                                                             aligned_i,
-    input  logic                                                             boundary_i,
     // APB4
     input  logic       [                15:0]                                paddr_i,
     input  logic                                                             psel_i,
@@ -116,9 +115,8 @@ module rdg_csr
   end
 
   // Configuration registers
-  // The slot timer raises boundary_i in the clock before a phase 0 clock. A strobe out of
-  // phase in a phase 7 clock skips phase 0, so a commit then waits for the next slot
-  // rather than moving the shadows into phase 1, where the arbiter does not expect them.
+  // The shadows move at the end of an aligned phase 7 clock, so the units use them from
+  // the next phase 0, after any waiting clocks.
   logic        commit;
   logic        config_hit;
   logic [31:0] config_rdata;
@@ -127,7 +125,8 @@ module rdg_csr
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .group_id_i       (group_id_i),
-      .boundary_i       (boundary_i),
+      .phase_i          (phase_i),
+      .aligned_i        (aligned_i),
       .init_done_i      (init_done_i),
       .write_i          (write),
       .write_addr_i     (write_addr_q),
@@ -329,20 +328,29 @@ module rdg_csr
   assign pslverr_o = access && (error_q || drain_refuse);
 
   // Assertions
-  logic skipped_phase_0;
+`ifndef SYNTHESIS
+  // A commit is followed by waiting clocks or phase 0, and the first phase after it is 0
+  logic commit_seen_q;
 
-  assign skipped_phase_0 = aligned_i && phase_i[SLOT_CYCLES-1] && !boundary_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_seen_q <= 1'b0;
+    end else if (commit) begin
+      commit_seen_q <= 1'b1;
+    end else if (phase_i != '0) begin
+      commit_seen_q <= 1'b0;
+    end
+  end
+`endif
 
   `RDG_ASSERT(a_access_follows_setup, access |-> $past(psel_i), clk_i, rst_ni)
   `RDG_ASSERT(a_address_stable, access |-> $stable(paddr_i), clk_i, rst_ni)
   `RDG_ASSERT(a_write_data_stable, write |-> $stable(pwdata_i) && $stable(pstrb_i), clk_i, rst_ni)
   `RDG_ASSERT(a_one_part_hits, $onehot0({status_hit, config_hit, events_hit, drain_hit, shadow_hit,
                                          shape_hit, mark_hit}), clk_i, rst_ni)
-  `RDG_ASSERT(a_boundary_in_phase_7, boundary_i |-> aligned_i && phase_i[SLOT_CYCLES-1], clk_i,
-              rst_ni)
-  `RDG_ASSERT(a_commit_into_phase_0, commit |=> aligned_i && phase_i[0], clk_i, rst_ni)
-  `RDG_COVER(c_commit_after_skipped_phase_0, commit && $past(skipped_phase_0, SLOT_CYCLES - 1),
-             clk_i, rst_ni)
+  `RDG_ASSERT(a_commit_into_phase_0, commit_seen_q && phase_i != '0 |-> aligned_i && phase_i[0],
+              clk_i, rst_ni)
+  `RDG_COVER(c_commit_before_wait, commit_seen_q && phase_i == '0, clk_i, rst_ni)
   `RDG_ASSERT(a_apply_in_phase_0, drain_apply_i.valid |-> phase_i[0] && aligned_i, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_prdata_known, prdata_o, access, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_pslverr_known, pslverr_o, access, clk_i, rst_ni)

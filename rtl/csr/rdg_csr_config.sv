@@ -17,7 +17,11 @@ module rdg_csr_config
     input  logic                                                          clk_i,
     input  logic                                                          rst_ni,
     input  logic       [         GROUP_W-1:0]                             group_id_i,
-    input  logic                                                          boundary_i,
+    // A commit acts at the end of phase 7 only.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic       [     SLOT_CYCLES-1:0]                             phase_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                                          aligned_i,
     input  logic                                                          init_done_i,
     // Register access
     input  logic                                                          write_i,
@@ -139,7 +143,7 @@ module rdg_csr_config
       scrub_enable_q   <= 1'b1;
       err_inject_q     <= '0;
     end else begin
-      // A commit written in the boundary clock waits for the next boundary.
+      // A commit written in a phase 7 clock waits for the next boundary
       if (write_to(REG_COMMIT[15:2]) && strb_i[0] && wdata_i[0]) begin
         commit_q <= 1'b1;
       end else if (commit_o) begin
@@ -169,7 +173,7 @@ module rdg_csr_config
     end
   end
 
-  assign commit_o = commit_q && boundary_i;
+  assign commit_o = commit_q && aligned_i && phase_i[SLOT_CYCLES-1];
 
   // Row tables
   logic [NUM_INPUTS-1:0][COUNT_W-1:0] mc_area_q;

@@ -181,7 +181,9 @@ module rdg_csr_shape
   `RDG_ASSERT_INIT(a_buckets_in_block, NUM_BUCKETS <= BlockWords && $bits(shape_word_t) == 32)
   `RDG_ASSERT_INIT(a_blocks_aligned, 32'(REG_SHAPE) % SHAPE_BLOCK_BYTES == 0)
   `RDG_ASSERT_INIT(a_blocks_below_weights, ShapeEnd <= 32'(REG_WRR_WEIGHT))
-  `RDG_ASSERT_INIT(a_counters_in_table, NUM_OUTPUTS <= 32 && NUM_OUTPUTS == (1 << OUTPUT_W))
+  `RDG_ASSERT_INIT(a_counters_in_table,
+                   32'(REG_CNT_SHAPED) + 4 * NUM_OUTPUTS <= 32'(REG_CNT_MARKED) &&
+                   NUM_OUTPUTS == (1 << OUTPUT_W))
   `RDG_ASSERT_INIT(a_shape_reset, to_word(ShapeReset) == SHAPE_RESET)
 
 endmodule

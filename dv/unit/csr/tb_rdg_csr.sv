@@ -19,7 +19,6 @@ module tb_rdg_csr;
   logic        [SLOT_CYCLES-1:0]                          phase;
   logic                                                   aligned;
   logic                                                   slot_sync;
-  logic                                                   boundary;
   logic        [15:0]                                     paddr;
   logic                                                   psel;
   logic                                                   penable;
@@ -87,7 +86,6 @@ module tb_rdg_csr;
     .group_id_i        (Group),
     .phase_i           (phase),
     .aligned_i         (aligned),
-    .boundary_i        (boundary),
     .paddr_i           (paddr),
     .psel_i            (psel),
     .penable_i         (penable),
@@ -173,17 +171,46 @@ module tb_rdg_csr;
     end
   endtask
 
-  // Slot timer model, from the specification's slot rules: the clock of a strobe is phase 0,
-  // so the clock after it is phase 1 whatever the phase it arrived in. The boundary is the
-  // clock whose next clock is phase 0, so a strobe in phase 7 cancels it. The tests drive
-  // the alignment themselves.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) phase <= 8'd1;
-    else if (slot_sync) phase <= 8'd2;
-    else phase <= {phase[SLOT_CYCLES-2:0], phase[SLOT_CYCLES-1]};
-  end
+  // Slot timer model, from the specification's slot rules: phase 0 comes eight clocks after
+  // the last rising edge of the strobe. A slot that an edge finds away from phase 0 runs to
+  // its phase 7 and then waits with the phase vector at zero. The timer is aligned from the
+  // phase 0 that the first edge places. Most tests drive the alignment themselves, and
+  // follow_timer hands it to the model.
+  localparam int unsigned NoEdge = 1000;
 
-  assign boundary = aligned && phase[SLOT_CYCLES-1] && !slot_sync;
+  logic        sync_q;
+  int unsigned edge_age;
+  bit          edge_seen;
+  bit          timer_aligned;
+  bit          follow_timer = 1'b0;
+
+  function automatic int unsigned next_age(logic rising, int unsigned age);
+    if (rising) return 1;
+    return (age < NoEdge) ? age + 1 : age;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= 8'd1;
+      sync_q <= 1'b0;
+      edge_age <= NoEdge;
+      edge_seen <= 1'b0;
+      timer_aligned <= 1'b0;
+      if (follow_timer) aligned <= 1'b0;
+    end else begin
+      automatic logic rising = slot_sync && !sync_q;
+      automatic int unsigned age = next_age(rising, edge_age);
+      automatic logic [SLOT_CYCLES-1:0] next_phase;
+      if (phase == '0 || phase[SLOT_CYCLES-1]) next_phase = (age >= SLOT_CYCLES) ? 8'd1 : 8'd0;
+      else next_phase = phase << 1;
+      sync_q <= slot_sync;
+      edge_age <= age;
+      edge_seen <= edge_seen || rising;
+      phase <= next_phase;
+      if (next_phase[0] && (edge_seen || rising)) timer_aligned <= 1'b1;
+      if (follow_timer) aligned <= timer_aligned || (next_phase[0] && (edge_seen || rising));
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Drain sequencer stand-in: a queue count that takes a request at the end of the clock in
@@ -1884,12 +1911,41 @@ module tb_rdg_csr;
   // ---------------------------------------------------------------------------------------
   // Commits and slot strobes out of phase
 
-  // A strobe in this clock, driven at a falling edge; the slot timer aligns on it.
-  task automatic strobe_now();
-    slot_sync = 1'b1;
+  // One clock of the strobe tests, entered at a falling edge. The commit moves the shadows
+  // at the end of an aligned phase 7 clock, before any write whose access phase is that
+  // clock, and the outputs are checked in the next clock.
+  int unsigned n_commits;
+  int unsigned n_wait_clocks;
+  int unsigned n_commit_before_wait;
+  int unsigned n_wait_writes;
+  int unsigned n_wait_commit_writes;
+  int unsigned n_wait_reads;
+  int unsigned n_wait_events;
+
+  task automatic slot_clock(bit strobe, string where);
+    bit commit_now;
+    bit waiting;
+    // An access that ended at a rising edge leaves us in the first half of a clock
+    if (clk) @(negedge clk);
+    slot_sync = strobe;
+    commit_now = m_commit && aligned && phase[SLOT_CYCLES-1];
+    waiting = phase == '0;
+    if (waiting) n_wait_clocks++;
+    @(posedge clk);
+    #0.05;
+    if (commit_now) begin
+      model_commit();
+      n_commits++;
+    end
     @(negedge clk);
-    slot_sync = 1'b0;
-    aligned = 1'b1;
+    if (commit_now && phase == '0) n_commit_before_wait++;
+    check_outputs(where);
+  endtask
+
+  // A strobe held high for a few clocks, which counts as one edge
+  task automatic strobe_now(string where);
+    repeat ($urandom_range(1, 3)) slot_clock(1'b1, where);
+    slot_clock(1'b0, where);
   endtask
 
   task automatic write_all_shadows();
@@ -1906,120 +1962,251 @@ module tb_rdg_csr;
     end
   endtask
 
-  // Waits for the falling edge of a clock of the given phase, checking that nothing moved.
-  task automatic hold_until_phase(int unsigned target, string where);
-    do begin
-      @(negedge clk);
-      check_outputs(where);
-    end while (!phase[target]);
+  // Clocks without a strobe until the clock of the given phase, or a waiting clock
+  task automatic run_until_phase(int target, string where);
+    if (clk) @(negedge clk);
+    while (target >= 0 ? !phase[target] : phase != '0) slot_clock(1'b0, where);
   endtask
 
-  // With a commit pending, strobes land in the given phase for a number of slots in a row;
-  // the live copies may change only at the start of the phase 0 clock that follows. The
-  // commit is written in a boundary clock, so it is pending from phase 0 to phase 7.
-  task automatic commit_across_strobes(int unsigned strobe_phase, int unsigned strobes,
-                                       string where);
-    write_all_shadows();
-    while (!phase[SLOT_CYCLES-2]) @(negedge clk);
-    write_reg(REG_COMMIT, 1, 4'hF, 1);
-    repeat (strobes) begin
-      hold_until_phase(strobe_phase, {where, ", before the strobe"});
-      strobe_now();
-      if (!phase[1]) fail($sformatf("%s: phase %b after a strobe", where, phase));
-      check_outputs({where, ", after the strobe"});
+  // A shadowed word, a register that acts at once or a read of a shadow, or COMMIT, in
+  // the clocks from the current one; the write or read is checked against the model.
+  task automatic random_access(bit allow_commit, bit start_now);
+    logic [31:0] value;
+    logic [31:0] expected;
+    logic        error;
+    logic [15:0] address;
+    case ($urandom_range(0, allow_commit ? 6 : 5))
+      0: address = mark_address($urandom_range(0, NUM_OUTPUTS - 1));
+      1: address = shape_address($urandom_range(0, NUM_OUTPUTS - 1), $urandom_range(0, 4));
+      2: address = 16'(32'h600 + 16 * $urandom_range(0, NUM_OUTPUTS - 1) + 4 * $urandom_range(0, 2));
+      3: address = 16'(32'h1000 + 4 * $urandom_range(0, NUM_OUTPUTS * NUM_INPUTS / 4 - 1));
+      4: address = ($urandom_range(0, 1) == 0) ? REG_DRAIN_TIME : REG_DRAIN_TIMEOUT;
+      5: address = 16'hFFFF;
+      default: address = REG_COMMIT;
+    endcase
+    if (address == 16'hFFFF) begin
+      // A read of a shadow word
+      address = mark_address($urandom_range(0, NUM_OUTPUTS - 1));
+      expected = model_read(address);
+      apb_access(address, 0, 0, 0, value, error, start_now);
+      if (error !== 1'b0 || value !== expected) begin
+        fail($sformatf("read %h: %h, expected %h", address, value, expected));
+      end
+      if (phase == '0) n_wait_reads++;
+    end else if (address == REG_COMMIT) begin
+      if (phase == '0) n_wait_commit_writes++;
+      write_reg(REG_COMMIT, 1, 4'hF, start_now);
+    end else begin
+      write_reg(address, random_data(), 4'($urandom_range(1, 15)), start_now);
     end
-    hold_until_phase(SLOT_CYCLES - 1, {where, ", waiting for phase 7"});
-    @(negedge clk);
-    if (!phase[0]) fail($sformatf("%s: phase %b after phase 7", where, phase));
-    model_commit();
-    check_outputs({where, ", phase 0"});
-    check_reg(REG_COMMIT);
+  endtask
+
+  // With a commit pending, an edge lands in the given phase (8 for a waiting clock) of
+  // stretches slots in a row. The commit moves the shadows at the end of the first phase 7,
+  // before the wait, and writes in the waiting clocks stay in the shadows until the next
+  // commit. The commit is written in a phase 7 clock, so it waits for the next boundary.
+  task automatic commit_across_strobes(int unsigned strobe_phase, int unsigned stretches,
+                                       string where);
+    logic [31:0] value;
+    logic        error;
+    int unsigned commits;
+    write_all_shadows();
+    run_until_phase(SLOT_CYCLES - 2, where);
+    write_reg(REG_COMMIT, 1, 4'hF, 1);
+    if (!phase[0] && phase != '0) fail($sformatf("%s: phase %b after phase 7", where, phase));
+    commits = n_commits;
+    repeat (stretches) begin
+      if (strobe_phase < SLOT_CYCLES) begin
+        run_until_phase(strobe_phase, {where, ", before the edge"});
+      end else begin
+        // An edge in phase 7 and another in its wait
+        run_until_phase(SLOT_CYCLES - 1, {where, ", before the edge"});
+        strobe_now(where);
+        run_until_phase(-1, {where, ", before the edge in the wait"});
+      end
+      strobe_now(where);
+      if (strobe_phase != 0) begin
+        run_until_phase(-1, {where, ", before the wait"});
+        // A shadow write with its setup phase in the first waiting clock
+        write_reg(mark_address($urandom_range(0, NUM_OUTPUTS - 1)), $urandom(), 4'hF, 1);
+        if (phase == '0) n_wait_writes++;
+        check_outputs({where, ", shadow written in the wait"});
+      end
+      run_until_phase(0, {where, ", waiting for phase 0"});
+    end
+    if (n_commits != commits + 1) begin
+      fail($sformatf("%s: %0d commits across the stretches", where, n_commits - commits));
+    end
+    apb_access(REG_COMMIT, 0, 0, 0, value, error, 1);
+    if (value !== m_commit || error !== 1'b0) fail($sformatf("%s: COMMIT reads %h", where, value));
+    write_reg(REG_COMMIT, 1);
+    run_until_phase(0, {where, ", last commit"});
+    run_until_phase(SLOT_CYCLES - 1, {where, ", last commit"});
+    slot_clock(1'b0, {where, ", last commit"});
+    if (m_commit) fail({where, ": the last commit is still pending"});
+  endtask
+
+  // Strobes at random levels with accesses and events in parallel, in slots, stretches and
+  // runs of edges closer than a slot
+  task automatic random_strobes(int unsigned clocks);
+    bit done;
+    done = 0;
+    fork
+      begin
+        for (int unsigned n = 0; n < clocks; n++) begin
+          bit strobe;
+          case ($urandom_range(0, 9))
+            0, 1: strobe = !slot_sync;
+            2: strobe = 1'b1;
+            default: strobe = 1'b0;
+          endcase
+          // Edges closer than a slot now and then stop the slots for a while
+          if (n % 400 < 40) strobe = (n % 3 == 0);
+          slot_clock(strobe, $sformatf("random strobes, clock %0d", n));
+        end
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          repeat ($urandom_range(0, 4)) @(negedge clk);
+          if (!done) begin
+            bit waiting;
+            @(negedge clk);
+            waiting = phase == '0;
+            random_access(1, 1);
+            if (waiting) n_wait_writes++;
+          end
+        end
+      end
+      begin
+        while (!done) begin
+          repeat ($urandom_range(1, 12)) @(negedge clk);
+          if (!done) begin
+            if (phase == '0) n_wait_events++;
+            event_clock(20);
+            @(negedge clk);
+            clear_events();
+          end
+        end
+      end
+    join
+    slot_sync = 1'b0;
   endtask
 
   task automatic test_commit_strobe();
-    int unsigned seen_commits;
-    seen_commits = 0;
+    logic [31:0] value;
+    logic        error;
+    logic [15:0] address;
+    int unsigned clocks;
+    n_commits = 0;
+    n_wait_clocks = 0;
+    n_commit_before_wait = 0;
+    n_wait_writes = 0;
+    n_wait_commit_writes = 0;
+    n_wait_reads = 0;
+    n_wait_events = 0;
+    follow_timer = 1'b1;
     reset_dut(0);
     init_done = 1'b1;
-    aligned = 1'b0;
 
-    // A commit before the first strobe waits for the alignment, and the first aligned slot
-    // starts at phase 1.
+    // A commit before the first edge waits for the alignment. The first aligned slot starts
+    // at the phase 0 eight clocks after the edge and commits at the end of its phase 7.
     write_all_shadows();
     write_reg(REG_COMMIT, 1);
-    hold_until_phase(SLOT_CYCLES - 1, "unaligned, phase 7");
-    strobe_now();
-    if (!phase[1]) fail("first strobe: no phase 1");
-    hold_until_phase(SLOT_CYCLES - 1, "first aligned slot");
-    @(negedge clk);
-    model_commit();
-    check_outputs("first aligned phase 0");
+    repeat (3 * SLOT_CYCLES) slot_clock(1'b0, "unaligned");
+    run_until_phase(3, "unaligned, phase 3");
+    slot_sync = 1'b1;
+    clocks = 0;
+    do begin
+      slot_clock(1'b1, "first edge");
+      clocks++;
+    end while (!aligned && clocks < 2 * SLOT_CYCLES);
+    if (clocks != SLOT_CYCLES || !phase[0]) begin
+      fail($sformatf("first aligned phase 0 %0d clocks after the edge, phase %b", clocks, phase));
+    end
+    if (n_commits != 0) fail("commit before the first aligned slot");
+    slot_sync = 1'b0;
+    run_until_phase(SLOT_CYCLES - 1, "first aligned slot");
+    slot_clock(1'b0, "first aligned phase 7");
+    if (n_commits != 1) fail("no commit at the end of the first aligned slot");
     check_all("first aligned commit");
 
-    // A strobe in phase 7 skips phase 0 once, then twice in a row.
-    commit_across_strobes(SLOT_CYCLES - 1, 1, "strobe in phase 7");
-    commit_across_strobes(SLOT_CYCLES - 1, 2, "two strobes in phase 7");
+    // An edge in every phase and in a waiting clock, once and in stretches in a row
+    for (int unsigned k = 0; k <= SLOT_CYCLES; k++) begin
+      commit_across_strobes(k, 1, $sformatf("edge in phase %0d", k));
+      commit_across_strobes(k, $urandom_range(2, 4), $sformatf("edges in phase %0d in a row", k));
+    end
 
-    // The COMMIT bit reads 1 while the commit waits past a skipped phase 0.
+    // COMMIT written in a waiting clock waits for the next boundary, after phase 0 to 7
     write_all_shadows();
-    write_reg(REG_COMMIT, 1);
-    hold_until_phase(SLOT_CYCLES - 1, "COMMIT read, before the strobe");
-    strobe_now();
-    check_reg(REG_COMMIT);
-    hold_until_phase(SLOT_CYCLES - 1, "COMMIT read, after the strobe");
-    @(negedge clk);
-    model_commit();
-    check_outputs("COMMIT read, phase 0");
-    check_reg(REG_COMMIT);
+    run_until_phase(6, "commit in a wait");
+    strobe_now("commit in a wait");
+    run_until_phase(-1, "commit in a wait");
+    write_reg(REG_COMMIT, 1, 4'hF, 1);
+    n_wait_commit_writes++;
+    if (!m_commit) fail("COMMIT written in a waiting clock not pending");
+    run_until_phase(0, "commit in a wait, phase 0");
+    run_until_phase(SLOT_CYCLES - 1, "commit in a wait, phase 7");
+    if (!m_commit) fail("COMMIT written in a waiting clock moved before phase 7");
+    slot_clock(1'b0, "commit in a wait, boundary");
+    if (m_commit) fail("COMMIT written in a waiting clock still pending after the boundary");
 
-    // A commit written in the clock of the skipped boundary waits a whole slot as well.
+    // Edges closer than a slot stop the slots. A commit written meanwhile moves at the end
+    // of the first phase 7 after they stop, and accesses in the first clock after the last
+    // edge act as in any clock.
     write_all_shadows();
-    while (!phase[SLOT_CYCLES-2]) @(negedge clk);
+    run_until_phase(5, "run of edges");
+    slot_sync = 1'b1;
+    write_reg(REG_COMMIT, 1, 4'hF, 1);
+    for (int unsigned n = 0; n < 6 * SLOT_CYCLES; n++) begin
+      slot_clock(n % 4 < 2, "run of edges");
+      if (phase != '0 && n > SLOT_CYCLES) fail($sformatf("phase %b while edges stop the slots", phase));
+    end
+    slot_clock(1'b1, "run of edges, last edge");
+    if (n_commits == 0) fail("no commit before the run");
+    address = mark_address($urandom_range(0, NUM_OUTPUTS - 1));
     fork
-      write_reg(REG_COMMIT, 1, 4'hF, 1);
+      begin
+        slot_clock(1'b0, "first clock after the run");
+        slot_clock(1'b0, "second clock after the run");
+      end
+      write_reg(address, 32'hC0DE_F00D, 4'hF, 1);
+    join
+    expect_reg(address, 32'hC0DE_F00D);
+    write_reg(REG_COMMIT, 1);
+    run_until_phase(SLOT_CYCLES - 1, "after the run");
+    slot_clock(1'b0, "after the run, boundary");
+    if (m_commit) fail("commit after the run still pending");
+    // A read with its access phase in the first clock after the last edge
+    run_until_phase(4, "second run");
+    for (int unsigned n = 0; n < 3 * SLOT_CYCLES; n++) slot_clock(n % 2 == 0, "second run");
+    fork
+      slot_clock(1'b1, "second run, last edge");
       begin
         @(negedge clk);
-        if (!phase[SLOT_CYCLES-1]) fail("commit write not in phase 7");
-        strobe_now();
+        apb_access(address, 0, 0, 0, value, error, 1);
       end
     join
-    check_outputs("commit written in the strobe clock");
-    hold_until_phase(SLOT_CYCLES - 1, "commit written in the strobe clock, waiting");
-    @(negedge clk);
-    model_commit();
-    check_outputs("commit written in the strobe clock, phase 0");
-
-    // Strobes in the other phases, in phase or not, keep a phase 0 in the slot.
-    for (int unsigned k = 0; k < SLOT_CYCLES - 1; k++) begin
-      commit_across_strobes(k, 1, $sformatf("strobe in phase %0d", k));
+    if (value !== model_read(address) || error !== 1'b0) begin
+      fail($sformatf("read in the first clock after the run: %h, expected %h", value,
+                     model_read(address)));
     end
+    n_wait_reads++;
 
-    // Random strobes and commits. Each step starts at a falling edge and decides the strobe
-    // of that clock; the commit follows when the clock is an aligned phase 7 without one.
-    @(negedge clk);
-    for (int unsigned n = 0; n < 1500; n++) begin
-      bit strobe;
-      bit commit_now;
-      if (!m_commit && $urandom_range(0, 7) == 0) begin
-        write_reg(mark_address($urandom_range(0, NUM_OUTPUTS - 1)), $urandom());
-        write_reg(REG_COMMIT, 1);
-        @(negedge clk);
-      end
-      strobe = ($urandom_range(0, 3) == 0);
-      slot_sync = strobe;
-      commit_now = m_commit && aligned && phase[SLOT_CYCLES-1] && !strobe;
-      @(negedge clk);
-      slot_sync = 1'b0;
-      if (commit_now) begin
-        if (!phase[0]) fail($sformatf("random strobes, step %0d: commit into phase %b", n, phase));
-        model_commit();
-        seen_commits++;
-      end
-      if (strobe && !phase[1]) fail($sformatf("random strobes, step %0d: phase %b", n, phase));
-      check_outputs($sformatf("random strobes, step %0d", n));
-    end
-    if (seen_commits == 0) fail("random strobes: no commit");
+    // Random levels of the strobe, with accesses, commits and events in every kind of clock
+    random_strobes(6000);
+    settle();
+    while (m_commit) slot_clock(1'b0, "pending commit at the end");
     check_all("commit and strobes");
+    $display("commits %0d, %0d of them before a wait; waiting clocks %0d", n_commits,
+             n_commit_before_wait, n_wait_clocks);
+    $display("in waiting clocks: accesses %0d, COMMIT writes %0d, reads %0d, event clocks %0d",
+             n_wait_writes, n_wait_commit_writes, n_wait_reads, n_wait_events);
+    if (n_commit_before_wait == 0 || n_wait_writes == 0 || n_wait_reads == 0 ||
+        n_wait_events == 0 || n_wait_commit_writes == 0) begin
+      fail("a kind of access or commit never met a waiting clock");
+    end
+    follow_timer = 1'b0;
   endtask
 
   initial begin
