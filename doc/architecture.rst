@@ -91,6 +91,22 @@ t+2     3                 retrieve command and egress header out
 t+2     5                 the ingress interface spends the credit on a new header
 ======= ================= ===========================================================
 
+A strobe out of phase never cuts this schedule. The slot timer takes the
+rising edge of ``slot_sync_i`` and lets the running slot finish its phase 7.
+It then shows no phase at all (a phase vector of zeros) until the clock eight
+clocks after the edge, which becomes phase 0. We call those the waiting
+clocks. Every register that carries slot work from one phase to a later one
+loads only in a clock with a phase, so it holds through the wait, and the
+row above reads the same with or without waiting clocks between phase 7 of
+slot t and phase 0 of slot t + 1. The ingress and egress interfaces and the
+data slices see the same strobe and wait the same clocks. Only APB, the
+counters and the interrupt run in waiting clocks, so a chain of strobes
+closer than eight clocks stops the slots but leaves the registers
+reachable. Release 1.0 restarted the counter at the strobe instead, so a
+strobe in phase 7 skipped phase 0 and lost that phase's store hand-off and
+credit records. Every unit had grown cases for slots that began at phase 1,
+and all of them went with the stretch.
+
 This is the budget behind the two-slot core share of the round trip, for
 unicast and multicast alike. A
 foreign credit crosses the exchange in the same phases as a local one,
@@ -373,10 +389,10 @@ Configuration
 ``rdg_csr`` is an APB4 slave with zero wait states. Weights and class
 settings have live and shadow copies, and ``COMMIT`` moves the shadows at the
 next slot boundary, so a decision never sees a half-written set. The
-boundary is the edge into the next phase 0 clock, which the slot timer
-announces, so a strobe out of phase that skips phase 0 also delays the
-commit to the next phase 0 and the arbiter never sees settings change in
-another phase. Settings
+boundary is the end of a phase 7 clock. Waiting clocks may follow it, but no
+unit reads a setting in them, so the first clock that uses the new values is
+the phase 0 that follows. The drain sequencer steps at the same boundaries.
+Settings
 that change the partition of a crosspoint go through the drain sequencer.
 
 Sizes and memories

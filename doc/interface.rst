@@ -1500,7 +1500,12 @@ built and tested apart. The types are in ``rdg_pkg``. Every unit gets
 ``clk_i``, ``rst_ni``, the one-hot phase ``phase_i[7:0]`` and ``aligned_i``
 from ``rdg_slot_timer``. A record "valid during phase k" comes from a
 register and is read at the clock edge that ends phase k. While the instance
-is unaligned the valid bit of every record between units is low.
+is unaligned the valid bit of every record between units is low. In a
+waiting clock every bit of ``phase_i`` is low, no record is valid and every
+register that carries slot work holds its value. A record that changes "at a
+slot boundary" changes at the end of a phase 7 clock, so the waiting clocks
+after it already show the new value, and no unit samples it before the next
+phase 0.
 
 =================== ==================== ======================= ============= ==========================
 from                to                   record                  valid during  content
@@ -1540,13 +1545,13 @@ rdg_oarb            rdg_csr              context_parity          one clock     a
                                          [NUM_OUTPUTS]                         a parity error
 rdg_csr             rdg_oarb             inject_t                every clock   ``ERR_INJECT`` with [3]
 rdg_csr             rdg_oarb             shape_cfg_t             every clock   live ``SHAPE`` settings of
-                                         [o][NUM_BUCKETS]                      the output, change at the
-                                                                               start of phase 0
+                                         [o][NUM_BUCKETS]                      the output, change at a
+                                                                               slot boundary
 rdg_oarb            rdg_csr              shaped [NUM_OUTPUTS]    one clock     a slot held back by the
                                                                                buckets alone
 rdg_csr             rdg_oarb, rdg_qm,    mark_cfg_t              every clock   live ``MARK`` settings,
-                    rdg_mcam, rdg_ehb    [NUM_OUTPUTS]                         change at the start of
-                                                                               phase 0
+                    rdg_mcam, rdg_ehb    [NUM_OUTPUTS]                         change at a slot
+                                                                               boundary
 rdg_mcam            rdg_ehb              mc_backlog              7             multicast backlog compare
                                          [NUM_OUTPUTS]                         of the slot's decided row
 rdg_ehb             rdg_csr              marked [NUM_OUTPUTS]    one clock     a header sent with the
@@ -1579,8 +1584,8 @@ rdg_drain           rdg_icrd             drain_scope_t (grant)   0 (slot A,    l
                                                                  and A + 1)    to grant from the next
                                                                                slot on
 rdg_icrd            rdg_drain            grant_busy              every clock   grants outstanding
-rdg_drain           rdg_oarb, rdg_hdr_rx flush [NUM_OUTPUTS]     every clock   changes at the start of
-                                                                               phase 0
+rdg_drain           rdg_oarb, rdg_hdr_rx flush [NUM_OUTPUTS]     every clock   changes at a slot
+                                                                               boundary
 rdg_drain           rdg_qm, rdg_mcam     reinit [o][i]           7 (slot A)    crosspoints to
                                                                                reinitialize
 rdg_drain           rdg_ecrd             reload [NUM_OUTPUTS]    0 (slot A)    unicast areas wait for
