@@ -5,12 +5,16 @@ module formal_oarb_shaper
   import rdg_pkg::*;
 (
     input logic                          clk_i,
+    input logic                          wait_i,
     input shape_cfg_t [NUM_BUCKETS-1:0]  cfg_i,
     input port_mode_e                    mode_i,
     input decision_t                     decision_i
 );
 
-  // Reset in the first clock only, then aligned from phase 1, as after the first strobe
+  // Reset in the first clock only, then aligned slots from phase 0, each followed by waiting
+  // clocks with the phase at zero. With FORMAL_FREE_WAIT the environment chooses them freely.
+  // Otherwise the slots wait 0, 2, 0 and 7 clocks in turn, which keeps the phase of each clock
+  // a constant and the bounded proofs fast.
   logic first_q = 1'b1;
   logic rst_n;
 
@@ -18,12 +22,38 @@ module formal_oarb_shaper
   assign rst_n = !first_q;
 
   logic [PHASE_W-1:0] phase_count_q;
+  logic [1:0] slot_count_q;
+  logic waiting_q;
+  logic [PHASE_W-1:0] wait_left_q;
+  logic [PHASE_W-1:0] wait_length;
   logic [SLOT_CYCLES-1:0] phase;
 
-  always_ff @(posedge clk_i) phase_count_q <= first_q ? PHASE_W'(1) : phase_count_q + PHASE_W'(1);
-  assign phase = SLOT_CYCLES'(1) << phase_count_q;
+  assign wait_length = (slot_count_q == 2'd1) ? PHASE_W'(2) :
+                       (slot_count_q == 2'd3) ? PHASE_W'(7) : '0;
 
-  // Settings and mode change only at the start of phase 0
+  always_ff @(posedge clk_i) begin
+    if (first_q) begin
+      phase_count_q <= '0;
+      slot_count_q <= '0;
+      waiting_q <= 1'b0;
+      wait_left_q <= '0;
+    end else if (waiting_q || phase_count_q == PHASE_W'(SLOT_CYCLES - 1)) begin
+      phase_count_q <= '0;
+      if (!waiting_q) slot_count_q <= slot_count_q + 2'd1;
+`ifdef FORMAL_FREE_WAIT
+      waiting_q <= wait_i;
+`else
+      waiting_q <= waiting_q ? wait_left_q > PHASE_W'(1) : wait_length != '0;
+      wait_left_q <= waiting_q ? wait_left_q - PHASE_W'(1) : wait_length;
+`endif
+    end else begin
+      phase_count_q <= phase_count_q + PHASE_W'(1);
+    end
+  end
+
+  assign phase = waiting_q ? '0 : SLOT_CYCLES'(1) << phase_count_q;
+
+  // Settings and mode change only at the end of phase 7
   shape_cfg_t [NUM_BUCKETS-1:0] cfg_q;
   port_mode_e mode_q;
 
@@ -70,21 +100,12 @@ module formal_oarb_shaper
       .tokens_i      (tokens)
   );
 
-  // Environment: rates as the register stores them, and picks only from conforming buckets.
-  // The first slot after reset has no phase 0 sample, so it decides nothing.
-  logic first_slot_q;
-
-  always_ff @(posedge clk_i) begin
-    if (first_q) first_slot_q <= 1'b1;
-    else if (phase[SLOT_CYCLES-1]) first_slot_q <= 1'b0;
-  end
-
+  // Environment: rates as the register stores them, and picks only from conforming buckets
   always_comb begin
     for (int unsigned bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
       assume (32'(cfg_i[bucket].rate) <= SHAPE_RATE_MAX);
     end
     if (decision_i.valid && phase[PH_DECISION]) begin
-      assume (!first_slot_q);
       assume (mode_q == MODE_SUBPORT || decision_i.cell_type == CELL_MULTICAST ||
               decision_i.subport == '0);
       if (!decision_i.discard) begin

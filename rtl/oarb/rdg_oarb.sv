@@ -5,9 +5,9 @@
 // pick a class for every destination from the class state and the destination by its turns, and
 // register the eligible rows of each destination. The round-robin context of the chosen
 // destination and class is read in phase 1 and searched in phases 2 and 3 while the class state
-// of that destination is worked out. A decision whose phases 0 to 4 did not run in five clocks in
-// a row is dropped whole, and otherwise all scheduler state and the buckets are updated at the
-// end of phase 4, when it is taken elsewhere, and the context is written back in the clock after.
+// of that destination is worked out. All scheduler state and the buckets are updated at the end
+// of phase 4, when the decision is taken elsewhere, and the context is written back in the clock
+// after.
 // Beside the search, phases 1 and 2 count the eligible rows of the chosen destination and class,
 // and phase 3 compares the count with the contention threshold for the decision's contended bit.
 
@@ -209,23 +209,6 @@ module rdg_oarb
 
   assign shaped_o = sample & output_enable_i & ~flush_i & ~dest_valid & (|held);
 
-  // Phases in a row
-  // A strobe out of phase can restart the counter at phase 0 or at phase 1. Bit k is set when
-  // the last k + 1 clocks were phases 0 to k, so a decision broken anywhere from its sample to
-  // phase 3, or run again from an old sample, never becomes valid.
-  logic [PH_DECISION-2:0] in_order_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_order_q <= '0;
-    end else begin
-      in_order_q[0] <= sample;
-      for (int unsigned step = 1; step < PH_DECISION - 1; step++) begin
-        in_order_q[step] <= in_order_q[step-1] & phase_i[step];
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dest_q      <= '0;
@@ -270,7 +253,7 @@ module rdg_oarb
 
   // Destination and class of the coming decision
   assign pick_o = '{
-      valid: aligned_i & phase_i[1] & in_order_q[0] & (|dest_q),
+      valid: aligned_i & phase_i[1] & (|dest_q),
       cell_type: dest_q[MC_DEST] ? CELL_MULTICAST : CELL_UNICAST,
       subport: chosen_subport,
       cls: chosen_class
@@ -332,8 +315,7 @@ module rdg_oarb
     if (!rst_ni) begin
       decision_q <= '0;
     end else begin
-      decision_q.valid <= aligned_i & phase_i[PH_DECISION-1] & in_order_q[PH_DECISION-2] &
-          winner_valid;
+      decision_q.valid <= aligned_i & phase_i[PH_DECISION-1] & winner_valid;
       if (phase_i[PH_DECISION-1]) begin
         decision_q.discard   <= discard_q;
         decision_q.cell_type <= dest_q[MC_DEST] ? CELL_MULTICAST : CELL_UNICAST;
@@ -349,30 +331,28 @@ module rdg_oarb
   assign served = decision_q.valid & phase_i[PH_DECISION];
 
   `RDG_ASSERT_INIT(a_queue_order, MC_DEST * NUM_CLASSES == UC_QUEUES && PH_DECIDE_START == 0)
-  `RDG_ASSERT(a_phase_onehot, aligned_i |-> $onehot(phase_i), clk_i, rst_ni)
+  `RDG_ASSERT(a_phase_onehot, $onehot0(phase_i), clk_i, rst_ni)
   `RDG_ASSERT(a_sample_onehot, $onehot0(dest_q), clk_i, rst_ni)
-  // A slot strobe out of phase right after phase 3 shows the decision in phase 0 or 1 instead.
-  // Every unit reads it in phase 4 only, and the state is not updated.
-  `RDG_ASSERT(a_decision_phase,
-              decision_o.valid |-> phase_i[PH_DECISION] || phase_i[PH_DECIDE_START] || phase_i[1],
-              clk_i, rst_ni)
+  `RDG_ASSERT(a_decision_phase, decision_o.valid |-> phase_i[PH_DECISION], clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_decision_known, decision_o, decision_o.valid, clk_i, rst_ni)
   `RDG_ASSERT(a_decision_row, decision_o.valid |-> chosen_rows[decision_o.row], clk_i, rst_ni)
-  // A strobe out of phase that restarts the counter at phase 1 leaves dest_q from an older
-  // sample with no context read behind it. That decision is dropped, so it is not checked.
   `RDG_ASSERT(a_winner_when_chosen,
-              aligned_i && phase_i[PH_DECISION-1] && in_order_q[PH_DECISION-2] |->
-                  winner_valid == (|dest_q),
-              clk_i, rst_ni)
-  // Class settings and flush change only at the slot boundary
+              aligned_i && phase_i[PH_DECISION-1] |-> winner_valid == (|dest_q), clk_i, rst_ni)
+  // Class settings and flush change only from the end of phase 7 to the start of phase 0
   `RDG_ASSERT(a_class_mode_stable,
-              aligned_i && !phase_i[PH_DECIDE_START] |-> $stable(class_mode_i), clk_i, rst_ni)
+              aligned_i && $past(aligned_i && |phase_i[SLOT_CYCLES-2:0]) |->
+                  $stable(class_mode_i),
+              clk_i, rst_ni)
   `RDG_ASSERT(a_class_min_stable,
-              aligned_i && !phase_i[PH_DECIDE_START] |-> $stable(class_min_bw_i), clk_i, rst_ni)
-  `RDG_ASSERT(a_flush_stable, aligned_i && !phase_i[PH_DECIDE_START] |-> $stable(flush_i), clk_i,
-              rst_ni)
-  `RDG_ASSERT(a_mark_stable, aligned_i && !phase_i[PH_DECIDE_START] |-> $stable(mark_cfg_i), clk_i,
-              rst_ni)
+              aligned_i && $past(aligned_i && |phase_i[SLOT_CYCLES-2:0]) |->
+                  $stable(class_min_bw_i),
+              clk_i, rst_ni)
+  `RDG_ASSERT(a_flush_stable,
+              aligned_i && $past(aligned_i && |phase_i[SLOT_CYCLES-2:0]) |-> $stable(flush_i),
+              clk_i, rst_ni)
+  `RDG_ASSERT(a_mark_stable,
+              aligned_i && $past(aligned_i && |phase_i[SLOT_CYCLES-2:0]) |-> $stable(mark_cfg_i),
+              clk_i, rst_ni)
   for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_class_check
     `RDG_ASSERT(a_class_onehot, $onehot(class_onehot[dest]) == dest_backlog[dest], clk_i, rst_ni)
     `RDG_ASSERT(a_class_eligible, (class_onehot[dest] & ~backlog[dest]) == '0, clk_i, rst_ni)

@@ -70,13 +70,14 @@ module rdg_oarb_sched
   logic         [NUM_CLASSES-1:0]                     changed;
 
   // Settings change
-  // A commit shows as new settings in the phase 0 clock, and the pick of that clock must already
-  // see M at zero, so the changed classes mask the behind flags until the clamp is written.
+  // A commit shows as new settings from the clock after phase 7, and the pick of phase 0 must
+  // already see M at zero, so the changed classes mask the behind flags until the clamp is
+  // written at the end of phase 0. Both hold through waiting clocks.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       strict_q <= '1;
       min_bw_q <= '0;
-    end else begin
+    end else if (|phase_i) begin
       strict_q <= strict_i;
       min_bw_q <= min_bw_i;
     end
@@ -249,7 +250,7 @@ module rdg_oarb_sched
           if (phase_i[PH_DECISION] && update_i && dest_i[dest]) begin
             owed_q[dest][cls]  <= owed_s2_q[cls];
             value_q[dest][cls] <= value_s3_q[cls];
-          end else if (changed[cls] && $signed(owed_q[dest][cls]) > 0) begin
+          end else if (|phase_i && changed[cls] && $signed(owed_q[dest][cls]) > 0) begin
             owed_q[dest][cls] <= '0;
           end
         end

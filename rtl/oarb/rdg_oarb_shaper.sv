@@ -132,9 +132,11 @@ module rdg_oarb_shaper
 
   `RDG_ASSERT_INIT(a_buckets, NUM_BUCKETS == NUM_SUBPORTS + 1 && TOKEN_INT_W > SHAPE_DEPTH_W)
   `RDG_ASSERT_INIT(a_cell, SHAPE_RATE_MAX == CELL && PH_DECISION > PH_DECIDE_START)
-  // Settings change only at the slot boundary, which keeps the clamp registers current
-  `RDG_ASSERT(a_cfg_stable, aligned_i && !phase_i[PH_DECIDE_START] |-> $stable(cfg_i), clk_i,
-              rst_ni)
+  // Settings change only from the end of phase 7 to the start of phase 0, which keeps the clamp
+  // registers current
+  `RDG_ASSERT(a_cfg_stable,
+              aligned_i && $past(aligned_i && |phase_i[SLOT_CYCLES-2:0]) |-> $stable(cfg_i),
+              clk_i, rst_ni)
   `RDG_ASSERT(a_update_after_phase3, update |-> $past(phase_i[PH_DECISION-1]), clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_conform_known, conform_o, clk_i, rst_ni)
 

@@ -31,6 +31,9 @@
   int unsigned  fence_percent;
 
   // Slot phases and strobes out of phase, in 1/1,000 of the clocks
+  // Phase index SLOT_CYCLES is a waiting clock, in which the phase vector is zero.
+  localparam int unsigned Waiting = SLOT_CYCLES;
+
   string        test_name;
   int unsigned  phase_index;
   longint       slot;
@@ -38,6 +41,14 @@
   longint       watchdog_cycles;
   int unsigned  realign_permille;
   int unsigned  realigns;
+  bit           edge_pending = 1'b0;
+  int unsigned  edge_age = 0;
+  int unsigned  burst_left = 0;
+  int unsigned  burst_phase = 1;
+  int unsigned  waiting_clocks = 0;
+  int unsigned  wait_length = 0;
+  int unsigned  longest_wait = 0;
+  int unsigned  moved_waits = 0;
 
   // Clock, phases and watchdog
   initial begin
@@ -96,27 +107,66 @@
     end
   endfunction
 
-  // Slot strobe out of phase in this clock, drawn once a clock
-  // The strobe makes the next clock phase 0 or, as the slot timer of the chip does, phase 1.
-  // Settings change at the end of phase 7, so no strobe comes there, and none comes in phase 0
-  // unless restart is set, and then only one that starts phase 0 again.
-  function automatic bit draw_strobe(output bit to_phase_one, input bit restart);
-    bit strobe;
-    strobe = realign_permille != 0 && $urandom_range(999) < realign_permille;
-    to_phase_one = $urandom_range(1) == 1;
-    if (phase_index == SLOT_CYCLES - 1 || (phase_index == 0 && (to_phase_one || !restart))) begin
-      strobe = 1'b0;
+  // Rising edge of the slot strobe in this clock, drawn once a clock
+  // An edge comes in any phase but 0, or in a waiting clock, where it moves phase 0 again.
+  // Now and then a stretched slot is followed by one to three more.
+  function automatic bit draw_strobe();
+    if (realign_permille == 0 || phase_index == 0) return 1'b0;
+    if (phase_index == Waiting) return $urandom_range(5) == 0;
+    if (burst_left != 0 && phase_index == burst_phase) begin
+      burst_left--;
+      burst_phase = $urandom_range(1, SLOT_CYCLES - 1);
+      return 1'b1;
     end
-    return strobe;
+    if ($urandom_range(999) < realign_permille) begin
+      if ($urandom_range(3) == 0) begin
+        burst_left = $urandom_range(1, 3);
+        burst_phase = $urandom_range(1, SLOT_CYCLES - 1);
+      end
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
-  function automatic void next_phase(bit strobe, bit to_phase_one);
+  // Next phase by the rule of the slot timer
+  // Phase 0 comes eight clocks after the last edge. The running slot always goes on to its
+  // phase 7, and the clocks from there to that phase 0 are waiting clocks.
+  function automatic void next_phase(bit strobe);
     if (strobe) begin
       realigns++;
-      phase_index <= to_phase_one ? 1 : 0;
-    end else begin
-      phase_index <= (phase_index + 1) % SLOT_CYCLES;
+      if (phase_index == Waiting) moved_waits++;
+      edge_pending = 1'b1;
+      edge_age = 0;
     end
+    if (edge_pending) edge_age++;
+    if (phase_index < SLOT_CYCLES - 1) begin
+      phase_index <= phase_index + 1;
+    end else if (edge_pending && edge_age < SLOT_CYCLES) begin
+      phase_index <= Waiting;
+      waiting_clocks++;
+      wait_length++;
+      if (wait_length > longest_wait) longest_wait = wait_length;
+    end else begin
+      phase_index <= 0;
+      wait_length = 0;
+    end
+    if (edge_pending && edge_age >= SLOT_CYCLES) edge_pending = 1'b0;
+  endfunction
+
+  // Phase 0 in the first clock after a reset
+  function automatic void restart_phases();
+    phase_index <= 0;
+    edge_pending = 1'b0;
+    burst_left = 0;
+    wait_length = 0;
+  endfunction
+
+  // Strobes of a run that draws them: stretched slots, and waits moved by a second edge
+  function automatic void check_strobes();
+    $display("%0d strobes out of phase, %0d waiting clocks, %0d waits moved, longest wait %0d",
+             realigns, waiting_clocks, moved_waits, longest_wait);
+    if (realigns == 0 || waiting_clocks == 0) fail("no strobe out of phase");
+    if (moved_waits == 0) fail("no wait moved by a second strobe");
   endfunction
 
   // Random fence changes, in 1/1,000 of the clocks

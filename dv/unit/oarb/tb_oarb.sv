@@ -31,6 +31,7 @@ module tb_oarb;
   `include "rdg_oarb_drive.svh"
 
   logic                                        clear;
+  logic                                        clear_now;
   logic                                        next_clear;
   inject_t                                     inject;
   logic                                        inject_done;
@@ -58,7 +59,7 @@ module tb_oarb;
       .class_mode_i   (class_mode),
       .class_min_bw_i (class_min_bw),
       .flush_i        (flush),
-      .clear_i        (clear),
+      .clear_i        (clear_now),
       .inject_i       (inject),
       .shape_i        ('0),
       .mark_cfg_i     (mark_cfg),
@@ -68,6 +69,10 @@ module tb_oarb;
       .pick_o         (pick),
       .decision_o     (decision)
   );
+
+  // A clear set at the end of phase 7 is driven in the phase 0 clock only, as the drain
+  // sequencer drives it
+  assign clear_now = clear & phase[PH_DECIDE_START];
 
   // Scheduler model
   longint       model_value            [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
@@ -81,13 +86,6 @@ module tb_oarb;
   bit           expected_valid;
   decision_t    expected;
   bit           sample_eligible        [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
-  longint       saved_value            [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
-  bit           saved_valid            [  NUM_AREAS] [NUM_CLASSES];
-  int unsigned  saved_pointer          [  NUM_AREAS] [NUM_CLASSES];
-  bit           saved_corrupt          [  NUM_AREAS] [NUM_CLASSES];
-  bit           saved_injected;
-  int unsigned  saved_parity_errors;
-  int unsigned  saved_inject_writes;
 
   // Stuck bit of the memory (stuck_bit < 0 for none) and injection requests
   int           stuck_bit;
@@ -102,13 +100,9 @@ module tb_oarb;
   int unsigned  context_row_wait       [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
   int unsigned  context_row_longest    [  NUM_AREAS] [NUM_CLASSES] [NUM_INPUTS];
   int unsigned  context_decisions      [  NUM_AREAS] [NUM_CLASSES];
-  int unsigned  saved_turn;
   int           model_owed             [  NUM_AREAS] [NUM_CLASSES];
   int           model_class_value      [  NUM_AREAS] [NUM_CLASSES];
-  int           saved_owed             [  NUM_AREAS] [NUM_CLASSES];
-  int           saved_class_value      [  NUM_AREAS] [NUM_CLASSES];
   int unsigned  model_step;
-  bit           stale_allowed;
   bit           decision_pending;
   int unsigned  model_step_of_decision;
 
@@ -508,19 +502,20 @@ module tb_oarb;
   endfunction
 
   // Slot engine
-  // A decision whose phases 0 to 4 do not follow in five clocks is lost whole, so the model goes
-  // back to its state before the sample. A slot that starts at phase 1 has no sample and decides
-  // nothing, and a decision registered in phase 3 may show in the next clock, where it must be
-  // ignored.
+  // Every aligned slot decides, however long the wait after its phase 7, and nothing is valid
+  // in a waiting clock.
   always @(posedge clk) begin
     if (rst_n && aligned) begin
-      bit realign;
-      bit to_phase_one;
-      realign = draw_strobe(to_phase_one, 1'b1);
-      if (phase_index != 4 && decision.valid !== 1'b0 && !stale_allowed) begin
-        fail($sformatf("decision valid in phase %0d", phase_index));
+      bit strobe;
+      strobe = draw_strobe();
+      if (phase_index != PH_DECISION && decision.valid !== 1'b0) begin
+        fail((phase_index == Waiting) ? "decision valid in a waiting clock" :
+                                        $sformatf("decision valid in phase %0d", phase_index));
       end
-      stale_allowed = 1'b0;
+      if (phase_index != 1 && pick.valid !== 1'b0) begin
+        fail((phase_index == Waiting) ? "pick valid in a waiting clock" :
+                                        $sformatf("pick valid in phase %0d", phase_index));
+      end
       case (phase_index)
         0: begin
           if (clear) model_clear();
@@ -529,16 +524,6 @@ module tb_oarb;
             inject <= '{arm: 1'b1, context_ram: 1'b1, bank: '0,
                         bit_index: INJECT_BIT_W'(inject_bit), default: '0};
           end
-          saved_value = model_value;
-          saved_valid = model_valid;
-          saved_pointer = model_pointer;
-          saved_corrupt = model_corrupt;
-          saved_injected = model_injected;
-          saved_parity_errors = model_parity_errors;
-          saved_inject_writes = model_inject_writes;
-          saved_turn = model_turn;
-          saved_owed = model_owed;
-          saved_class_value = model_class_value;
           model_step = 0;
           model_decide();
           decision_pending = 1'b1;
@@ -582,24 +567,7 @@ module tb_oarb;
         end
         default: ;
       endcase
-      if (realign) begin
-        if (phase_index < 4 && decision_pending) begin
-          decision_pending = 1'b0;
-          model_value = saved_value;
-          model_valid = saved_valid;
-          model_pointer = saved_pointer;
-          model_corrupt = saved_corrupt;
-          model_injected = saved_injected;
-          model_parity_errors = saved_parity_errors;
-          model_inject_writes = saved_inject_writes;
-          model_turn = saved_turn;
-          model_owed = saved_owed;
-          model_class_value = saved_class_value;
-          stale_allowed = phase_index == 3;
-        end
-        expected_valid = 1'b0;
-      end
-      next_phase(realign, to_phase_one);
+      next_phase(strobe);
     end
     toggle_fences();
   end
@@ -631,7 +599,7 @@ module tb_oarb;
     model_reset();
     decision_pending = 1'b0;
     // Release with phase 0 in the first clock after reset
-    phase_index <= 0;
+    restart_phases();
     aligned <= 1'b1;
     rst_n <= 1'b1;
     if (first) drive_flags();
@@ -928,9 +896,8 @@ module tb_oarb;
       end
     end
     output_enable <= 1'b1;
-    $display("random %s: %0d busy slots, %0d strobes out of phase", test_name, busy_slots,
-             realigns);
-    if (realigns == 0) fail("no strobe out of phase");
+    $display("random %s: %0d busy slots", test_name, busy_slots);
+    check_strobes();
   endtask
 
   // Class settings, committed at the next slot boundary
@@ -1136,7 +1103,7 @@ module tb_oarb;
   endtask
 
   // A class held behind its oversubscribed minimum gets minimum 0: it is not behind after the
-  // commit, and its M is cut to zero in the clock the settings change
+  // commit, and its M is cut to zero in the phase 0 after the settings change
   task automatic run_class_minimum_zero();
     int unsigned minimum[NUM_CLASSES] = '{0, 255, 0, 200, 0, 0, 0, 0};
     bit          active [NUM_CLASSES] = '{0, 1, 0, 1, 0, 1, 0, 0};
@@ -1213,7 +1180,7 @@ module tb_oarb;
     if (step_count[1] == 0 || step_count[2] == 0 || step_count[3] == 0) begin
       fail("a step of the class pick was never taken");
     end
-    if (realign_permille != 0 && realigns == 0) fail("no strobe out of phase");
+    if (realign_permille != 0) check_strobes();
   endtask
 
   // Flush: egress credit ignored and every decision discarded
@@ -1273,8 +1240,10 @@ module tb_oarb;
       wait_slots(100 + $urandom_range(200));
     end
     next_flush = 1'b0;
+    realign_permille = 0;
     wait_slots(2);
     $display("flush toggled: %0d discarded in total", discard_count);
+    check_strobes();
   endtask
 
   // Crosspoint contexts
@@ -1396,7 +1365,8 @@ module tb_oarb;
       end
     end
     realign_permille = 0;
-    $display("commits and clears in traffic: %0d realigns, %0d discarded", realigns, discard_count);
+    $display("commits and clears in traffic: %0d discarded", discard_count);
+    check_strobes();
   endtask
 
   // A stuck bit in the word of one context: every row of that context keeps being served
@@ -1639,12 +1609,13 @@ module tb_oarb;
              contended_count, mark_at_threshold, mark_below_threshold);
     $display("contention: %0d of two rows or more with the threshold at 0, %0d above NUM_INPUTS",
              mark_off_contended, mark_above_inputs);
-    $display("contention: %0d flush discards contended, %0d changes of the settings, %0d strobes",
-             mark_discards, mark_changes, realigns);
+    $display("contention: %0d flush discards contended, %0d changes of the settings",
+             mark_discards, mark_changes);
     if (mark_at_threshold == 0 || mark_below_threshold == 0 || mark_off_contended == 0 ||
-        mark_above_inputs == 0 || contended_count == 0 || mark_discards == 0 || realigns == 0) begin
+        mark_above_inputs == 0 || contended_count == 0 || mark_discards == 0) begin
       fail("a case of the contention compare was never reached");
     end
+    check_strobes();
   endtask
 
   initial begin
@@ -1659,7 +1630,6 @@ module tb_oarb;
     fence_percent = 0;
     realign_permille = 0;
     realigns = 0;
-    stale_allowed = 1'b0;
     rst_n = 1'b0;
     aligned = 1'b0;
     output_enable = 1'b1;
@@ -1760,7 +1730,7 @@ module tb_oarb;
           .area_credit_i   (area_credit),
           .weight_i        (weight),
           .flush_i         (flush),
-          .clear_i         (clear),
+          .clear_i         (clear_now),
           .context_parity_i(context_parity),
           .decision_i      (decision),
           .track_row_i     (INPUT_W'(row)),

@@ -101,9 +101,7 @@ module tb_oarb_shape;
   bit           expected_discard;
   bit           expected_shaped;
   int unsigned  shaped_in_slot;
-  int unsigned  saved_turn;
   bit           decision_pending;
-  bit           stale_allowed;
 
   // Window of a measurement
   bit           window_armed;
@@ -339,7 +337,7 @@ module tb_oarb_shape;
     end
   endfunction
 
-  // Held-back check of one sample, when its slot ends or is cut short by a strobe
+  // Held-back check of one sample, when its slot ends
   function automatic void close_sample();
     if (shaped_in_slot != 32'(expected_shaped)) begin
       fail($sformatf("shaped_o high in %0d clocks of the slot, model %0d pulse", shaped_in_slot,
@@ -355,15 +353,12 @@ module tb_oarb_shape;
   endfunction
 
   // Slot engine
-  // A decision whose phases 0 to 4 do not follow in five clocks is lost, and the turn pointer
-  // goes back to its value before the sample, but the bucket update of the next phase 4 still
-  // refills. A decision registered in phase 3 may show in the next clock, where it must be
-  // ignored.
+  // Every aligned slot decides and updates the buckets, however long the wait after its phase
+  // 7, and nothing is valid in a waiting clock.
   always @(posedge clk) begin
     if (rst_n && aligned) begin
-      bit realign;
-      bit to_phase_one;
-      realign = draw_strobe(to_phase_one, 1'b0);
+      bit strobe;
+      strobe = draw_strobe();
 
       if (shaped === 1'b1) begin
         shaped_in_slot++;
@@ -371,10 +366,14 @@ module tb_oarb_shape;
       end else if (shaped !== 1'b0) begin
         fail($sformatf("shaped_o is %b in phase %0d", shaped, phase_index));
       end
-      if (phase_index != PH_DECISION && decision.valid !== 1'b0 && !stale_allowed) begin
-        fail($sformatf("decision valid in phase %0d", phase_index));
+      if (phase_index != PH_DECISION && decision.valid !== 1'b0) begin
+        fail((phase_index == Waiting) ? "decision valid in a waiting clock" :
+                                        $sformatf("decision valid in phase %0d", phase_index));
       end
-      stale_allowed = 1'b0;
+      if (phase_index != 1 && pick.valid !== 1'b0) begin
+        fail((phase_index == Waiting) ? "pick valid in a waiting clock" :
+                                        $sformatf("pick valid in phase %0d", phase_index));
+      end
 
       case (phase_index)
         0: begin
@@ -386,7 +385,6 @@ module tb_oarb_shape;
               end
             end
           end
-          saved_turn = model_turn;
           model_decide();
           decision_pending = 1'b1;
         end
@@ -415,17 +413,7 @@ module tb_oarb_shape;
         end
         default: ;
       endcase
-
-      if (realign) begin
-        if (decision_pending) begin
-          model_turn = saved_turn;
-          expected_valid = 1'b0;
-          decision_pending = 1'b0;
-          stale_allowed = phase_index == 3;
-        end
-        close_sample();
-      end
-      next_phase(realign, to_phase_one);
+      next_phase(strobe);
     end
     toggle_fences();
   end
@@ -812,13 +800,16 @@ module tb_oarb_shape;
         next_flush = 1'b0;
       end
     end
-    $display("changes: %0d held-back slots, %0d discards, %0d mode changes, %0d strobes out of phase",
-             total_shaped, total_discards, mode_changes, realigns);
-    if (realign_permille != 0 && realigns == 0) fail("no strobe out of phase");
+    $display("changes: %0d held-back slots, %0d discards, %0d mode changes", total_shaped,
+             total_discards, mode_changes);
+    if (realign_permille != 0) check_strobes();
     realign_permille = 0;
     if (total_shaped == 0 || total_discards == 0 || mode_changes == 0) begin
       fail("held-back slots, discards or mode changes never seen");
     end
+    // The check without shaping expects a decision in every slot, so no row may be fenced
+    fence_percent = 0;
+    fence <= '0;
     open_credit();
     next_enable = 1'b1;
     clear_traffic();
@@ -841,9 +832,8 @@ module tb_oarb_shape;
     expected_shaped = 1'b0;
     shaped_in_slot = 0;
     decision_pending = 1'b0;
-    stale_allowed = 1'b0;
     // Release with phase 0 in the first clock after reset
-    phase_index <= 0;
+    restart_phases();
     aligned <= 1'b1;
     rst_n <= 1'b1;
     drive_flags();
