@@ -36,6 +36,8 @@ class rdg_env;
   //                        on top of the regular strobes
   //   next_cycle_in_phase(wanted)   next cycle in that phase (-1: next waiting clock)
   //                        with no further rising edge, or -1 when none comes
+  // phase is -1 in a waiting clock and slot goes up at every phase 0. The model
+  // follows every edge: the aligned slot, CNT_SLOT_PHASE and IRQ SLOT_PHASE.
   bit regular_strobes = 1;
   int first_strobe_phase = -1;
   bit strobe_high[int];
