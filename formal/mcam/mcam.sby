@@ -22,7 +22,7 @@ cover: smtbmc yices
 [script]
 prove: read_slang -D FORMAL_POOL_ONLY -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
 count: read_slang -D FORMAL_POOL_ONLY -D FORMAL_COUNT -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv rdg_mcam_count_props.sv harness.sv count_bind.sv
-bmc: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
+bmc: read_slang -D FORMAL_FEW_WAITS -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
 cover: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
 prep -top formal_mcam
 
