@@ -133,7 +133,7 @@ Flag updates, allocations and events:
 ===== ===============================================================================
 phase action at the end of the phase
 ===== ===============================================================================
-0     arbiter has sampled the flags; store commands and events of slot t - 1 valid
+0     arbiter has sampled the flags; store commands of slot t - 1 taken
 4     decision registered with its contended bit and the queue's last-cell flag;
       non-empty cleared when last-cell is set
 5     head and tail of the dequeue registered; the decided area's count compared
@@ -167,16 +167,31 @@ clock in which the dequeue reads its pointer word, so a cell that arrived to an
 empty queue in slot t can leave on the decision of slot t + 1. The scrubber's
 write-back at phase 0 can meet row 0's enqueue read of the same word.
 
-A scrubber read at phase k is written back at phase k + 1, where the write port
-belongs to the scrubber, so no functional write can fall between them. The
-write-back rewrites every field of the word, corrected and re-encoded. With two
-scrub reads per slot on each memory a full pass takes ``XP_DEPTH / 2`` slots
-on the link memory and 20 slots on the pointer memory.
+A scrubber read at phase 5 is written back at phase 6, and one at phase 7 at
+the next phase 0. The write port belongs to the scrubber in both, so no
+functional write can fall between read and write-back. The write-back rewrites
+every field of the word, corrected and re-encoded. With two scrub reads per
+slot on each memory a full pass takes ``XP_DEPTH / 2`` slots on the link memory
+and 20 slots on the pointer memory.
 
 Every functional read is gated by the flags or counts, so nothing reads a word
 whose value no longer matters. In particular the prefetch runs only when the
 free list holds at least two locations, and the dequeue of a last cell follows
 no link.
+
+Waiting clocks
+~~~~~~~~~~~~~~
+
+A slot strobe out of phase stretches the slot: after phase 7 the phase vector
+stays all zero for one or more waiting clocks, and phase 0 follows them. The
+bank does nothing in a waiting clock and keeps its state through it. Every
+pipeline register loads under its phase, so the enqueues of phases 0 to 4 still
+find the arrivals registered at phase 7, and no other memory access crosses the
+wait. The exception is the scrubber's phase 7 read, whose word is written back
+at phase 0. The macros' read data does not hold through a clock with no read,
+so ``rdg_qm_mem`` reads the same word again in every waiting clock, and the
+word of the last read comes back at phase 0. No functional access uses the
+memories in a waiting clock.
 
 Errors
 ------
@@ -226,7 +241,8 @@ and the area counters at zero, and the fresh pointer and free list stay valid
 because the unicast range does not change.
 
 When the crosspoint was fenced, the bank reports the cells it dropped in
-``cells_lost_o`` during the following phase 0: the unicast and multicast cells
+``cells_lost_o`` during the clock after that phase 7 (phase 0, or the first
+waiting clock of a stretched slot): the unicast and multicast cells
 still queued, counting a dequeue that was refused for a pointer error as lost.
 Cells dropped from a crosspoint that was not fenced are not counted. The
 scrubber rewrites a word with a double error when it finds it, so a fence is
@@ -249,8 +265,9 @@ the queried row in every column at phase 1 (a 64-way mux at full size) and the
 queried column at phase 2 (a 16-way mux). The counters change only at the end
 of phase 7, so the answer holds the counts before the departures of the slot,
 including every allocation and reinit up to the previous slot. In port mode
-areas 1 to 3 read zero. The answer is gated with phase 3, because a slot strobe
-out of phase can follow phase 2 with phase 1.
+areas 1 to 3 read zero. The answer register is loaded at the end of phase 2
+and cleared at the end of phase 3, so it reads zero in every other clock.
+Waiting clocks come only after phase 7, so they never fall inside the lookup.
 
 Reset and init
 --------------
@@ -290,15 +307,19 @@ bank testbench.
 Unit ports
 ----------
 
-``rdg_qm`` holds every bank and gathers their records. Records marked
-phase 0 are registered at the end of phase 7 and valid for the one clock of
-phase 0.
+``rdg_qm`` holds every bank and gathers their records. The store commands are
+registered at the end of phase 7 and held to the end of phase 0, through any
+waiting clocks, because the data-slice command unit takes them at phase 0. The
+arrival events and the lost-cell counts are registered at the end of phase 7
+too, but they are counted in every clock, so they last only the clock after
+phase 7 (marked "after 7" below), which is phase 0 unless the slot is
+stretched.
 
 ======================= ====== ============================================ ==========================================
 port                    dir    type                                         meaning
 ======================= ====== ============================================ ==========================================
 clk_i, rst_ni           in     logic
-phase_i                 in     logic [SLOT_CYCLES-1:0]                      one-hot phase
+phase_i                 in     logic [SLOT_CYCLES-1:0]                      one-hot phase, zero in a waiting clock
 aligned_i               in     logic                                        slot timer aligned
 arrival_i               in     arrival_t [NUM_INPUTS-1:0]                   valid during phase 7
 mc_alloc_i              in     mc_alloc_t [NUM_INPUTS-1:0]                  valid during phase 7
@@ -314,14 +335,14 @@ init_done_o             out    logic                                        init
 nonempty_o              out    logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]      flops, read at phase 0
                                [XP_QUEUES-1:0]
 fence_o                 out    logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]      flops
-store_o                 out    store_cmd_t [NUM_INPUTS-1:0]                 phase 0 of slot t + 1
+store_o                 out    store_cmd_t [NUM_INPUTS-1:0]                 end of phase 7 to end of phase 0
 dequeue_o               out    dequeue_t [NUM_OUTPUTS-1:0]                  valid during phase 7 of the decision slot
-accepted_o              out    logic [NUM_INPUTS-1:0]                       phase 0, one per accepted arrival
-violation_o             out    violation_t [NUM_INPUTS-1:0]                 phase 0, unicast area full
-fence_drop_o            out    logic [NUM_INPUTS-1:0]                       phase 0, an arrival met a fence
+accepted_o              out    logic [NUM_INPUTS-1:0]                       after 7, one per accepted arrival
+violation_o             out    violation_t [NUM_INPUTS-1:0]                 after 7, unicast area full
+fence_drop_o            out    logic [NUM_INPUTS-1:0]                       after 7, an arrival met a fence
 ram_single_o            out    logic [NUM_BANKS-1:0]                        one pulse per corrected word, per bank
 ram_double_o            out    ram_error_t [NUM_BANKS-1:0]                  one clock, per bank
-cells_lost_o            out    logic [NUM_BANKS-1:0][COUNT_W+1:0]           phase 0, cells of a fenced crosspoint
+cells_lost_o            out    logic [NUM_BANKS-1:0][COUNT_W+1:0]           after 7, cells of a fenced crosspoint
                                                                             dropped by a reinit
 uc_occupancy_o          out    logic [NUM_SUBPORTS-1:0][COUNT_W-1:0]        phase 3, area counts of the queried
                                                                             crosspoint
@@ -374,6 +395,17 @@ banks, and decides on every output in every slot. Both of its tests look up a
 random crosspoint's area counts in most slots and check them against the
 reference, and the random test also reinitializes a crosspoint, a row or a
 column in about 3 % of the slots.
+
+With ``+stretch`` both testbenches follow about 40 % of the slots with one to
+seven waiting clocks, now and then more, as strobes during the wait make. The
+bank testbench then checks that nothing is taken or left in a waiting clock,
+and in every test it checks that the scrubber writes back each word it reads,
+in turn, at the next phase 6 or 0. ``tb_qm`` checks that the store commands
+hold to the end of phase 0 and that the events last one clock. The rows are
+``qm_bank_stretch_*`` and ``qm_stretch_chiptest``. The proof harness inserts
+waiting clocks after any phase 7 in its cover task, and up to three after the
+first and the third slot in its bounded task, which asserts the scrubber's
+write-back at phase 0.
 
 Measured on the fixed seeds of the test list:
 
