@@ -68,20 +68,23 @@ module rdg_oarb_shaper
 
   // Clamp of both charge cases
   // The count and the settings hold from phase 0 to the update, so these registers are
-  // current from phase 1 on. A count below one cell makes a spent value that wraps, and it is
-  // never used, because such a bucket does not conform and is not charged.
+  // current from phase 1 on, and they hold through waiting clocks. A count below one cell makes
+  // a spent value that wraps, and it is never used, because such a bucket does not conform and
+  // is not charged.
   always_ff @(posedge clk_i) begin
-    for (int unsigned bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
-      rate_q[bucket] <= rate[bucket];
-      if (held[bucket][TOKEN_W-1:TOKEN_FRAC_W] >= TOKEN_INT_W'(depth[bucket])) begin
-        kept_q[bucket] <= depth_tokens[bucket];
-      end else begin
-        kept_q[bucket] <= held[bucket];
-      end
-      if (held[bucket][TOKEN_W-1:TOKEN_FRAC_W] > TOKEN_INT_W'(depth[bucket])) begin
-        spent_q[bucket] <= depth_tokens[bucket];
-      end else begin
-        spent_q[bucket] <= held[bucket] - token_t'(CELL);
+    if (|phase_i) begin
+      for (int unsigned bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
+        rate_q[bucket] <= rate[bucket];
+        if (held[bucket][TOKEN_W-1:TOKEN_FRAC_W] >= TOKEN_INT_W'(depth[bucket])) begin
+          kept_q[bucket] <= depth_tokens[bucket];
+        end else begin
+          kept_q[bucket] <= held[bucket];
+        end
+        if (held[bucket][TOKEN_W-1:TOKEN_FRAC_W] > TOKEN_INT_W'(depth[bucket])) begin
+          spent_q[bucket] <= depth_tokens[bucket];
+        end else begin
+          spent_q[bucket] <= held[bucket] - token_t'(CELL);
+        end
       end
     end
   end
