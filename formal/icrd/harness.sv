@@ -10,6 +10,7 @@ module formal_icrd
   import rdg_icrd_pkg::*;
 (
     input logic                                   clk_i,
+    input logic                                   wait_i,
     input logic                                   init_done_i,
     input decision_t    [NUM_OUTPUTS-1:0]         decision_i,
     input logic                                   send_i,
@@ -21,7 +22,10 @@ module formal_icrd
 
   localparam int unsigned LastPhase = SLOT_CYCLES - 1;
 
-  // Reset in the first clock only, then aligned phases in order from phase 1
+  // Reset in the first clock only, then aligned slots from phase 0, each followed by waiting
+  // clocks with the phase at zero. With FORMAL_FREE_WAIT the environment chooses them freely.
+  // Otherwise the slots wait 0, 2, 0 and 7 clocks in turn, which keeps the phase of each clock
+  // a constant and the bounded proofs fast.
   logic first_q = 1'b1;
   logic rst_n;
 
@@ -29,10 +33,36 @@ module formal_icrd
   assign rst_n = !first_q;
 
   logic [PHASE_W-1:0] phase_count_q;
+  logic [1:0] slot_count_q;
+  logic waiting_q;
+  logic [PHASE_W-1:0] wait_left_q;
+  logic [PHASE_W-1:0] wait_length;
   logic [SLOT_CYCLES-1:0] phase;
 
-  always_ff @(posedge clk_i) phase_count_q <= first_q ? PHASE_W'(1) : phase_count_q + PHASE_W'(1);
-  assign phase = SLOT_CYCLES'(1) << phase_count_q;
+  assign wait_length = (slot_count_q == 2'd1) ? PHASE_W'(2) :
+                       (slot_count_q == 2'd3) ? PHASE_W'(7) : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (first_q) begin
+      phase_count_q <= '0;
+      slot_count_q <= '0;
+      waiting_q <= 1'b0;
+      wait_left_q <= '0;
+    end else if (waiting_q || phase_count_q == PHASE_W'(SLOT_CYCLES - 1)) begin
+      phase_count_q <= '0;
+      if (!waiting_q) slot_count_q <= slot_count_q + 2'd1;
+`ifdef FORMAL_FREE_WAIT
+      waiting_q <= wait_i;
+`else
+      waiting_q <= waiting_q ? wait_left_q > PHASE_W'(1) : wait_length != '0;
+      wait_left_q <= waiting_q ? wait_left_q - PHASE_W'(1) : wait_length;
+`endif
+    end else begin
+      phase_count_q <= phase_count_q + PHASE_W'(1);
+    end
+  end
+
+  assign phase = waiting_q ? '0 : SLOT_CYCLES'(1) << phase_count_q;
 
   // Settings held for the whole run
   logic [NUM_INPUTS-1:0] input_enable;

@@ -108,6 +108,7 @@ module rdg_icrd
   // Slot control
   logic                        land;
   logic                        land_q;
+  logic                        add;
   logic                        pick;
   logic                        read;
   logic                        refresh_turn;
@@ -131,17 +132,20 @@ module rdg_icrd
     end
   end
 
-  // The totals add the records one clock after they land.
+  // The totals add the records in the phase 0 after they land. The flag holds through the
+  // waiting clocks, so the add is never lost to a stretched slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       land_q <= 1'b0;
-    end else begin
+    end else if (|phase_i) begin
       land_q <= land;
     end
   end
 
+  assign add = land_q && phase_i[0];
+
   // Coalescers of the local inputs
-  // The control records are held for the totals, which add their grants a clock later.
+  // The control records are held for the totals, which add their grants at the next phase 0.
   logic [NUM_GROUPS-1:0][NUM_OUTPUTS-1:0][SUBPORT_W-1:0] uc_subport;
   ctrl_record_t [NUM_GROUPS-1:0]                         ctrl_by_instance;
   ctrl_record_t [NUM_GROUPS-1:0]                         ctrl_by_instance_q;
@@ -198,7 +202,7 @@ module rdg_icrd
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .land_i             (land),
-      .add_i              (land_q),
+      .add_i              (add),
       .pick_i             (pick),
       .read_i             (read),
       .refresh_turn_i     (refresh_turn),
@@ -219,5 +223,7 @@ module rdg_icrd
   `RDG_ASSERT_KNOWN_IF(a_decision_known, decision_i, aligned_i && phase_i[PH_DECISION],
                        clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_records_known, records_i, land, clk_i, rst_ni)
+  `RDG_ASSERT(a_phase_onehot, $onehot0(phase_i), clk_i, rst_ni)
+  `RDG_ASSERT(a_landed_held, land_q |-> phase_i[0] || phase_i == '0, clk_i, rst_ni)
 
 endmodule

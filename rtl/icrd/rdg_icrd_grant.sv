@@ -133,7 +133,8 @@ module rdg_icrd_grant
   // Enable wait
   // The wait counts slot boundaries from the first slot after the enable. The tick is phase 7
   // registered, so the phase port never reaches the decrement, and an enable in the clock of a
-  // tick wins over it.
+  // tick wins over it. These registers hold through waiting clocks, so a tick or an enable
+  // that comes there is taken in the phase 0 after them, as in a slot without a wait.
   logic                    enable_event;
   logic [DRAIN_TIME_W-1:0] wait_q;
   logic [DRAIN_TIME_W-1:0] wait_less;
@@ -155,7 +156,7 @@ module rdg_icrd_grant
       output_live_seen_q <= '0;
       wait_q             <= '0;
       tick_q             <= 1'b0;
-    end else begin
+    end else if (|phase_i) begin
       tick_q             <= aligned_i && phase_i[SLOT_CYCLES-1];
       input_live_q       <= init_done_i ? input_enable_i : '0;
       output_live_q      <= init_done_i ? output_enable_i : '0;
@@ -286,13 +287,18 @@ module rdg_icrd_grant
         occ_query_q.row          <= row_q;
         occ_query_q.output_index <= (32'(domain_first) == McBit) ? '0 :
             OUTPUT_W'(domain_first >> SUBPORT_W);
-      end else begin
+      end else if (|phase_i) begin
         occ_query_q <= '0;
       end
     end
   end
 
-  assign occ_query_o = occ_query_q;
+  // The query of phase 7 waits through the waiting clocks for the phase 0 sample of the
+  // occupancy lookups, and shows as valid in phase 0 only.
+  always_comb begin
+    occ_query_o = occ_query_q;
+    occ_query_o.valid = occ_query_q.valid && phase_i[0];
+  end
 
   // Phase 2: limit of the chosen domain
   logic [CompareW-1:0] area;
@@ -469,7 +475,7 @@ module rdg_icrd_grant
               clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_ctrl_known, ctrl_o, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_query_known, occ_query_o, clk_i, rst_ni)
-  `RDG_ASSERT(a_query_in_phase, occ_query_o.valid |-> phase_i[0], clk_i, rst_ni)
+  `RDG_ASSERT(a_query_held, occ_query_q.valid |-> phase_i[0] || phase_i == '0, clk_i, rst_ni)
   `RDG_ASSERT(a_domain_in_range, domain_valid_q |-> 32'(domain_q) < RowDomains, clk_i, rst_ni)
   `RDG_ASSERT(a_issue_taken_off, issue_q |-> phase_i[PH_DECISION] && $onehot(issue_row_q) &&
               $onehot(issue_domain_q), clk_i, rst_ni)

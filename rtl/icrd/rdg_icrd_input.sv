@@ -2,8 +2,8 @@
 //
 // We keep a running total, a frozen flag, revoke repeats and a changed flag for each of the
 // input's domains. All records of a slot land together at the end of phase 7, the credit
-// records first and the control record after them. The totals add the held increments one
-// clock later, since only the flags are needed before that. At phase 0 we pick one domain
+// records first and the control record after them. The totals add the held increments in the
+// next phase 0, since only the flags are needed before that. At phase 0 we pick one domain
 // for the egress header of the input's port (refresh turn, revoke repeat, changed domain,
 // plain refresh), and in phase 1 we read its total and consume the pick.
 
@@ -122,7 +122,7 @@ module rdg_icrd_input
     // Landing and pick effects
     // The credit records of a slot see the frozen flag from before its control record, so
     // a departure in the slot of a revoke counts and one in the slot of a grant is absorbed.
-    // The increment they make is held, and the total adds it with the grant a clock later.
+    // The increment they make is held, and the total adds it with the grant at the next phase 0.
     localparam int unsigned IncrementW = (d < MC_DOMAIN_BASE) ? 1 : MC_COUNT_W;
 
     logic [   TOTAL_W-1:0] total_q;

@@ -6,7 +6,7 @@
 // walker and three peer walkers grant the live domains, peers and a drain model resync some
 // domains, and the credit invariant is checked for every settled domain in every slot. A model
 // of the walker predicts each control record of this instance, with the grant amounts from an
-// occupancy model of the lanes.
+// occupancy model of the lanes. Slot strobes out of phase stretch random slots in both parts.
 
 `timescale 1ns / 1ps
 
@@ -102,13 +102,64 @@ module tb_rdg_icrd;
     end
   endtask
 
-  // A slot strobe out of phase realigns the counter, so the next clock is phase 1
-  logic phase_strobe = 1'b0;
+  // Slot phases by the rule of the slot timer
+  // phase_strobe marks a rising edge of the strobe in this clock. Phase 0 comes eight clocks
+  // after the last edge, and the running slot always goes on to its phase 7, so the clocks
+  // from there to that phase 0 are waiting clocks with no phase.
+  logic        phase_strobe = 1'b0;
+  bit          edge_pending = 1'b0;
+  int unsigned edge_age = 0;
+  int unsigned strobe_edges = 0;
+  int unsigned waiting_clocks = 0;
+  int unsigned moved_waits = 0;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) phase <= 8'd1;
-    else if (phase_strobe) phase <= 8'd2;
-    else phase <= {phase[SLOT_CYCLES-2:0], phase[SLOT_CYCLES-1]};
+    if (!rst_n) begin
+      phase <= 8'd1;
+      edge_pending = 1'b0;
+    end else begin
+      if (phase_strobe) begin
+        strobe_edges++;
+        if (phase == '0) moved_waits++;
+        edge_pending = 1'b1;
+        edge_age = 0;
+      end
+      if (edge_pending) edge_age++;
+      if (phase[SLOT_CYCLES-1] || phase == '0) begin
+        phase <= (edge_pending && edge_age < SLOT_CYCLES) ? '0 : 8'd1;
+      end else begin
+        phase <= phase << 1;
+      end
+      if (edge_pending && edge_age >= SLOT_CYCLES) edge_pending = 1'b0;
+    end
+  end
+
+  always @(posedge clk) if (rst_n && phase == '0) waiting_clocks++;
+
+  // Random edges while strobe_permille is set: in any phase but 0, now and then in one to
+  // three slots after a stretched one, and in a waiting clock with a chance of one in six
+  int unsigned strobe_permille = 0;
+  int unsigned burst_left = 0;
+  int unsigned burst_phase = 1;
+
+  always @(negedge clk) begin
+    if (strobe_permille != 0) begin
+      if (phase == '0) begin
+        phase_strobe = $urandom_range(0, 5) == 0;
+      end else if (phase[0]) begin
+        phase_strobe = 1'b0;
+      end else if (burst_left != 0 && phase[burst_phase]) begin
+        phase_strobe = 1'b1;
+        burst_left--;
+        burst_phase = $urandom_range(1, SLOT_CYCLES - 1);
+      end else begin
+        phase_strobe = $urandom_range(0, 999) < strobe_permille;
+        if (phase_strobe && $urandom_range(0, 3) == 0) begin
+          burst_left = $urandom_range(1, 3);
+          burst_phase = $urandom_range(1, SLOT_CYCLES - 1);
+        end
+      end
+    end
   end
 
   task automatic wait_phase(int unsigned k);
@@ -357,6 +408,7 @@ module tb_rdg_icrd;
 
   xch_records_t own_records;
   xch_records_t peer_records [NUM_GROUPS];
+  credit_update_t [NO-1:0] update_held;
   logic [NI-1:0] immediate_sent;
   bit          immediate_aligned;
   bit          random_mode;
@@ -1008,8 +1060,21 @@ module tb_rdg_icrd;
     immediate_aligned = aligned;
     slot_index++;
 
-    // Noise outside phase 7
+    // Noise outside phase 7. In waiting clocks nothing is sent, looked up or updated.
+    update_held = credit_update;
     @(negedge clk);
+    while (phase == '0) begin
+      if (records_out.ctrl.kind != CTRL_NONE) begin
+        fail($sformatf("slot %0d: control record %p in a waiting clock", slot_index,
+                       records_out.ctrl));
+      end
+      if (occ_query.valid !== 1'b0) fail($sformatf("slot %0d: lookup valid in a waiting clock", slot_index));
+      if (credit_update !== update_held) fail($sformatf("slot %0d: credit update changed in a waiting clock", slot_index));
+      immediate = random_rows(50);
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) records_in[g] = {($bits(xch_records_t) / 32 + 1){$urandom()}};
+      @(negedge clk);
+    end
+    if (!phase[0]) fail($sformatf("slot %0d: phase %b after phase 7", slot_index, phase));
     immediate = random_rows(50);
 
     // Phase 0: the drain's records, a setting it applies, and the lookup of this slot
@@ -1277,6 +1342,7 @@ module tb_rdg_icrd;
     rst_n = 1'b1;
 
     // Unaligned slots: nothing lands and nothing is picked
+    strobe_permille = 4;
     repeat (3) run_slot();
     align_next = 1;
 
@@ -1543,6 +1609,11 @@ module tb_rdg_icrd;
         cover_clamp == 0 || cover_held_skip == 0 || cover_revoke_over_grant == 0) begin
       fail("the drain part missed a case");
     end
+    strobe_permille = 0;
+    phase_strobe = 1'b0;
+    $display("strobes out of phase: %0d edges, %0d waiting clocks, %0d waits moved", strobe_edges,
+             waiting_clocks, moved_waits);
+    if (waiting_clocks == 0 || moved_waits == 0) fail("no stretched slot, or no wait moved by a second strobe");
 
     // Part 3: aligned from the first clock after a reset, with nothing enabled. The first
     // phase 3 comes before any phase 7, so no walker register may still ask for a grant.
@@ -1566,16 +1637,25 @@ module tb_rdg_icrd;
       end
     end
 
-    // Part 4: slot strobes every six clocks from a reset, so no phase 7 comes, with input
-    // 0 and output 0 enabled and a drain time of 0. The init sweep ends in the first clock
-    // of a slot. The wait counts from the first slot after the enable, so the slot in which
-    // the sweep ends carries no grant. Once the strobes are back in phase, the one live
-    // domain gets exactly one grant of its limit.
+    // Part 4: aligned from the first clock after a reset, with input 0 and output 0 enabled, a
+    // drain time of 0 and the init sweep ending in phase 1 of the first slot. Its phase 3 comes
+    // before any phase 7, so the walker has chosen nothing and the slot carries no grant. Slot
+    // strobes every six clocks from its phase 6 on then hold the counter in waiting clocks,
+    // in which nothing is sent or looked up. The choice of phase 7 waits through them, the
+    // first slot after the wait looks up row 0 and output 0 in phase 0, and the one live
+    // domain gets exactly one grant of its limit, in that slot.
     begin
       int unsigned grants;
-      bit sweep_slot;
+      int unsigned slot_count;
+      int unsigned strobes;
+      int unsigned since_edge;
+      int unsigned waits;
+      int grant_slot;
+      bit looked_up;
       @(negedge clk);
       rst_n = 1'b0;
+      strobe_permille = 0;
+      phase_strobe = 1'b0;
       init_done = 1'b0;
       aligned = 1'b0;
       input_enable = '0;
@@ -1596,36 +1676,59 @@ module tb_rdg_icrd;
       rst_n = 1'b1;
       aligned = 1'b1;
       grants = 0;
-      sweep_slot = 0;
-      for (int unsigned cycle = 0; cycle < 16 * SLOT_CYCLES; cycle++) begin
-        // Strobe in phase 6, so the counter goes from phase 6 back to phase 1
-        phase_strobe = phase[6];
-        if (phase[1]) begin
-          sweep_slot = !init_done && cycle >= 8 * SLOT_CYCLES;
-          if (sweep_slot) init_done = 1'b1;
-        end
-        if (cycle > 0 && (phase[7] || phase[0])) fail("part 4: the phase counter reached phase 7 or 0");
-        if (records_out.ctrl.kind == CTRL_GRANT) begin
-          if (sweep_slot) fail("part 4: grant in the slot in which the enable took effect");
-          grants++;
-        end
+      slot_count = 0;
+      strobes = $urandom_range(3, 8);
+      since_edge = 0;
+      waits = 0;
+      grant_slot = -1;
+      looked_up = 0;
+      for (int unsigned cycle = 0; cycle < 6 * SLOT_CYCLES + 6 * strobes; cycle++) begin
         @(negedge clk);
-      end
-      if (!init_done) fail("the init sweep never ended in part 4");
-      phase_strobe = 1'b0;
-      for (int unsigned cycle = 0; cycle < 8 * SLOT_CYCLES; cycle++) begin
-        @(negedge clk);
+        if (phase[0] && cycle > 0) slot_count++;
+        if (phase[1] && slot_count == 0) init_done = 1'b1;
+        if (phase[6] && slot_count == 0) begin
+          phase_strobe = 1'b1;
+          since_edge = 0;
+        end else if (strobes > 1 && since_edge == 5 && phase == '0) begin
+          phase_strobe = 1'b1;
+          since_edge = 0;
+          strobes--;
+        end else begin
+          phase_strobe = 1'b0;
+          since_edge++;
+        end
+        if (phase == '0) begin
+          waits++;
+          if (occ_query.valid !== 1'b0) fail("part 4: lookup valid in a waiting clock");
+        end
+        if (phase[0] && slot_count == 1) begin
+          looked_up = occ_query.valid === 1'b1 && occ_query.row == '0 && occ_query.output_index == '0;
+        end
         if (records_out.ctrl.kind == CTRL_GRANT) begin
           grants++;
+          if (grant_slot < 0) grant_slot = slot_count;
+          if (!phase[PH_DECISION]) fail("part 4: grant outside phase 4");
           if (records_out.ctrl.scope != SCOPE_DOMAIN || records_out.ctrl.mc ||
               records_out.ctrl.row != '0 || records_out.ctrl.output_index != '0 ||
               records_out.ctrl.subport != '0 || records_out.ctrl.amount != LIMIT_W'(5)) begin
             fail($sformatf("part 4: grant %p, expected row 0, output 0, sub-port 0, amount 5",
                            records_out.ctrl));
           end
+        end else if (records_out.ctrl.kind != CTRL_NONE) begin
+          fail($sformatf("part 4: control record %p", records_out.ctrl));
         end
       end
-      if (grants != 1) fail($sformatf("part 4: %0d grants of the one live domain", grants));
+      phase_strobe = 1'b0;
+      $display("part 4: %0d waiting clocks, %0d slots, grant in slot %0d", waits, slot_count,
+               grant_slot);
+      if (!init_done) fail("the init sweep never ended in part 4");
+      if (waits < 2 * SLOT_CYCLES) fail("part 4: the strobes did not hold the counter");
+      if (grant_slot == 0) fail("part 4: grant in the slot in which the enable took effect");
+      if (grants != 1 || grant_slot != 1) begin
+        fail($sformatf("part 4: %0d grants of the one live domain, the first in slot %0d, expected one in slot 1",
+                       grants, grant_slot));
+      end
+      if (!looked_up) fail("part 4: no lookup of row 0 and output 0 in phase 0 after the wait");
     end
 
     report_result();
