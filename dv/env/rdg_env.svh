@@ -99,6 +99,7 @@ class rdg_env;
     forever begin
       @(negedge vif.clk);
       cycle++;
+      if (cycle == reset_release_cycle) finish_slot();
       phase = tracker.next_clock(cycle == reset_release_cycle);
       if (phase == 0) slot++;
       current_slot = slot;
@@ -106,19 +107,7 @@ class rdg_env;
 
       // outputs of this clock first, then the reset request and the inputs
       check_quiet();
-      case (phase)
-        PH_STORE: begin
-          store_cmd_t commands[NUM_GROUPS * NUM_INPUTS];
-          for (int index = 0; index < NUM_GROUPS * NUM_INPUTS; index++) commands[index] = vif.store_cmd[index];
-          model.observe_store(slot, commands);
-        end
-        PH_EGRESS: slot_outputs();
-        7: begin
-          for (int row = 0; row < NUM_INPUTS; row++) ingress[row].take_snapshot();
-          watchdog();
-        end
-        default: ;
-      endcase
+      slot_work(phase);
 
       if (cycle == reset_assert_cycle) begin
         vif.rst_n = 1'b0;
@@ -136,6 +125,34 @@ class rdg_env;
       if (phase == PH_HEADER) slot_inputs();
     end
   endtask
+
+  function void slot_work(int at_phase);
+    case (at_phase)
+      PH_STORE: begin
+        store_cmd_t commands[NUM_GROUPS * NUM_INPUTS];
+        for (int index = 0; index < NUM_GROUPS * NUM_INPUTS; index++) commands[index] = vif.store_cmd[index];
+        model.observe_store(slot, commands);
+      end
+      PH_EGRESS: slot_outputs();
+      SLOT_CYCLES - 1: begin
+        for (int row = 0; row < NUM_INPUTS; row++) ingress[row].take_snapshot();
+        watchdog();
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The reset release restarts the counter at phase 0. The rest of the slot
+  // it cuts is run here at once, with the instance still in reset, because
+  // the line cards and the links must see every slot: a line card that
+  // missed a slot would take two cells in one.
+  function void finish_slot();
+    if (phase < 0) return;
+    for (int rest = phase + 1; rest < SLOT_CYCLES; rest++) begin
+      slot_work(rest);
+      if (rest == PH_HEADER) slot_inputs();
+    end
+  endfunction
 
   // The strobe of this clock and what its rising edge does to the counter.
   // An edge out of phase counts once in every instance.
