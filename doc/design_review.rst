@@ -289,7 +289,8 @@ only the requirements and the specification.
        a decision half applied.
      - minor
      - A decision counts only when phases 0 to 4 come in five consecutive
-       clocks; otherwise nothing of it is written.
+       clocks; otherwise nothing of it is written. (Replaced by the slot
+       stretch of row 49, under which a strobe never breaks a decision.)
      - oarb_class_commit_realign_full, oarb_class_commit_realign_chiptest
 
 Fourth review
@@ -506,3 +507,40 @@ specification (Congestion marking) was written from the fixed plan.
        output, changed in exactly the clocks in which those bits change, and
        an assertion checks it against the bits in every test.
      - mark_disable_flush_mc, mcam_mark_counts, proof mcam count
+
+Review of dynamic sharing and the slot stretch
+----------------------------------------------
+
+The plan's section on slot timing was changed so that a slot strobe out of
+phase stretches the running slot instead of cutting it, and the change was
+reviewed with dynamic sharing of crosspoint locations. The row below is the
+finding on the strobe itself. The findings on sharing are rows of the same
+review and come into this table with the feature's specification.
+
+Release 1.0 restarted the phase counter at the strobe, so a strobe in phase 7
+skipped phase 0 and lost the store commands of the cut slot's arrivals and
+the credit records of its departures, and every unit had grown cases for
+slots that began at phase 1. The stretch makes every slot whole. It also
+replaces the fix of row 29: a decision can no longer be broken by a strobe,
+so the arbiter no longer checks that its phases came in a row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 49
+     - Strobes every clock, a strobe stuck high, or pulses closer than eight
+       clocks keep moving phase 0, so no slot runs. If every unit holds
+       through the wait, APB and the interrupt stop too.
+     - minor
+     - The counter takes the rising edge of the strobe, so a stuck strobe
+       counts once and the slots run on. Pulses closer than eight clocks stop
+       the slots, which the specification states, while APB, the counters
+       and the interrupt run in every clock.
+     - strobe_stuck_high, strobe_train, slot_timer, proof slot_timer,
+       csr_commit_strobe_chiptest
