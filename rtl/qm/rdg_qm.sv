@@ -4,7 +4,8 @@
 // fan-out names its column. Decisions go to every bank of their column, and only the bank
 // of the decided row acts on one. Store commands and arrival events are gathered here and
 // registered at the end of phase 7. The store commands are held through any waiting clocks
-// to the end of phase 0, and the events last the one clock after phase 7. A drain reinitializes crosspoints at phase 7, and each bank reports the cells it lost. The
+// to the end of phase 0, and the events last the one clock after phase 7. A drain
+// reinitializes crosspoints at phase 7, and each bank reports the cells it lost. The
 // ingress credit manager looks up the area counters of one crosspoint per slot.
 
 `include "rdg_assert.svh"
