@@ -73,7 +73,10 @@ clock after the edge.
 
 An edge in another phase or in a waiting clock counts in
 ``CNT_SLOT_PHASE`` and sets ``IRQ_STATUS.SLOT_PHASE``, because the slot
-clock upstream has moved. A strobe held high counts once. Rising edges closer
+clock upstream has moved. For an edge in clock c the status bit is set from
+clock c + 3 and the count is one higher from clock c + 4, so a write of 1 to
+the bit that takes effect at the end of clock c + 2 or earlier leaves it
+set. A strobe held high counts once. Rising edges closer
 together than eight clocks keep moving phase 0, so no slot runs at all until
 they stop. APB, the counters and the interrupt keep working meanwhile,
 because they run in every clock, and the first slot after the last edge is
@@ -1304,7 +1307,8 @@ Registers
 
 The APB4 slave has a 16-bit byte address (``paddr_i[15:0]``), 32-bit data,
 ``pstrb_i`` honoured per byte, and ``pready_o`` always high. An access to an
-unmapped address completes with ``pslverr_o`` high and reads zero. Counters
+unmapped address completes with ``pslverr_o`` high and reads zero. A read
+returns the value that the register holds in the clock of its setup phase. Counters
 are 32-bit and saturate, and a write of any value clears one. Limit and weight
 fields hold 1 to 255, and a write of 0 stores 1. Shadowed registers are
 written and read at their shadow; ``COMMIT`` moves every shadow to its live
