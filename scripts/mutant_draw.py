@@ -86,8 +86,22 @@ def elaboration_condition(code):
 def candidate_lines(path):
     in_block = False
     open_call = 0
+    checker_depth = 0
     for number, raw in enumerate(path.read_text().splitlines(), start=1):
         text = raw
+
+        # Checker logic under `ifndef SYNTHESIS is never shipped, so a fault there could
+        # only weaken an assertion.
+        directive = code_part(raw).strip()
+        if checker_depth:
+            if re.match(r"^`(ifdef|ifndef)\b", directive):
+                checker_depth += 1
+            elif re.match(r"^`endif\b", directive) or (checker_depth == 1 and re.match(r"^`else\b", directive)):
+                checker_depth -= 1
+            continue
+        if re.match(r"^`ifndef\s+SYNTHESIS\b", directive):
+            checker_depth = 1
+            continue
         if in_block:
             if "*/" not in text:
                 continue
@@ -298,7 +312,9 @@ def main():
         Path(source).unlink()
 
     # Rows
-    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    # Ids of rows that left the table are not given again, so every id names one fault.
+    used = [int(number) for number in re.findall(r"\bm(\d{3,})\b", table.read_text())] if table.exists() else []
+    next_id = 1 + max(used + [int(row["id"][1:]) for row in rows] + [0])
     added = []
     for kind, entry in drawn:
         relative, number, unit = entry.split("\t")
