@@ -6,6 +6,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(dirname "$here")
 out=${MODEL_BUILD:-$root/build/model}
 time_limit=300
+threads=${MODEL_THREADS:-0}
 
 for tool in rumur cc timeout; do
   if ! command -v $tool > /dev/null 2>&1; then
@@ -24,47 +25,102 @@ credit_errors_rt2  credit CELL_DELAY=0 CREDIT_DELAY=0 DRAIN_TIME=5 MODE_CHANGES=
 credit_errors_rt4  credit CELL_DELAY=1 CREDIT_DELAY=1 DRAIN_TIME=6 MODE_CHANGES=false MAX_CRC_ERRORS=1 MAX_RESETS=1
 credit_errors_rt6  credit CELL_DELAY=2 CREDIT_DELAY=2 DRAIN_TIME=8 MODE_CHANGES=false MAX_CRC_ERRORS=1 MAX_RESETS=1
 credit_exchange    credit CELL_DELAY=1 CREDIT_DELAY=1 RECORD_DELAY=2 DRAIN_TIME=7 MODE_CHANGES=false MAX_CRC_ERRORS=1 MAX_RESETS=1
+share_resize_rt2   credit_share CELL_DELAY=0 CREDIT_DELAY=0 DRAIN_TIME=5
+share_resize_rt4   credit_share CELL_DELAY=1 CREDIT_DELAY=1 DRAIN_TIME=6
+share_resize_rt6   credit_share CELL_DELAY=2 CREDIT_DELAY=2 DRAIN_TIME=8
+share_resize_k0    credit_share CELL_DELAY=1 CREDIT_DELAY=1 DRAIN_TIME=6 SHIFT=0
+share_errors_rt2   credit_share CELL_DELAY=0 CREDIT_DELAY=0 DRAIN_TIME=5 RESIZES=false MAX_CRC_ERRORS=1 MAX_RESETS=1
+share_errors_rt4   credit_share CELL_DELAY=1 CREDIT_DELAY=1 DRAIN_TIME=6 RESIZES=false MAX_CRC_ERRORS=1 MAX_RESETS=1
+share_errors_rt6   credit_share CELL_DELAY=2 CREDIT_DELAY=2 DRAIN_TIME=8 RESIZES=false MAX_CRC_ERRORS=1 MAX_RESETS=1
+share_exchange     credit_share CELL_DELAY=1 CREDIT_DELAY=1 RECORD_DELAY=2 DRAIN_TIME=7 RESIZES=false MAX_CRC_ERRORS=1 MAX_RESETS=1
+share_recall_rt2   credit_share CELL_DELAY=0 CREDIT_DELAY=0 DRAIN_TIME=5 RECALLS=true DISABLES=true MAX_LOSSES=0
+share_recall_rt4   credit_share CELL_DELAY=1 CREDIT_DELAY=1 DRAIN_TIME=6 RECALLS=true DISABLES=true RESIZES=false MAX_LOSSES=0
 qm_bank            qm_bank
 '
 
-failed=0
-echo "$configs" | while read -r name model overrides; do
-  [ -n "$name" ] || continue
+# Rules without their fix must still fail with the named error, so the
+# checks are known to reach them. Underscores in the error stand for spaces.
+unfixed='
+share_unfixed_apply   credit_share allocations_within_the_range APPLY_RESET=false
+share_unfixed_write   credit_share allocations_within_the_range APPLY_RESET=false RECALLS=true DISABLES=true
+share_unfixed_flags   credit_share allocation_between_guarantee_and_limit FLAGS_EVERY_SLOT=false RESIZES=false MAX_CRC_ERRORS=1
+share_unfixed_recall  credit_share grant_for_a_domain_that_is_not_live RECALL_CHECKS=false RECALLS=true DISABLES=true RESIZES=false
+'
+
+# Copy a model, set its constants and build it.
+build() {
+  name=$1
+  model=$2
+  shift 2
   source=$out/$name.m
   cp "$here/$model.m" "$source"
 
   # Every override must hit exactly one constant, so a renamed one fails.
-  for pair in $overrides; do
+  for pair in "$@"; do
     key=${pair%%=*}
     value=${pair#*=}
     if [ "$(grep -c "^  $key: " "$source")" -ne 1 ]; then
       echo "FAIL $name: no constant $key" >&2
-      exit 1
+      return 1
     fi
     sed -i "s/^  $key: .*;/  $key: $value;/" "$source"
   done
 
-  if ! rumur --quiet "$source" --output "$out/$name.c" ||
+  if ! rumur --quiet --threads "$threads" "$source" --output "$out/$name.c" ||
      ! cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread; then
     echo "FAIL $name: build" >&2
-    exit 1
+    return 1
   fi
+}
 
+# Run a built model, leaving status and seconds behind.
+check() {
   start=$(date +%s)
-  timeout $time_limit "$out/$name" > "$out/$name.log" 2>&1
+  timeout $time_limit "$out/$1" > "$out/$1.log" 2>&1
   status=$?
   seconds=$(( $(date +%s) - start ))
+  if [ $status -eq 124 ]; then
+    echo "FAIL $1: time-out after $time_limit s" >&2
+    return 1
+  fi
+}
+
+# Every configuration runs, and any failure fails the script.
+failed=0
+echo "$configs" | {
+bad=0
+while read -r name model overrides; do
+  [ -n "$name" ] || continue
+  build "$name" "$model" $overrides && check "$name" || { bad=1; continue; }
 
   # A pass needs a clean exit, the verifier's own verdict and a state count.
   states=$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states, .* rules fired in .*/\1/p' "$out/$name.log")
-  if [ $status -eq 124 ]; then
-    echo "FAIL $name: time-out after $time_limit s" >&2
-    exit 1
-  elif [ $status -ne 0 ] || ! grep -q "No error found" "$out/$name.log" || [ -z "$states" ]; then
+  if [ $status -ne 0 ] || ! grep -q "No error found" "$out/$name.log" || [ -z "$states" ]; then
     echo "FAIL $name: see $out/$name.log" >&2
-    exit 1
+    bad=1
+    continue
   fi
   echo "PASS $name: $states states in $seconds s"
-done || failed=1
+done
+exit $bad
+} || failed=1
+
+echo "$unfixed" | {
+bad=0
+while read -r name model error overrides; do
+  [ -n "$name" ] || continue
+  build "$name" "$model" $overrides && check "$name" || { bad=1; continue; }
+
+  error=$(echo "$error" | tr _ ' ')
+  if [ $status -eq 0 ] || ! grep -q "error(s) found" "$out/$name.log" ||
+     ! grep -q -F "$error" "$out/$name.log"; then
+    echo "FAIL $name: \"$error\" not found, see $out/$name.log" >&2
+    bad=1
+    continue
+  fi
+  echo "PASS $name: fails with \"$error\" in $seconds s"
+done
+exit $bad
+} || failed=1
 
 exit $failed
