@@ -513,9 +513,12 @@ Review of dynamic sharing and the slot stretch
 
 The plan's section on slot timing was changed so that a slot strobe out of
 phase stretches the running slot instead of cutting it, and the change was
-reviewed with dynamic sharing of crosspoint locations. The row below is the
-finding on the strobe itself. The findings on sharing are rows of the same
-review and come into this table with the feature's specification.
+reviewed with the plan's section on dynamic sharing of crosspoint locations.
+Rows 45 to 48 are the findings on sharing. Sharing is not built yet, so their
+fixes are checked so far by the sharing model of the credit protocol
+(``model/README.rst``), whose runs with one fix removed find each fault, and
+the tests named in the last column come with the feature's RTL. Row 49 is the
+finding on the strobe itself.
 
 Release 1.0 restarted the phase counter at the strobe, so a strobe in phase 7
 skipped phase 0 and lost the store commands of the cut slot's arrivals and
@@ -533,6 +536,55 @@ so the arbiter no longer checks that its phases came in a row.
      - severity
      - fix
      - test or run
+   * - 45
+     - U = 128, G = 8, k = 3, one domain of a crosspoint at A = 93 and three
+       at 8. The row is resized to U = 64 and its grants go one per slot, so
+       the first domain granted gets A = 8 beside the old 93. The sum is 117,
+       F is negative and T below zero, each departure of that domain takes a
+       credit back until A = 0, and it never sends again. A mode change that
+       raises G does the same.
+     - serious
+     - The apply sets every allocation of the covered crosspoints to G under
+       the new settings, and so does a direct write to a disabled port. F is
+       never negative, and a take-back needs A > G.
+     - model share_resize_* and share_unfixed_apply, share_unfixed_write
+       (cases share_1, share_2); resize and mode change with loans out come
+       with the RTL
+   * - 46
+     - G = 1, k = 3, a lone flow at A = 112. A header CRC error resyncs its
+       row, and the last departure before the grant is a loan, so the
+       take-back flag is set. The grant sets A = 1, nothing evaluates the
+       crosspoint again, the next departure takes back its credit and the
+       domain is left with none.
+     - serious
+     - The flags are evaluated again after every change of an allocation:
+       each bank evaluates the departing and the granted crosspoint in every
+       slot, and an apply sets the flags of the covered crosspoints.
+     - model share_errors_* and share_unfixed_flags (cases share_3,
+       share_4); a resync with loans out comes with the RTL
+   * - 47
+     - RECALL_IDLE 256, DRAIN_TIME 1,024. A domain at A = 40 sits on an output
+       being disabled. The look during the drain marks it, the disable grants
+       nothing, and after the drain the recall grants 8 credits on a disabled
+       output, so 8 cells are filtered out and lost. Skipping such a domain
+       instead makes the look mark it again every period, and the sequencer
+       loops.
+     - serious
+     - The look skips domains that are not live, covered by a running drain
+       or waiting for their enable grant. A revoke, grant or apply clears the
+       mark, a recall checks its conditions again when it starts, and the
+       apply of a disable resets A.
+     - model share_recall_* and share_unfixed_recall (case share_5); disable,
+       enable and mode change with recall on come with the RTL
+   * - 48
+     - Port mode, M = 0, UC_LIMIT 128: a limit of 128 stored in a 7-bit
+       allocation reads 0 and every arrival is refused. The flop budget also
+       left out the flags, arrival bits and recall marks.
+     - minor
+     - Allocations are 8 bits, or derived from the limit with sharing off,
+       and the budget is about 49,000 flops at full size.
+     - not yet run: port mode at limit 128 and the bank's synthesis figure
+       come with the RTL
    * - 49
      - Strobes every clock, a strobe stuck high, or pulses closer than eight
        clocks keep moving phase 0, so no slot runs. If every unit holds
