@@ -213,6 +213,7 @@ package rdg_strobe_test_pkg;
     // transfers before it; no edge may be pending
     function int phase_ahead(int wanted);
       int cycle = env.next_cycle_in_phase(wanted);
+      if (cycle < 0) $fatal(1, "no clock of phase %0d ahead of clock %0d", wanted, env.cycle);
       while (cycle < env.cycle + 6) cycle += SLOT;
       return cycle;
     endfunction
@@ -327,7 +328,7 @@ package rdg_strobe_test_pkg;
       int port = group * NUM_OUTPUTS + rng.below(NUM_OUTPUTS);
       int row = rng.below(NUM_INPUTS);
       int sizes[3] = '{2, 4, 10};
-      int started_before, first_edge, edge, live, count_before;
+      int started_before, first_rise, rise, live, count_before;
       transfer_t list[$];
       traffic_plan();
       bring_up();
@@ -350,22 +351,22 @@ package rdg_strobe_test_pkg;
       if (waiting) begin
         int early = 3 + rng.below(5);
         int wait_from;
-        first_edge = phase_ahead(early);
-        env.strobe_pulse(first_edge);
+        first_rise = phase_ahead(early);
+        env.strobe_pulse(first_rise);
         // the strobe must be low for a clock between the two edges
-        wait_from = first_edge + SLOT - early;
-        if (wait_from < first_edge + 2) wait_from = first_edge + 2;
-        edge = wait_from + rng.below(first_edge + SLOT - wait_from);
-        env.strobe_pulse(edge);
-        figure($sformatf("edges in phase %0d (clock %0d) and in the waiting clock %0d", early, first_edge, edge));
+        wait_from = first_rise + SLOT - early;
+        if (wait_from < first_rise + 2) wait_from = first_rise + 2;
+        rise = wait_from + rng.below(first_rise + SLOT - wait_from);
+        env.strobe_pulse(rise);
+        figure($sformatf("edges in phase %0d (clock %0d) and in the waiting clock %0d", early, first_rise, rise));
       end else begin
-        first_edge = phase_ahead(strobe_phase);
-        edge = first_edge;
-        env.strobe_pulse(edge);
-        figure($sformatf("edge in phase %0d, clock %0d", strobe_phase, edge));
+        first_rise = phase_ahead(strobe_phase);
+        rise = first_rise;
+        env.strobe_pulse(rise);
+        figure($sformatf("edge in phase %0d, clock %0d", strobe_phase, rise));
       end
 
-      list.push_back(write_at(group, REG_COMMIT, 32'h1, edge - 1));
+      list.push_back(write_at(group, REG_COMMIT, 32'h1, rise - 1));
       if (read_first) begin
         list.push_back(read_at(group, REG_COUNTERS + 4 * CNT_SLOT_PHASE));
         list.push_back(write_at(group, REG_IRQ_STATUS, 32'h1 << IRQ_SLOT_PHASE));
@@ -405,7 +406,7 @@ package rdg_strobe_test_pkg;
     // eight clocks after the edge and aligned just after it, the edge does
     // not count, and traffic follows
     task test_first_phase(int wanted);
-      int release_cycle, edge, aligned;
+      int release_cycle, rise, aligned;
       transfer_t list[$];
       traffic_plan();
       env.first_strobe_phase = wanted;
@@ -416,17 +417,17 @@ package rdg_strobe_test_pkg;
       do @(posedge env.vif.clk); while (env.vif.rst_n !== 1'b1);
       release_cycle = env.cycle;
       while (env.vif.slot_sync !== 1'b1) @(posedge env.vif.clk);
-      edge = env.cycle;
-      figure($sformatf("reset released in clock %0d, first strobe in clock %0d", release_cycle, edge));
-      if ((edge - release_cycle) % SLOT != wanted)
+      rise = env.cycle;
+      figure($sformatf("reset released in clock %0d, first strobe in clock %0d", release_cycle, rise));
+      if ((rise - release_cycle) % SLOT != wanted)
         tb_error($sformatf("the first strobe came %0d clocks after the reset, in phase %0d of the free-running counter, meant for %0d",
-                           edge - release_cycle, (edge - release_cycle) % SLOT, wanted));
+                           rise - release_cycle, (rise - release_cycle) % SLOT, wanted));
       if (env.phase != wanted) tb_error($sformatf("the env puts the first strobe in phase %0d, meant for %0d", env.phase, wanted));
 
       // STATUS.ALIGNED ending in the clock before the phase 0 and in the
       // second clock of the first aligned slot; a read may sample a
       // register one clock old
-      aligned = edge + SLOT;
+      aligned = rise + SLOT;
       list.push_back(read_at(0, REG_STATUS, aligned - 2));
       list.push_back(read_at(0, REG_STATUS, aligned + 1));
       for (int group = 0; group < NUM_GROUPS; group++) begin
@@ -462,7 +463,7 @@ package rdg_strobe_test_pkg;
     task test_stuck_high();
       int hold = 200;
       int group = rng.below(NUM_GROUPS);
-      int early, edge, count_before, count_after, departures;
+      int early, rise, count_before, count_after, departures;
       transfer_t list[$];
       traffic_plan();
       bring_up();
@@ -473,10 +474,10 @@ package rdg_strobe_test_pkg;
 
       stop_regular();
       early = 1 + rng.below(SLOT - 1);
-      edge = phase_ahead(early);
-      env.strobe_hold(edge, hold);
-      figure($sformatf("strobe high from phase %0d, clocks %0d to %0d", early, edge, edge + hold - 1));
-      list.push_back(read_at(group, REG_COUNTERS + 4 * CNT_SLOT_PHASE, edge + hold));
+      rise = phase_ahead(early);
+      env.strobe_hold(rise, hold);
+      figure($sformatf("strobe high from phase %0d, clocks %0d to %0d", early, rise, rise + hold - 1));
+      list.push_back(read_at(group, REG_COUNTERS + 4 * CNT_SLOT_PHASE, rise + hold));
       list.push_back(write_at(group, REG_IRQ_STATUS, 32'h1 << IRQ_SLOT_PHASE));
       list.push_back(read_at(group, REG_IRQ_STATUS));
       list.push_back(read_at(group, REG_STATUS));
@@ -490,8 +491,8 @@ package rdg_strobe_test_pkg;
       expect_done(list[1], "after the strobe fell");
       expect_slot_phase_irq(list[2], "after its clear");
       expect_value(list[3], 32'h3, 32'h3, "STATUS after the strobe fell");
-      expect_quiet(edge + SLOT - early, edge + SLOT - 1, "wait after the edge");
-      departures = expect_slots(edge + SLOT, edge + hold - 1, "slots under the strobe held high");
+      expect_quiet(rise + SLOT - early, rise + SLOT - 1, "wait after the edge");
+      departures = expect_slots(rise + SLOT, rise + hold - 1, "slots under the strobe held high");
       figure($sformatf("%0d of the %0d slots under the strobe held high carried departures", departures, (hold - SLOT) / SLOT));
       if (departures < (hold - SLOT) / SLOT / 2)
         tb_error($sformatf("only %0d of the %0d slots under the strobe held high carried departures", departures,
@@ -578,7 +579,7 @@ package rdg_strobe_test_pkg;
     // the free-running counter, and the traffic starts again.
     task test_reset_mid();
       int group = rng.below(NUM_GROUPS);
-      int early, edge;
+      int early, rise;
       transfer_t list[$];
       logic [31:0] data;
       traffic_plan();
@@ -591,13 +592,13 @@ package rdg_strobe_test_pkg;
 
       stop_regular();
       early = 2 + rng.below(SLOT - 2);
-      edge = phase_ahead(early);
-      env.strobe_pulse(edge);
+      rise = phase_ahead(early);
+      env.strobe_pulse(rise);
       env.first_strobe_phase = rng.below(SLOT);
-      env.reset_assert_cycle = edge + SLOT - early + rng.below(early);
+      env.reset_assert_cycle = rise + SLOT - early + rng.below(early);
       env.reset_release_cycle = env.reset_assert_cycle + rng.range(1, 20);
       figure($sformatf("edge in phase %0d, clock %0d; reset from clock %0d to %0d; first strobe after it in phase %0d",
-                       early, edge, env.reset_assert_cycle, env.reset_release_cycle, env.first_strobe_phase));
+                       early, rise, env.reset_assert_cycle, env.reset_release_cycle, env.first_strobe_phase));
       env.sources_on = 0;
       list.push_back(read_at(group, REG_COUNTERS + 4 * CNT_SLOT_PHASE, env.reset_release_cycle));
       list.push_back(write_at(group, REG_REFRESH_PERIOD, 32'd77));
