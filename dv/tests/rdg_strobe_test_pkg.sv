@@ -102,6 +102,11 @@ package rdg_strobe_test_pkg;
       return departures;
     endfunction
 
+    function int first_strobe_from(int cycle);
+      for (int at = cycle; pins.exists(at); at++) if (pins[at].strobe && !pins[at].in_reset) return at;
+      return -1;
+    endfunction
+
     // APB
     function transfer_t read_at(int group, int offset, int setup_cycle = -1);
       transfer_t item;
@@ -328,7 +333,7 @@ package rdg_strobe_test_pkg;
       int port = group * NUM_OUTPUTS + rng.below(NUM_OUTPUTS);
       int row = rng.below(NUM_INPUTS);
       int sizes[3] = '{2, 4, 10};
-      int started_before, first_rise, rise, live, count_before;
+      int started_before, first_rise, first_phase, rise, live, count_before, departures;
       transfer_t list[$];
       traffic_plan();
       bring_up();
@@ -352,6 +357,7 @@ package rdg_strobe_test_pkg;
         int early = 3 + rng.below(5);
         int wait_from;
         first_rise = phase_ahead(early);
+        first_phase = early;
         env.strobe_pulse(first_rise);
         // the strobe must be low for a clock between the two edges
         wait_from = first_rise + SLOT - early;
@@ -361,6 +367,7 @@ package rdg_strobe_test_pkg;
         figure($sformatf("edges in phase %0d (clock %0d) and in the waiting clock %0d", early, first_rise, rise));
       end else begin
         first_rise = phase_ahead(strobe_phase);
+        first_phase = strobe_phase;
         rise = first_rise;
         env.strobe_pulse(rise);
         figure($sformatf("edge in phase %0d, clock %0d", strobe_phase, rise));
@@ -399,6 +406,9 @@ package rdg_strobe_test_pkg;
       env.mark_regs.check_shadows("after the drain");
       env.wait_slots(300);
       env.sources_on = 0;
+      expect_quiet(first_rise + SLOT - first_phase, rise + SLOT - 1, "wait after the edge");
+      departures = expect_slots(rise + SLOT, env.cycle - 1, "slots after the edge");
+      if (departures == 0) tb_error("no departure after the edge");
     endtask
 
     // The first strobe after a reset in the given phase of the free-running
@@ -453,6 +463,8 @@ package rdg_strobe_test_pkg;
       start_traffic();
       env.wait_slots(400);
       env.sources_on = 0;
+      if (expect_slots(aligned, env.cycle - 1, "slots from the first alignment") == 0)
+        tb_error("no departure after the first alignment");
     endtask
 
     // The strobe held high for 200 clocks from a phase other than 0 counts
@@ -505,6 +517,7 @@ package rdg_strobe_test_pkg;
                            group, count_after, list[0].read_data, env.model.counter[group][CNT_SLOT_PHASE]));
       env.wait_slots(200);
       env.sources_on = 0;
+      void'(expect_slots(rise + SLOT, env.cycle - 1, "slots after the strobe fell"));
     endtask
 
     // Pulses every 5 clocks for 160 clocks from a phase other than 0, then
@@ -570,6 +583,7 @@ package rdg_strobe_test_pkg;
       if (departures < 20) tb_error($sformatf("only %0d of the first 40 slots after the train carried departures", departures));
       env.wait_slots(260);
       env.sources_on = 0;
+      void'(expect_slots(good, env.cycle - 1, "slots to the end"));
     endtask
 
     // A reset asserted in the waiting clocks after an edge out of phase in
@@ -579,7 +593,7 @@ package rdg_strobe_test_pkg;
     // the free-running counter, and the traffic starts again.
     task test_reset_mid();
       int group = rng.below(NUM_GROUPS);
-      int early, rise;
+      int early, rise, realigned;
       transfer_t list[$];
       logic [31:0] data;
       traffic_plan();
@@ -623,6 +637,13 @@ package rdg_strobe_test_pkg;
       start_traffic();
       env.wait_slots(300);
       env.sources_on = 0;
+      realigned = first_strobe_from(env.reset_release_cycle);
+      if (realigned < 0) tb_error("no strobe after the reset");
+      else if ((realigned - env.reset_release_cycle) % SLOT != env.first_strobe_phase)
+        tb_error($sformatf("the first strobe after the reset came in clock %0d, %0d clocks after the reset, meant for phase %0d",
+                           realigned, realigned - env.reset_release_cycle, env.first_strobe_phase));
+      else if (expect_slots(realigned + SLOT, env.cycle - 1, "slots after the reset") == 0)
+        tb_error("no departure after the reset");
     endtask
   endclass
 
