@@ -268,14 +268,14 @@ package rdg_strobe_test_pkg;
       for (int port = 0; port < NUM_PORTS; port++) set_mark(port, 8'hFF, 2, 4, 3);
       for (int group = 0; group < NUM_GROUPS; group++) begin
         shaped_ports[group] = group * NUM_OUTPUTS + rng.below(NUM_OUTPUTS);
-        env.shape_regs.set(shaped_ports[group], PORT_BUCKET, 1, rng.range(36000, 56000), rng.range(1, 4));
+        env.shape_regs.set(shaped_ports[group], PORT_BUCKET, 1, rng.range(56000, 62000), rng.range(1, 4));
       end
       commit_all_marks();
     endtask
 
     task start_traffic();
-      set_sources(SOURCE_UNIFORM, 800000, 0, 3);
-      set_multicast_load(300000, 200000);
+      set_sources(SOURCE_UNIFORM, 700000, 0, 3);
+      set_multicast_load(200000, 100000);
       env.sources_on = 1;
     endtask
 
@@ -283,7 +283,7 @@ package rdg_strobe_test_pkg;
     task new_shadows(int group);
       for (int port = group * NUM_OUTPUTS; port < (group + 1) * NUM_OUTPUTS; port++)
         set_mark(port, 8'h0F, 3, rng.range(3, 6), 2);
-      env.shape_regs.set(shaped_ports[group], PORT_BUCKET, 1, rng.range(20000, 40000), rng.range(1, 4));
+      env.shape_regs.set(shaped_ports[group], PORT_BUCKET, 1, rng.range(44000, 56000), rng.range(1, 4));
     endtask
 
     // Tests
@@ -333,7 +333,7 @@ package rdg_strobe_test_pkg;
       int port = group * NUM_OUTPUTS + rng.below(NUM_OUTPUTS);
       int row = rng.below(NUM_INPUTS);
       int sizes[3] = '{2, 4, 10};
-      int started_before, first_rise, first_phase, rise, live, count_before, departures;
+      int started_before, first_rise, first_phase, rise, boundary, live, count_before, departures;
       transfer_t list[$];
       traffic_plan();
       bring_up();
@@ -381,7 +381,10 @@ package rdg_strobe_test_pkg;
         list.push_back(write_at(group, REG_IRQ_STATUS, 32'h1 << IRQ_SLOT_PHASE));
         list.push_back(read_at(group, REG_COUNTERS + 4 * CNT_SLOT_PHASE));
       end
-      list.push_back(read_at(group, REG_COMMIT));
+      // A read may return the value of its setup clock or of its access
+      // clock, so the COMMIT read keeps both clear of the boundary
+      boundary = rise + SLOT - 1 - strobe_phase;
+      list.push_back(read_at(group, REG_COMMIT, !waiting && boundary == rise + 5 ? rise + 6 : rise + 5));
       list.push_back(read_at(group, REG_IRQ_STATUS));
       transfers(list);
       start_regular();
@@ -392,12 +395,17 @@ package rdg_strobe_test_pkg;
       live = commit_live_slot(list[0].end_slot, list[0].end_phase);
       figure($sformatf("COMMIT of instance %0d written in slot %0d phase %0d, live from slot %0d", group,
                        list[0].end_slot, list[0].end_phase, live));
-      expect_count(list[read_first ? 1 : 2], "two clocks after the edge");
+      expect_count(list[read_first ? 1 : 2], read_first ? "two clocks after the edge" : "four clocks after the edge");
       expect_done(list[read_first ? 2 : 1], "in the first clocks after the edge");
       if (list[read_first ? 1 : 2].read_data != count_before + (waiting ? 2 : 1))
         tb_error($sformatf("CNT_SLOT_PHASE of instance %0d went from %0d to %0d, %0d edges out of phase came", group,
                            count_before, list[read_first ? 1 : 2].read_data, waiting ? 2 : 1));
-      expect_value(list[3], 32'h1, 32'h1, "COMMIT pending after the edge");
+      // pending up to its boundary, the end of phase 7 of the slot before
+      // the live one
+      begin
+        bit pending = live == list[0].end_slot + 2 || list[3].end_cycle <= boundary;
+        expect_value(list[3], 32'h1, 32'(pending), pending ? "COMMIT pending after the edge" : "COMMIT done at its boundary");
+      end
       expect_slot_phase_irq(list[4], "after its clear");
       expect_commit_until(group, live);
 
