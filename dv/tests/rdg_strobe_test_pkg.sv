@@ -135,7 +135,7 @@ package rdg_strobe_test_pkg;
     // The transfers in order, each with its setup phase in its own clock, or
     // in the clock after the one before it (setup_cycle -1). The bus is held
     // from the first to the last. The model takes a COMMIT and a clear of
-    // interrupt status at the end of the write, as the chip does.
+    // interrupt status at the end of the access phase.
     task transfers(inout transfer_t list[$]);
       env.apb.lock.get();
       @(posedge env.vif.clk);
