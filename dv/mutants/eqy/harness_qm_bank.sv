@@ -10,6 +10,7 @@ module eq_harness
   input  port_mode_e                                                  subport_mode_i,
   input  logic       [  BANK_ROWS-1:0][     COUNT_W-1:0]              mc_area_i,
   input  decision_t                                                   decision_i,
+  input  pick_t                                                       pick_i,
   input  mark_cfg_t                                                   mark_cfg_i,
   input  logic       [  BANK_ROWS-1:0]                                reinit_i,
   input  logic                                                        scrub_enable_i,
@@ -24,6 +25,7 @@ module eq_harness
   output logic       [  BANK_ROWS-1:0][      AREA_W-1:0]              violation_area_o,
   output logic       [  BANK_ROWS-1:0]                                fence_drop_o,
   output dequeue_t                                                    dequeue_o,
+  output mc_head_t   [  BANK_ROWS-1:0]                                mc_head_o,
   output logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] area_count_o,
   output logic                                                        ram_single_o,
   output ram_error_t                                                  ram_double_o,
@@ -40,11 +42,12 @@ module eq_harness
   rdg_qm_bank u_unit (
     .clk_i(clk_i), .rst_ni(rst_ni), .phase_i(phase), .aligned_i(aligned),
     .arrival_i(arrival_i), .mc_alloc_i(mc_alloc_i), .subport_mode_i(subport_mode_i),
-    .mc_area_i(mc_area_i), .decision_i(decision_i), .mark_cfg_i(mark_cfg_i), .reinit_i(reinit_i),
-    .scrub_enable_i(scrub_enable_i), .inject_i(inject_i), .inject_done_o(inject_done_o),
-    .init_done_o(init_done_o), .nonempty_o(nonempty_o), .fence_o(fence_o),
-    .enqueue_o(enqueue_o), .enqueue_addr_o(enqueue_addr_o), .violation_o(violation_o),
-    .violation_area_o(violation_area_o), .fence_drop_o(fence_drop_o), .dequeue_o(dequeue_o),
+    .mc_area_i(mc_area_i), .decision_i(decision_i), .pick_i(pick_i), .mark_cfg_i(mark_cfg_i),
+    .reinit_i(reinit_i), .scrub_enable_i(scrub_enable_i), .inject_i(inject_i),
+    .inject_done_o(inject_done_o), .init_done_o(init_done_o), .nonempty_o(nonempty_o),
+    .fence_o(fence_o), .enqueue_o(enqueue_o), .enqueue_addr_o(enqueue_addr_o),
+    .violation_o(violation_o), .violation_area_o(violation_area_o),
+    .fence_drop_o(fence_drop_o), .dequeue_o(dequeue_o), .mc_head_o(mc_head_o),
     .area_count_o(area_count_o), .ram_single_o(ram_single_o), .ram_double_o(ram_double_o),
     .cells_lost_o(cells_lost_o)
   );

@@ -1,9 +1,12 @@
 #!/usr/bin/env bash
 # usage: prove.sh ID HARNESS "FILES" NOMATCH... ; run from the repository root
+# A harness of - proves the module TOP alone (eq_harness otherwise). EQY_JOBS sets the eqy jobs,
+# and BLACKBOX names modules that both sides keep as black boxes.
 set -euo pipefail
 id=$1; harness=$2; files=$3; shift 3
+top=${TOP:-eq_harness}
 root=$(pwd)
-dir=${EQY_BUILD:-build/eqy}/$id
+dir=$(realpath -m ${EQY_BUILD:-build/eqy})/$id
 rm -rf $dir; mkdir -p $dir/gate
 row=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' dv/mutants.tsv)
 IFS=$'\t' read -r _ unit file line kind old new test <<<"$row"
@@ -14,19 +17,24 @@ if [ -f dv/mutants/eqy/$id.gate.py ]; then python3 dv/mutants/eqy/$id.gate.py $d
 gold_files=""; gate_files=""
 for f in $files; do
   gold_files="$gold_files $root/$f"
-  if [ "$f" = "$file" ]; then gate_files="$gate_files $root/$dir/gate/$(basename $f)"; else gate_files="$gate_files $root/$f"; fi
+  if [ "$f" = "$file" ]; then gate_files="$gate_files $dir/gate/$(basename $f)"; else gate_files="$gate_files $root/$f"; fi
 done
-read_opts="-D SYNTHESIS -D RDG_SIZE_CHIPTEST -I $root/rtl/common --top eq_harness"
+if [ "$harness" != "-" ]; then
+  gold_files="$gold_files $root/dv/mutants/eqy/$harness"
+  gate_files="$gate_files $root/dv/mutants/eqy/$harness"
+fi
+read_opts="-D SYNTHESIS -D RDG_SIZE_CHIPTEST -I $root/rtl/common --top $top"
+for m in ${BLACKBOX:-}; do read_opts="$read_opts --blackboxed-module $m"; done
 {
   echo "[gold]"
-  echo "read_slang $read_opts $gold_files $root/dv/mutants/eqy/$harness"
-  echo "prep -top eq_harness"
+  echo "read_slang $read_opts $gold_files"
+  echo "prep -top $top"
   echo "flatten"
   echo "opt_clean"
   echo
   echo "[gate]"
-  echo "read_slang $read_opts $gate_files $root/dv/mutants/eqy/$harness"
-  echo "prep -top eq_harness"
+  echo "read_slang $read_opts $gate_files"
+  echo "prep -top $top"
   echo "flatten"
   echo "opt_clean"
   echo
@@ -35,9 +43,18 @@ read_opts="-D SYNTHESIS -D RDG_SIZE_CHIPTEST -I $root/rtl/common --top eq_harnes
   for n in "$@"; do echo "gold-nomatch $n"; done
   if [ -n "${MATCH:-}" ]; then echo "gold-match $MATCH"; fi
   echo
+  # SAT first, because it settles the thousands of small partitions in one Yosys call each.
+  # PDR then takes only those that induction to depth 5 leaves open. SAT=off skips it where
+  # the partitions are mostly registers, which induction rarely closes.
+  if [ "${SAT:-on}" != off ]; then
+    echo "[strategy sat]"
+    echo "use sat"
+    echo "depth 5"
+    echo
+  fi
   echo "[strategy pdr]"
   echo "use sby"
   echo "engine abc pdr"
   echo "depth 20"
 } > $dir/$id.eqy
-cd $dir && timeout 1200 eqy -f -j 8 $id.eqy
+cd $dir && timeout 1200 eqy -f -j ${EQY_JOBS:-8} $id.eqy
