@@ -60,6 +60,22 @@ Features and tests
      - reset in mid-traffic and in mid-drain, an APB access and a header in
        the first clock after reset
      - ``chip_reset_mid``, ``chip_reset_mc``, ``drain_reset_mid``
+   * - Slot strobe
+     - phase 0 exactly eight clocks after the last rising edge, a slot
+       stretched by an edge in phases 1 to 7 and in a waiting clock, every
+       valid output low in the waiting clocks, trains of edges, a strobe
+       held high, the first edge after reset in every phase,
+       ``CNT_SLOT_PHASE`` and ``IRQ_STATUS.SLOT_PHASE`` in their clocks,
+       commits, drain steps and APB accesses across a stretched slot
+     - unit: ``slot_timer*``, ``hdr_rx_*_stretch``, ``dsc_*_stretch``,
+       ``ehb_*_stretch``, ``ecrd_*_stretch_*``, ``fcx_*_stretch``,
+       ``qm_bank_stretch_*``, ``qm_stretch_chiptest``, ``mcam_stretch_*``,
+       ``oarb_random_*``, ``oarb_class_commit_realign_*``,
+       ``oarb_flush_*``, ``oarb_commit_clear_*``, ``oarb_mark_*``,
+       ``oarb_shape_random_*``, ``icrd_*``, ``csr_commit_strobe_*``,
+       ``drain_unit_strobe_*``, ``drain_unit_sample_*``; chip:
+       ``strobe_*``, ``chip_err_slot_phase``, ``review_first_strobe``,
+       ``commit_strobe_phase7*``; proof: ``slot_timer``
    * - Output rate shaping
      - every bucket of every output in the reference model: conformance at
        the sample, the charge and refill at the end of phase 4, the clamp
@@ -277,6 +293,90 @@ fence is known, from the measures the model took for each departure.
        with the reset values, marks again once set
      - marks before and after the reset
 
+Slot strobe
+-----------
+
+Every unit that holds slot state sees the same strobe, so each unit
+testbench of the list above stretches slots in its own way. The slot timer
+runs against a clock-by-clock model of the rule, and the formal proof of
+``rdg_slot_timer`` shows phase 0 eight clocks after every edge and never
+in the seven clocks after one. The other unit testbenches put one to seven
+waiting clocks (and now and then more) after phase 7 and check that their
+outputs stay low there and that every slot keeps its steps. The register
+testbench places an edge in every phase and in a waiting clock while a
+commit is pending. The drain testbench runs drains of every kind under
+strobes out of phase, and its sample tests check that ``DRAIN_TIME`` and
+``DRAIN_TIMEOUT`` are taken at the boundary at which a request starts.
+
+At the chip level the environment keeps its own tracker of the phase
+counter, fed with the strobe that it drives, and the reference model
+follows every edge. An edge out of phase in clock c sets
+``IRQ_STATUS.SLOT_PHASE`` from clock c + 3 and raises ``CNT_SLOT_PHASE``
+from clock c + 4, in every instance. A read is checked against the model as
+it was in the read's setup clock. A clear of the bit is applied at the end
+of its access phase, before a set of the next clock, so a clear that ends
+in clock c + 2 leaves the bit set and one that ends in c + 3 or later
+clears it. With an edge in clock 100, for example, a read set up in clock
+102 sees the bit clear, one set up in clock 103 sees it set, and the count
+is one higher for a read set up in clock 104.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - test
+     - stimulus and check
+     - figures printed
+   * - ``strobe_phase_1`` to ``strobe_phase_7``
+     - one edge in the named phase under full load with marking and
+       shaping on, while a mode change (even phases) or a resize (odd
+       phases) waits for its queues; a ``COMMIT`` ends in the clock of the
+       edge. A clear of ``IRQ_STATUS.SLOT_PHASE`` ends in clock c + 2 (even
+       phases, the bit stays set) or c + 4 (odd phases, the bit clears), a
+       read of ``CNT_SLOT_PHASE`` just before or after it and a last one
+       that holds the count of the edge. The waiting clocks carry no valid
+       output, the slots after the edge run whole, and the ``COMMIT`` reads
+       1 up to its boundary
+     - the edge and its clock, the ``COMMIT`` and its live slot
+   * - ``strobe_waiting``
+     - the same with an edge in phase 3 to 7 and a second one in a waiting
+       clock after it: two counts, phase 0 eight clocks after the second
+     - both edges and their clocks
+   * - ``strobe_first_phase_0`` to ``strobe_first_phase_7``
+     - the first edge after reset in the named phase of the free-running
+       counter: ``STATUS.ALIGNED`` low in the clock before the phase 0
+       eight clocks after it and high after it, no count and no status
+       bit, traffic in whole slots from there
+     - the reset release and the first edge
+   * - ``strobe_stuck_high``
+     - the strobe high for 200 clocks from phase 1 to 7: one count, the
+       slots run whole from eight clocks after the edge while the strobe
+       stays high, and the regular strobes come in phase after it
+     - departures under the strobe held high
+   * - ``strobe_train``
+     - 32 edges five clocks apart, then one in phase: no slot runs from the
+       end of the running slot to the phase 0 after the last edge, a clear
+       in clock c + 2 of an edge in the middle leaves the bit set, 32
+       counts, traffic in whole slots after the train
+     - the train, departures in the first 40 slots after it
+   * - ``strobe_reset_mid``
+     - a reset in the waiting clocks after an edge out of phase, with an
+       access in the first clock after it (the count at its reset value, a
+       write that takes effect), then the first edge in a random phase and
+       traffic again
+     - the edge, the reset and the first edge after it
+   * - ``chip_err_slot_phase``
+     - edges in phases 4, 2 and 7 and one in a waiting clock, idle and
+       under traffic, with the scoreboard checking every cell
+     - none
+   * - ``review_first_strobe``
+     - the first edge after reset in each phase, then one edge out of
+       phase: one count in every instance
+     - ``CNT_SLOT_PHASE`` per instance
+   * - ``commit_strobe_phase7``, ``commit_strobe_phase7_traffic``
+     - commits pending when an edge comes in phase 7 (see Marking)
+     - ``CNT_SLOT_PHASE``
+
 Exchange SEC-DED errors stay in the exchange's own testbench (``fcx_*``).
 The exchange records travel only between the instances, inside the chip, so
 no pin can corrupt one. ``IRQ_STATUS.XCH_DOUBLE`` is reached at the chip
@@ -358,6 +458,17 @@ no crosses: combinations that can happen are named bins of one value.
        left clear with marking on; a commit that changes ``MARK``
      - ``mark_commit`` (the unicast kinds, mask, threshold, commit and
        clear), ``mark_reset_mid`` (every kind), most ``mark_*`` tests
+   * - ``strobe_cg``
+     - an edge out of phase in each of phases 1 to 7 (in the report
+       ``out_of_phase[0]`` to ``out_of_phase[6]``) and in a waiting
+       clock; the first edge after reset in phase 0 and in another phase; a
+       strobe high for eight clocks; an edge less than eight clocks after
+       an edge out of phase
+     - ``strobe_phase_1``, ``strobe_phase_3``, ``strobe_phase_5``,
+       ``strobe_phase_6``, ``chip_err_slot_phase`` (phases 2, 4 and 7, the
+       waiting clock and the edges closer than eight clocks),
+       ``strobe_stuck_high`` (held), ``review_first_strobe`` (first edges),
+       most chip tests (first edge in phase 0)
    * - ``arrival_cg``, ``departure_cg``
      - every arrival outcome for unicast and multicast; departures of every
        destination, class and latency range in both modes

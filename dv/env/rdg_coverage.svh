@@ -77,6 +77,16 @@ typedef enum int {
   MARK_CLEAR
 } mark_event_e;
 
+// Rising edges of the slot strobe. An edge out of phase samples its phase
+// (1 to 7), so the other kinds start at 8.
+typedef enum int {
+  STROBE_WAITING = 8,
+  STROBE_FIRST_PHASE_0,
+  STROBE_FIRST_OTHER_PHASE,
+  STROBE_HELD,
+  STROBE_TRAIN
+} strobe_event_e;
+
 class rdg_coverage;
   covergroup grant_cg with function sample(int round_trip, int limit, bit subport_mode, bit resync);
     round_trip_cp: coverpoint round_trip {
@@ -251,7 +261,23 @@ class rdg_coverage;
     }
   endgroup
 
+  // Edges as the environment drives them: out of phase in phases 1 to 7 and
+  // in a waiting clock, the first after reset in phase 0 or in another
+  // phase of the free-running counter, a strobe high for eight clocks, and
+  // an edge less than eight clocks after an edge out of phase (a train)
+  covergroup strobe_cg with function sample(int kind);
+    kind_cp: coverpoint kind {
+      bins out_of_phase[] = {[1:7]};
+      bins waiting = {STROBE_WAITING};
+      bins first_phase_0 = {STROBE_FIRST_PHASE_0};
+      bins first_other_phase = {STROBE_FIRST_OTHER_PHASE};
+      bins held = {STROBE_HELD};
+      bins train = {STROBE_TRAIN};
+    }
+  endgroup
+
   function new();
+    strobe_cg = new();
     mark_cg = new();
     grant_cg = new();
     shape_cg = new();
@@ -266,6 +292,21 @@ class rdg_coverage;
 
   function void drain_outcome(int op, int value, bit hardware, drain_outcome_e outcome);
     drain_cg.sample(4 * request_kind(op, value, hardware) + outcome);
+  endfunction
+
+  // One clock of the strobe: the edge that the tracker found, the phase of
+  // the clock, whether an edge out of phase came less than eight clocks
+  // earlier, and how many clocks the strobe has been high. An edge a few
+  // clocks after one in phase 0 is not a train, because the phase 0 that it
+  // moves would have come anyway.
+  function void strobe_clock(strobe_edge_e kind, int phase, bit close, int high_clocks);
+    case (kind)
+      EDGE_FIRST: strobe_cg.sample(phase == 0 ? STROBE_FIRST_PHASE_0 : STROBE_FIRST_OTHER_PHASE);
+      EDGE_OUT_OF_PHASE: strobe_cg.sample(phase < 0 ? STROBE_WAITING : phase);
+      default: ;
+    endcase
+    if (kind != EDGE_NONE && close) strobe_cg.sample(STROBE_TRAIN);
+    if (high_clocks == SLOT_CYCLES) strobe_cg.sample(STROBE_HELD);
   endfunction
 
   function drain_op_e request_kind(int op, int value, bit hardware);

@@ -37,10 +37,16 @@ class rdg_env;
   //   next_cycle_in_phase(wanted)   next cycle in that phase (-1: next waiting clock)
   //                        with no further rising edge, or -1 when none comes
   // phase is -1 in a waiting clock and slot goes up at every phase 0. The model
-  // follows every edge: the aligned slot, CNT_SLOT_PHASE and IRQ SLOT_PHASE.
+  // follows every edge: the aligned slot, and for an edge out of phase in
+  // clock c IRQ_STATUS.SLOT_PHASE from clock c + 3 and CNT_SLOT_PHASE from
+  // clock c + 4. At a negedge the model holds the registers of the clock
+  // that begins there, and a test applies a clear of IRQ_STATUS at the end
+  // of its access phase.
   bit regular_strobes = 1;
   int first_strobe_phase = -1;
   bit strobe_high[int];
+  int strobe_high_clocks;
+  bit last_edge_out_of_phase;
 
   longint unsigned seed;
 
@@ -99,6 +105,7 @@ class rdg_env;
     forever begin
       @(negedge vif.clk);
       cycle++;
+      model.note_clock(cycle);
       if (cycle == reset_release_cycle) finish_slot();
       phase = tracker.next_clock(cycle == reset_release_cycle);
       if (phase == 0) slot++;
@@ -159,17 +166,23 @@ class rdg_env;
   function void drive_strobe();
     bit live = vif.rst_n === 1'b1;
     bit level = strobe_high.exists(cycle);
+    bit close;
     strobe_edge_e kind;
     strobe_high.delete(cycle);
     if (live && tracker.aligning && first_strobe_phase >= 0) level |= phase == first_strobe_phase;
     else if (regular_strobes && phase == 0 && slot % cfg.sync_every == 0) level = 1'b1;
     vif.slot_sync = level;
+    close = tracker.edge_age >= 0 && last_edge_out_of_phase;
     kind = tracker.sample(level, !live);
     case (kind)
       EDGE_FIRST: model.note_sync(slot);
-      EDGE_OUT_OF_PHASE: model.note_strobe_out_of_phase();
+      EDGE_OUT_OF_PHASE: model.note_strobe_out_of_phase(cycle);
       default: ;
     endcase
+
+    strobe_high_clocks = live && level ? strobe_high_clocks + 1 : 0;
+    model.coverage.strobe_clock(kind, phase, close, strobe_high_clocks);
+    if (kind != EDGE_NONE) last_edge_out_of_phase = kind == EDGE_OUT_OF_PHASE;
   endfunction
 
   function void strobe_hold(int from_cycle, int clocks);

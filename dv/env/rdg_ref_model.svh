@@ -169,6 +169,11 @@ class rdg_ref_model;
   bit [9:0] irq[NUM_GROUPS];
   logic [31:0] violation_capture[NUM_GROUPS];
 
+  // clocks in which edges out of phase set IRQ_STATUS.SLOT_PHASE and
+  // raise CNT_SLOT_PHASE, oldest first
+  int slot_phase_set_due[$];
+  int slot_phase_count_due[$];
+
   // weights committed in mid-traffic, live from a given slot
   int weight_change_slot[NUM_GROUPS] = '{default: -1};
   int next_weight[NUM_PORTS][NUM_INPUTS];
@@ -270,6 +275,8 @@ class rdg_ref_model;
       irq[group] = '0;
       violation_capture[group] = '0;
     end
+    slot_phase_set_due.delete();
+    slot_phase_count_due.delete();
     for (int row = 0; row < NUM_INPUTS; row++) begin
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
         total[row][domain] = 0;
@@ -325,12 +332,26 @@ class rdg_ref_model;
     if (!in_reset && aligned_slot < 0) aligned_slot = slot + 1;
   endfunction
 
-  // A later edge in another phase or in a waiting clock
-  function void note_strobe_out_of_phase();
+  // A later edge in another phase or in a waiting clock, in the given
+  // clock c. The status bit is set from clock c + 3 and the count is one
+  // higher from c + 4, in every instance.
+  function void note_strobe_out_of_phase(int cycle);
     coverage.event_cg.sample(1);
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      counter[group][CNT_SLOT_PHASE]++;
-      irq[group][IRQ_SLOT_PHASE] = 1'b1;
+    slot_phase_set_due.push_back(cycle + 3);
+    slot_phase_count_due.push_back(cycle + 4);
+  endfunction
+
+  // Start of a clock, before anything of the clock is taken. A clear of
+  // IRQ_STATUS at the end of the clock before has already been applied, so
+  // a set due in this clock wins over it.
+  function void note_clock(int cycle);
+    while (slot_phase_set_due.size() > 0 && slot_phase_set_due[0] <= cycle) begin
+      void'(slot_phase_set_due.pop_front());
+      for (int group = 0; group < NUM_GROUPS; group++) irq[group][IRQ_SLOT_PHASE] = 1'b1;
+    end
+    while (slot_phase_count_due.size() > 0 && slot_phase_count_due[0] <= cycle) begin
+      void'(slot_phase_count_due.pop_front());
+      for (int group = 0; group < NUM_GROUPS; group++) counter[group][CNT_SLOT_PHASE]++;
     end
   endfunction
 

@@ -8,8 +8,9 @@ package rdg_strobe_test_pkg;
 
   localparam int SLOT = SLOT_CYCLES;
 
-  // One APB transfer placed in a chosen clock, with what the model holds
-  // at its end
+  // One APB transfer placed in a chosen clock, with CNT_SLOT_PHASE and
+  // IRQ_STATUS as the model holds them in its setup clock, which is the
+  // value a read returns
   typedef struct {
     int setup_cycle;
     bit write;
@@ -135,7 +136,8 @@ package rdg_strobe_test_pkg;
     // The transfers in order, each with its setup phase in its own clock, or
     // in the clock after the one before it (setup_cycle -1). The bus is held
     // from the first to the last. The model takes a COMMIT and a clear of
-    // interrupt status at the end of the access phase.
+    // interrupt status at the end of the access phase, before the status
+    // bits that the strobe sets in the next clock.
     task transfers(inout transfer_t list[$]);
       env.apb.lock.get();
       @(posedge env.vif.clk);
@@ -159,6 +161,9 @@ package rdg_strobe_test_pkg;
         env.vif.pwdata = list[index].write_data;
         env.vif.pstrb = list[index].write ? 4'hF : 4'h0;
         env.vif.pprot = '0;
+        @(posedge env.vif.clk);
+        list[index].model_count = env.model.counter[list[index].group][CNT_SLOT_PHASE];
+        list[index].model_irq = env.model.irq[list[index].group];
         @(negedge env.vif.clk);
         env.vif.penable = 1'b1;
         @(posedge env.vif.clk);
@@ -171,8 +176,6 @@ package rdg_strobe_test_pkg;
           env.model.irq[list[index].group] &= ~list[index].write_data[9:0];
         if (list[index].write && list[index].offset == REG_COMMIT && list[index].write_data[0])
           note_commit(list[index].group, commit_live_slot(env.slot, env.phase));
-        list[index].model_count = env.model.counter[list[index].group][CNT_SLOT_PHASE];
-        list[index].model_irq = env.model.irq[list[index].group];
         env.apb.accesses++;
       end
       @(negedge env.vif.clk);
@@ -323,8 +326,11 @@ package rdg_strobe_test_pkg;
     // clock after an edge in phase 3 to 7, under full load with marking and
     // shaping on. A mode change (even phases) or a resize (odd phases) is
     // draining in one instance, whose COMMIT ends in the clock of the edge.
-    // The first clock after the edge carries a read of CNT_SLOT_PHASE and a
-    // clear of IRQ_STATUS.SLOT_PHASE, in turn first.
+    // The clocks after the edge carry a read of CNT_SLOT_PHASE and a clear of
+    // IRQ_STATUS.SLOT_PHASE, in turn first. A clear that comes first ends in
+    // the last clock before the bit is set and leaves it set, one that comes
+    // second clears it. A read of CNT_SLOT_PHASE at the end takes the count
+    // of the edges.
     task test_phase(int strobe_phase);
       bit waiting = strobe_phase < 0;
       bit resize = waiting ? rng.below(2) : strobe_phase % 2;
@@ -386,6 +392,7 @@ package rdg_strobe_test_pkg;
       boundary = rise + SLOT - 1 - strobe_phase;
       list.push_back(read_at(group, REG_COMMIT, !waiting && boundary == rise + 5 ? rise + 6 : rise + 5));
       list.push_back(read_at(group, REG_IRQ_STATUS));
+      list.push_back(read_at(group, REG_COUNTERS + 4 * CNT_SLOT_PHASE));
       transfers(list);
       start_regular();
 
@@ -397,9 +404,14 @@ package rdg_strobe_test_pkg;
                        list[0].end_slot, list[0].end_phase, live));
       expect_count(list[read_first ? 1 : 2], read_first ? "two clocks after the edge" : "four clocks after the edge");
       expect_done(list[read_first ? 2 : 1], "in the first clocks after the edge");
-      if (list[read_first ? 1 : 2].read_data != count_before + (waiting ? 2 : 1))
+      expect_count(list[5], "once the edges are counted");
+      if (list[5].read_data != count_before + (waiting ? 2 : 1))
         tb_error($sformatf("CNT_SLOT_PHASE of instance %0d went from %0d to %0d, %0d edges out of phase came", group,
-                           count_before, list[read_first ? 1 : 2].read_data, waiting ? 2 : 1));
+                           count_before, list[5].read_data, waiting ? 2 : 1));
+      if (list[4].model_irq[IRQ_SLOT_PHASE] != !read_first)
+        tb_error($sformatf("the clear of IRQ_STATUS.SLOT_PHASE ending in clock %0d, %0d clocks after the edge, leaves the model at %b",
+                           list[read_first ? 2 : 1].end_cycle, list[read_first ? 2 : 1].end_cycle - rise,
+                           list[4].model_irq[IRQ_SLOT_PHASE]));
       // pending up to its boundary, the end of phase 7 of the slot before
       // the live one
       begin
@@ -531,9 +543,11 @@ package rdg_strobe_test_pkg;
     // Pulses every 5 clocks for 160 clocks from a phase other than 0, then
     // one strobe in phase. No slot runs from the end of the running slot to
     // the phase 0 eight clocks after the last pulse. Between two pulses in
-    // the middle a clear of IRQ_STATUS.SLOT_PHASE is read back, then the
-    // count two clocks after the next pulse; after the last one a read and
-    // a write in the first clock.
+    // the middle a clear of IRQ_STATUS.SLOT_PHASE ending two clocks after a
+    // pulse, which leaves the bit set, is read back, then the count two
+    // clocks after the next pulse; after the last one a read and
+    // a write in the first clock, and a read of the count once the last
+    // pulse has reached it.
     task test_train();
       int period = 5;
       int pulses = 32;
@@ -566,20 +580,25 @@ package rdg_strobe_test_pkg;
       after.push_back(write_at(other, REG_IRQ_STATUS, 32'h1 << IRQ_SLOT_PHASE));
       after.push_back(read_at(other, REG_IRQ_STATUS));
       after.push_back(read_at(other, REG_STATUS));
+      after.push_back(read_at(other, REG_COUNTERS + 4 * CNT_SLOT_PHASE));
       transfers(after);
       env.wait_slots(2);
       start_regular();
 
       expect_done(during[0], "in the middle of the train");
       expect_slot_phase_irq(during[1], "between two pulses, after its clear");
+      if (during[1].model_irq[IRQ_SLOT_PHASE] !== 1'b1)
+        tb_error($sformatf("the clear of IRQ_STATUS.SLOT_PHASE ending in clock %0d, %0d clocks after a pulse, leaves the model at 0",
+                           during[0].end_cycle, during[0].end_cycle - middle));
       expect_count(during[2], "two clocks after a pulse of the train");
       if (during[1].end_phase != -1 || during[2].end_phase != -1)
         tb_error($sformatf("the env runs phases %0d and %0d in the middle of the train", during[1].end_phase,
                            during[2].end_phase));
       expect_count(after[0], "in the first clock after the train");
-      if (after[0].read_data != count_before + pulses)
+      expect_count(after[4], "once the last pulse is counted");
+      if (after[4].read_data != count_before + pulses)
         tb_error($sformatf("CNT_SLOT_PHASE of instance %0d went from %0d to %0d over %0d pulses out of phase", other,
-                           count_before, after[0].read_data, pulses));
+                           count_before, after[4].read_data, pulses));
       expect_done(after[1], "after the train");
       expect_slot_phase_irq(after[2], "after the train, after its clear");
       expect_value(after[3], 32'h3, 32'h3, "STATUS after the train");
