@@ -6,11 +6,20 @@ yet met or a weakness found by a model, a test, a review or by reading the
 design. Tests that fail and stay in the suite are also listed, with their
 reason, in ``dv/known_failures.txt``, which the test runner reads.
 
+Features not yet built
+----------------------
+
+Three features of the requirements' later work are not built: hitless
+switch-over between redundant fabric planes, splitting one instance across
+two chips, and dynamic sharing of unused crosspoint locations. The credit
+protocol of sharing is model-checked (``model/README.rst``, ``make model``),
+and nothing of it is in the RTL, the registers or the tests yet.
+
 Checks not run or limited
 -------------------------
 
-Every feature of the requirements is built and runs at the top level. These
-checks were run in part or not at all:
+Every feature of release 1.0 and the two later features built so far run at
+the top level. These checks were run in part or not at all:
 
 .. list-table::
    :header-rows: 1
@@ -26,12 +35,6 @@ checks were run in part or not at all:
        (``make pnr_units``) and met every target, and so the queue manager's
        output register stage and the wiring between the units were not laid
        out. No KLayout DRC or LVS was run.
-   * - Synthesis at the layout size
-     - ``make synth_layout`` was not run again with congestion marking, so
-       its README row holds output rate shaping only. Every changed unit
-       was synthesized and laid out alone at the layout size
-       (``make pnr_unit``), and ``make synth`` ran the full instance with
-       marking.
    * - Gate-level runs
      - ``make gate`` runs one chip test (``chip_uc_perm_rtt2``) on the
        netlists, from unknown state rather than the random state of the
@@ -39,7 +42,9 @@ checks were run in part or not at all:
    * - Full-size performance points
      - Every point of ``make perf`` ran on the RTL with output rate shaping,
        with every bucket disabled, and was not run again with congestion
-       marking. With every ``MARK`` at 0 the marking logic changes no
+       marking or with the slot stretch. With strobes in phase, as in every
+       perf point, the stretch adds no waiting clock and changes no
+       decision, and every chip test passes on it. With every ``MARK`` at 0 the marking logic changes no
        decision, credit or order: every arbiter unit test at full size
        printed the same log as before, and every earlier chip test passes.
        No full-size point runs with a bucket enabled or with marking on, so
@@ -48,7 +53,13 @@ checks were run in part or not at all:
      - The queue bank, the credit invariant, the release records of the
        multicast pool and the drain time bound are proven only to the depths
        in ``formal/README.rst`` (the queue bank to 5 slots, in which its
-       first free-list pops come).
+       first free-list pops come). The bounded tasks also limit the waiting
+       clocks of a stretched slot: the drain's keeps the phases in order, the
+       queue bank's and the multicast address manager's wait at most three
+       clocks after two of their slots, and the credit manager's and the
+       arbiter's follow a fixed pattern of waits, with no task of either
+       taking free waits. The prove, count and cover tasks of the queue bank,
+       the multicast address manager and the drain take free waits.
    * - Coverage of the unit testbenches
      - ``make coverage`` measures the chip tests only. The unit testbenches
        are not built for coverage, because each would be a Verilator build
@@ -101,21 +112,6 @@ Design limits found
 
    * - item
      - detail
-   * - Header receiver beside a strobe in phase 6
-     - Found by reading and not simulated. The header receiver evaluates
-       its headers in phase 6, so after a slot strobe out of phase in a
-       phase 6 clock its arrival records and CRC errors appear in a phase 1
-       clock. The drain sequencer takes CRC errors in any clock but phase 0,
-       but the phase 7 assertions of other units may fire, and the cut slot
-       has the losses described under Tests that fail.
-   * - ``DRAIN_TIMEOUT`` written in the boundary clock
-     - Found by reading, older than marking. A write that changes
-       ``DRAIN_TIMEOUT`` from a non-zero value to 0 in exactly the clock
-       that ends slot S1 - 1 lets the sequencer test the old value and load
-       the new one, so the check starts with a count of 0 and an abort
-       would come some 16.7 million slots late (the sequencer's
-       ``a_timeout_nonzero`` fires). The specification does not say when
-       the time-out is sampled.
    * - Crosspoint wait bound
      - The bound on the decisions that an eligible row can lose (interface
        specification, Departure path) holds while its context keeps the same
@@ -155,11 +151,9 @@ Design limits found
      - The chip-level model charges the buckets by the cells that leave, so
        a decision whose dequeue is refused by a pointer memory double error
        (which the specification charges) would put the model one cell
-       behind. No chip test enables shaping beside such an error. Buckets
-       beside slot strobes out of phase are tested in the arbiter's own
-       testbench only (``oarb_shape_random_*``), and ``CNT_SHAPED`` is
-       compared with the model at the end of each shaping test rather than
-       while traffic runs.
+       behind. No chip test enables shaping beside such an error.
+       ``CNT_SHAPED`` is compared with the model at the end of each shaping
+       and strobe test rather than while traffic runs.
    * - Marking at chip level
      - The chip-test crosspoint holds 32 locations, so the permutation with
        limit and round trip 64 runs at 32 (``mark_perm_rtt32``) and the near
@@ -193,65 +187,43 @@ Design limits found
 Tests that fail
 ---------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - reason
-   * - ``commit_strobe_phase7``,
-       ``commit_strobe_phase7_traffic``
-     - Strobe out of phase in phase 7. A slot strobe out of phase that
-       arrives in a phase 7 clock makes the next clock phase 1, so the
-       realigned slot has no phase 0. The commit itself behaves as specified
-       (the shadows move at the next phase 0, checked also by
-       ``csr_commit_strobe_*``), but the ingress credit manager's assertion
-       ``a_add_before_read`` fires in every local input, even on an idle
-       chip. Under traffic the credit records of the cut slot's departures
-       are lost, so their domains stay one credit short until a resync, and
-       the store commands of the slot's arrivals, whose hand-off to the
-       data-slice command unit falls in the skipped phase 0, are not given,
-       so those cells are later retrieved from locations the data slices
-       never stored. A strobe out of phase in other phases (phase 4 in
-       ``chip_err_slot_phase``) passes. Such a strobe is an error that
-       ``CNT_SLOT_PHASE`` and ``IRQ_STATUS.SLOT_PHASE`` report, and the
-       specification does not yet say what a cut slot loses. The units that
-       act in phase 0 were not changed for it.
+No test of the list fails. The two tests of a strobe out of phase in a
+phase 7 clock (``commit_strobe_phase7``, ``commit_strobe_phase7_traffic``),
+which failed under release 1.0's rule, pass with the slot stretch and left
+``dv/known_failures.txt``.
 
 Mutants that survive
 --------------------
 
-Sixty-nine mutants (deliberate one-line test bugs in copies of the RTL,
+Eighty-four mutants (deliberate one-line test bugs in copies of the RTL,
 listed in ``dv/mutants.tsv``) run in CI. Seven were drawn from the lines
-that output rate shaping added to the arbiter and the register block
-(``make mutant-draw`` with ``SINCE``), and the shaping tests and the
-register block's test kill all seven. The last eleven (m063 to m073) were
-drawn the same way from the lines of congestion marking in the arbiter, the
-queue bank, the multicast address manager, the header builder and the
-register block, and of the drain sequencer's step at the slot boundary, each
-against the marking or strobe test of its unit. All eleven are killed. m071
-(the clear of a ``CNT_MARKED`` counter) survived the register test that was
-first named for it, ``csr_mark_chiptest``, which does not count marks, and
-its row names ``csr_marked_count_chiptest``, which kills it. Four earlier rows left the table
-because their lines or files were rewritten (m006, m011, m012, m034). Four
-survive and are listed in ``dv/known_failures.txt``. Two (m007, m023) are
-proven equivalent by ``make mutant-proofs``. Two are waived:
+that output rate shaping added to the arbiter and the register block, and
+eleven (m063 to m073) from the lines of congestion marking, each against the
+shaping or marking test of its unit. Seventeen (m074 to m090) were drawn from
+the lines that the slot stretch changed in the slot timer, the queue
+manager, the arbiter, the ingress credit manager, the register block and the
+drain sequencer (``make mutant-draw`` with ``SINCE``), each against the unit
+test of its unit that runs waiting clocks, and fifteen of them are killed.
+Six rows left the table because their lines or files were rewritten (m006,
+m011, m012, m034, m009 of the old slot timer's error line and m073 of the
+drain's reinit mask). Six survive and are listed in
+``dv/known_failures.txt``. Five are proven equivalent by
+``make mutant-proofs`` on the RTL with the stretch: m007, m023 and m030, and
+the two new survivors m077 and m087, which change only checker logic under
+``ifndef SYNTHESIS`` (the draw no longer takes such lines). m030's proof now
+covers every partition, where it used to stop after the one that holds
+``ram_single_o``. m023 and m030 took some 18 and 17 minutes of their 20 on
+a loaded machine. One is waived:
 
-* m030 changes a register that is loaded in phase 5 together with the valid
-  flag that gates its only use in phase 7. ``make mutant-proofs`` proves the
-  partition that holds it (the one of ``ram_single_o``) equivalent, but the
-  equivalence checker has not finished the bank's other partitions, which
-  the mutant does not touch, within its 20 minutes on a loaded machine (475
-  proven and none failed when it stopped).
 * m039 changes the occupancy query of the multicast address manager to all
   ones while the instance is unaligned. After a reset that lasts until the
   first slot strobe, when every pool is empty and no decision comes, so the
   lookup answers zero either way. It was not proven.
 
 m024, the reset value of the grant walker's domain valid flag, used to be
-waived. Its reset value shows when no phase 7 comes between a reset and the
-end of the init sweep, which slot strobes out of phase (every six clocks,
-say) bring about. The mutant then grants a live domain in the slot in which
-the init sweep ends, although the enable wait counts from the first slot
-after it. Part 4 of the ingress credit manager's testbench drives that
-pattern and kills it.
+waived. Its reset value shows only when the init sweep ends before any
+phase 7 since the reset. Part 4 of the ingress credit manager's testbench
+drives its own phases to make that happen: aligned from phase 0, the sweep
+ending in phase 1, and strobes every six clocks that hold the counter in
+waiting clocks. The mutant then grants a live domain in the slot in which
+the sweep ends, and the part kills it.
