@@ -315,10 +315,11 @@ the exchange has no backpressure and never drops a record.
 ================ ================================ ================================
 record           content                          meaning
 ================ ================================ ================================
-uc[o] (one per   valid, row, sub-port             output o of the sender departed a
+uc[o] (one per   valid, loan, row, sub-port       output o of the sender departed a
 local output)                                     unicast cell of this input row in
                                                   this slot; one credit of domain
-                                                  (sender's port of o, sub-port)
+                                                  (sender's port of o, sub-port),
+                                                  or two when loan is set
 mc[o] (one per   valid, row                       a multicast address of this row
 local output)                                     was released through output o's
                                                   departure in this slot, or one
@@ -381,8 +382,9 @@ Coalescer
 
 Instance g keeps the coalescer of its local inputs. Per local input and
 domain it holds a running total T (mod 256), a frozen flag and a count of
-revoke repeats still to send. Each record of a non-frozen domain adds one to
-T (a multicast domain adds its count of records of the slot). A record of a
+revoke repeats still to send. Each record of a non-frozen domain adds its
+count to T: one, or two for a unicast record with loan set (Dynamic sharing),
+and a multicast domain adds its count of records of the slot. A record of a
 frozen domain is absorbed and does not change T. All records of a slot land
 at the end of phase 7 of the slot in which they are on the exchange.
 
@@ -418,7 +420,8 @@ and marks the domain changed. The coalescer applies the credit records of a
 slot first and its control record after them, so a departure in the slot of
 a grant is absorbed by the still-frozen domain. Every grant is the domain's
 limit minus its occupancy after the departures of the slot in which the
-grant is sent. A grant never goes to a domain that is not frozen.
+grant is sent, and for a domain of a sharing crosspoint its new allocation
+minus that occupancy (Dynamic sharing). A grant never goes to a domain that is not frozen.
 
 After reset every domain is frozen with its repeats set and T = 0. When a
 port becomes enabled, the instance that owns each affected crosspoint waits
@@ -459,7 +462,153 @@ Credit invariant
 For every live domain outside the window between a revoke and its grant:
 the interface's credits, plus cells in flight to the core, plus occupied
 locations of the domain, plus credits in flight back ((T - L) mod 256 when
-no update was lost) equal the domain's limit.
+no update was lost) equal the domain's limit, or its allocation A when its
+crosspoint shares (Dynamic sharing).
+
+Dynamic sharing
+~~~~~~~~~~~~~~~
+
+In sub-port mode the unicast range of a crosspoint is split into four fixed
+areas, so a lone flow to one sub-port can use only a quarter of it. Sharing
+keeps a guaranteed part of every area and lends the rest to the sub-ports
+that are sending, inside the same crosspoint. Crosspoint (i, o) shares when
+local output o is in sub-port mode and the enable of its live sharing
+settings (``SHARE_LIVE[o]``) is set. A crosspoint that does not share works
+exactly as described above: each unicast domain has its fixed limit and
+every record counts one. Every enable is clear after reset, so sharing is
+off until software turns it on.
+
+For a sharing crosspoint (i, o) we use these terms:
+
+========= ================================================================
+term      meaning
+========= ================================================================
+U         unicast range, ``XP_DEPTH - MC_AREA[i]``
+L         ``UC_LIMIT[o]``
+G         guarantee, the smallest of the G field of ``SHARE_LIVE[o]``,
+          floor(U / 4) and L
+k         shift of ``SHARE_LIVE[o]``, 0 to 3
+A_s       allocation of unicast domain (i, o, s), 8 bits
+F         free pool, U - (A_0 + A_1 + A_2 + A_3)
+T         threshold, G + F * 2^k
+========= ================================================================
+
+The allocation takes the place of the limit for the domain: in the credit
+invariant, in the violation check and in every grant. At every slot boundary
+G <= A_s <= L, the four allocations add up to at most U (so F >= 0), and the
+occupancy of area s is at most A_s.
+
+Flags. Each domain of a sharing crosspoint has two flags, computed from the
+allocations at the end of a slot:
+
+* lend, when A_s < T, A_s < L and F >= 1;
+* take, when A_s > T and A_s > G.
+
+At most one of them is set. The flags are computed again after every change
+of an allocation, so a departure in slot u always uses the flags of the
+allocations at the end of slot u - 1.
+
+Departures. A unicast departure of domain (i, o, s) of a sharing crosspoint
+in slot u has one of three outcomes, by its flags:
+
+============ ============================== ===========================
+flag         record on the exchange         allocation at the end of u
+============ ============================== ===========================
+lend         counts 2 (the credit and a     A_s + 1 (a loan)
+             loan)
+take         none                           A_s - 1 (a take-back)
+neither      counts 1                       unchanged
+============ ============================== ===========================
+
+A flush discard is a departure and has the same outcomes. Loans count in
+``CNT_LOAN[o]`` and take-backs in ``CNT_TAKE[o]``, also for a frozen
+domain. A crosspoint departs at most one cell per slot, so its allocations
+change at most once per slot, and an arrival never changes them.
+
+Grants. Every grant to a unicast domain of a sharing crosspoint (after an
+enable, at the apply or abort of a drain, in a resync and in a recall) sets
+A_s = max(G, n), where n is the domain's occupancy after the departures of
+the grant's slot, and carries A_s - n. A grant therefore also returns the
+domain's loans, and never raises its allocation. A departure of the same
+domain in the slot of its grant is absorbed by the coalescer as any record
+of a frozen domain, and its loan or take-back is replaced by the grant's
+allocation. The grant's allocation is in place at the end of its slot.
+
+Apply reset. At the end of a slot in which crosspoint (i, o) is
+reinitialized, or in which its settings changed (``MC_AREA[i]``, the mode of
+output o, ``SHARE_LIVE[o]`` or ``UC_LIMIT[o]``), every allocation of the
+crosspoint is set to G under the new settings. These settings change only
+at the apply of a drain, where the queues of the crosspoint are empty or
+reinitialized, and by a direct write while the port is disabled. A direct
+write takes effect on the allocations by the end of the slot after its
+access phase. A resize or a G raised while loans are out would otherwise
+leave old loans beside new guarantees, and the sum could pass U
+(model/README.rst, case share_1).
+
+Recall. A domain that stops sending keeps its loans as credits at its
+interface, and only a revoke takes them back. ``RECALL_IDLE`` sets the
+period of the look, in aligned slots, and 0 turns recall off. A look counter
+counts aligned slots, and at the end of every slot in which it reaches
+``RECALL_IDLE`` the instance looks and the counter restarts at 0. A write of
+``RECALL_IDLE`` restarts the counter at 0. Each unicast domain of a sharing
+crosspoint has three more bits:
+
+* granted, set by a grant to the domain and cleared by a revoke that covers
+  it (clear after reset);
+* arrival, set by every accepted arrival to the domain and cleared by every
+  look;
+* mark, set by a look and cleared by a revoke or grant that covers the
+  domain, by an apply reset of its crosspoint and by an accepted arrival to
+  the domain.
+
+The look at the end of slot t uses the state at the end of slot t, after its
+arrivals, departures, grants, revokes and applies. It marks every domain
+that is granted, has A_s > G and an empty area and no arrival since the
+previous look, and then clears every arrival bit. A domain that is not live,
+that a running drain has revoked or whose grant after an enable has not gone
+out is not granted, so it is never marked. A mark therefore stands only
+while its conditions hold.
+
+The drain sequencer serves recalls one at a time, taking turns with the
+queued requests and the hardware resyncs (Requests). A recall that starts in
+slot S0 takes the first marked domain in round-robin order of the index
+(o * NUM_INPUTS + i) * NUM_SUBPORTS + s, starting after the domain recalled
+last (index 0 after reset), by the marks at the end of slot S0 - 2. At its
+start it checks the mark again by the marks at the end of slot S0 - 1, and a
+recall whose domain has lost its mark is dropped: nothing is sent, and the
+sequencer starts the next kind in turn in the same slot. A recall that
+passes its check counts in ``CNT_RECALL[o]``, revokes the one domain with
+the control record of slot S0, waits ``DRAIN_TIME`` slots and grants the
+domain in slot S0 + ``DRAIN_TIME`` + 1, as a resync of one domain with no
+apply. It completes in the slot of its grant, keeps ``DRAIN_STATUS.BUSY``
+set while it runs and does not set ``IRQ_STATUS.DRAIN_DONE``. A domain that
+starts sending again while it is recalled loses at most ``DRAIN_TIME`` slots
+and a round trip of service, and no cell.
+
+Sharing settings. ``SHARE[o]`` holds the enable, G and k that software
+wants for output o, and ``SHARE_LIVE[o]`` those in use. ``SHARE_LIVE[o]``
+takes the value of ``SHARE[o]`` at the apply of every mode change of output
+o (phase 0 of slot A, with ``SUBPORT_MODE``), and follows ``SHARE[o]`` while
+local output o is disabled. A mode change request whose mode equals the
+current one and whose ``SHARE[o]`` equals ``SHARE_LIVE[o]`` changes nothing
+and completes in the slot in which it starts. A request that changes only
+the sharing settings runs a full drain of the column.
+
+Settled allocations. A lone backlogged domain settles where its lend flag
+falls, at A = T. With U = 128, G = 8 and k = 3 one backlogged domain settles
+at A = 93, two at 53 each and four at 31 each. A domain that starts sending
+grows from G by one loan per departure, so its allocation doubles every
+round trip until it meets its threshold.
+
+Regrowth. When traffic moves from sub-port s to sub-port s' of one
+crosspoint, the look marks s at the latest 2 * ``RECALL_IDLE`` slots after
+the last cell of s departs, a recall that starts at once returns the loans
+of s after ``DRAIN_TIME`` + 1 more slots, and s' then doubles its allocation
+every round trip R. With the sequencer otherwise idle, a backlogged flow on
+s' whose output is limited only by its credits is at full rate within
+B = 2 * ``RECALL_IDLE`` + ``DRAIN_TIME`` + 4 + R * (ceil(log2(R / G)) + 2)
+slots of the last departure of s. At ``RECALL_IDLE`` 256, ``DRAIN_TIME``
+1,024, R = 64 and G = 8 the bound is 1,860 slots.
 
 Arrival path
 ------------
@@ -487,7 +636,8 @@ check decides:
    dropped and counted in ``CNT_DISABLED_INPUT``. It can only come from
    credits that were revoked.
 8. Unicast: crosspoint fenced: dropped, ``CNT_FENCE_DROP``. Area full
-   (occupancy of its area equal to the area size): credit violation.
+   (occupancy of its area equal to the area size, or at a sharing crosspoint
+   to the domain's allocation at the start of the slot): credit violation.
    Multicast: no free address in the row's pool: credit violation. A fenced
    crosspoint is removed from a multicast fan-out and counted in
    ``CNT_FENCE_DROP``.
@@ -998,10 +1148,14 @@ operation outside 1 to 4, a port at or above ``NUM_PORTS``, a resize value
 above ``MC_AREA_MAX`` or a full queue completes with ``pslverr_o`` high and
 queues nothing. A header CRC error on input i marks a hardware resync of
 input i as pending, unless one is already pending or running for that input.
-When the sequencer is free it starts, at phase 0 of the next slot, either a
-pending hardware resync or the oldest queued request. After a hardware
-resync the oldest queued request goes first, when there is one, and
-otherwise a pending hardware resync goes first. Pending hardware resyncs are
+When the sequencer is free it starts, at phase 0 of the next slot, the
+oldest queued request, a pending hardware resync or a recall (Dynamic
+sharing). The three kinds take turns in the order queued request, hardware
+resync, recall, starting after the kind served last, and a kind with nothing
+waiting passes its turn on. After reset the order is as after a queued
+request, so with no recall a hardware resync is followed by the oldest
+queued request, when there is one, and a queued request by a pending
+hardware resync. Pending hardware resyncs are
 served in round-robin order of their inputs, starting after the input served
 last (input 0 first after reset), so that repeated CRC errors on some inputs
 can neither hold back the queue nor the resyncs of other inputs. A
@@ -1013,8 +1167,9 @@ against the settings as they are when it starts.
 The port p of a request names row p of this instance and, when this
 instance owns output port p, its local output o = p - g * NUM_OUTPUTS
 (column o). A request that changes nothing (a mode or area equal to the
-current one, an enable of an enabled port, a mode change of a port this
-instance does not own) completes in the slot in which it starts, with no
+current one, with ``SHARE[o]`` equal to ``SHARE_LIVE[o]`` for a mode change,
+an enable of an enabled port, a mode change of a port this instance does not
+own) completes in the slot in which it starts, with no
 revoke. A mode change of a disabled output and a resize of a disabled input
 apply in the slot in which they start, with no revoke and no grant, and an
 enable applies in the slot in which it starts, after which the grants follow
@@ -1031,6 +1186,7 @@ operation   affected domains (revoked in step 1)   crosspoints covered
 4 resync    as for a disable                       row p and column o
 hardware    every domain of row p                  row p
 resync
+recall      one unicast domain (i, o, s)           none (no apply)
 =========== ====================================== ==================================
 
 A mode change takes ``value[0]`` as the new mode, a resize takes ``value``
@@ -1069,7 +1225,8 @@ only.
    A resync skips this step.
 4. Apply, in slot A: A = E + 2, where E is the first slot from S1 whose check
    passed (A = S1 for a resync). At phase 0 of slot A the new setting goes
-   to its register (``SUBPORT_MODE``, ``MC_AREA`` or ``PORT_EN``), a mode
+   to its register (``SUBPORT_MODE`` together with ``SHARE_LIVE``,
+   ``MC_AREA`` or ``PORT_EN``), a mode
    change makes the unicast egress areas of output o wait again for an empty
    report as after an enable, a mode or enable change of output o makes its
    crosspoint contexts not valid (Departure path), and the flush ends. At
@@ -1082,7 +1239,10 @@ only.
    (an address that loses its last bit is released as by a departure, and
    when one slot releases several addresses of a row, their records may go
    out over the following slots). Its queued cells count in
-   ``CNT_CELLS_LOST`` when it was fenced.
+   ``CNT_CELLS_LOST`` when it was fenced. At the end of slot A every
+   allocation of a covered crosspoint that shares under the new settings is
+   G (the apply reset of Dynamic sharing), after a mode change, a resize and
+   a disable alike.
 5. Grant. From slot A + 1 every affected domain that is live under the new
    settings gets a grant of its limit minus its occupancy, one per slot, in
    a free order (after a disable none is live). When a request covers row p
@@ -1242,6 +1402,30 @@ drain step or an APB access               a stretched slot is the end of its pha
                                           the slot after the next, and a commit waits for
                                           the next boundary. Counters count and the
                                           interrupt follows its status in waiting clocks.
+departure of a domain in the slot of its  The record is absorbed by the frozen domain and its
+grant                                     loan or take-back is replaced: the grant sets A =
+                                          max(G, n) from the occupancy n after the departure
+                                          and carries A - n.
+departure of one domain and grant of      Both take effect at the end of the slot. The
+another domain of one sharing crosspoint  departure uses the flags of the slot before, and the
+in a slot                                 grant never raises an allocation, so the sum stays at
+                                          most U. Both crosspoints are evaluated again for the
+                                          next slot.
+apply with loans out                      The apply reset sets every allocation of the covered
+                                          crosspoints to G at the end of slot A, and the grants
+                                          that follow carry G minus the occupancy. An abort
+                                          applies nothing, and its grants return the loans (A =
+                                          max(G, n)).
+recall and a drain of the same row or     One runs at a time. A drain that starts first revokes
+column                                    the domain and clears its mark, so the recall is
+                                          dropped or never chosen. A recall that starts first
+                                          finishes with its grant before the drain starts.
+recall and a hardware resync of the row   They take turns. The resync's revoke of the row
+                                          clears the marks of the row, and a recall already
+                                          running grants its domain before the resync starts.
+look and an arrival, grant, revoke or     The look sees the state at the end of the slot, after
+apply in one slot                         them: an arrival in the slot of a look keeps its
+                                          domain from being marked.
 ========================================= =====================================================
 
 Errors
@@ -1291,6 +1475,9 @@ A reset of ``rst_ni`` resets every register of the instance:
 * egress credit trackers waiting for every area to report empty;
 * every shaping bucket disabled and counted as full;
 * every ``MARK`` register 0, so no cell is marked;
+* every ``SHARE`` and ``SHARE_LIVE`` register 0x100, so no crosspoint shares;
+  every allocation at 1, the lend, take-back, granted, arrival and mark bits
+  clear, the look counter at 0 and the recall pointer at index 0;
 * the slot phase counter unaligned.
 
 Cells queued before a reset are lost, and the ingress interface learns of it
@@ -1356,6 +1543,8 @@ offset name                access reset        fields
                                                [2:0] area; a write clears
 0x054  RAM_ERROR_CAPTURE   RO     0            [31] valid, [30] pointer memory, [21:16]
                                                row, [11:8] output, [7:0] word; a write clears
+0x058  RECALL_IDLE         RW     0            [15:0] slots between recall looks, 0 turns
+                                               recall off (Dynamic sharing)
 ====== =================== ====== ============ =================================================
 
 Interrupt bits: [0] CRC_ERROR, [1] ECF_ERROR, [2] VIOLATION, [3]
@@ -1399,6 +1588,12 @@ offset name                counts
 0x1C0  CNT_MARKED[o]       per local output o, at 0x1C0 + 4 o, egress headers sent
                            with cell valid and the mark set (Congestion marking)
 0x200  CNT_CRC_INPUT[i]    per input i, at 0x200 + 4 i, CRC errors
+0xB00  CNT_LOAN[o]         per local output o, at 0xB00 + 4 o, unicast departures
+                           that returned a loan (Dynamic sharing)
+0xB40  CNT_TAKE[o]         per local output o, at 0xB40 + 4 o, unicast departures
+                           that took a credit back
+0xB80  CNT_RECALL[o]       per local output o, at 0xB80 + 4 o, recalls that passed
+                           their check
 ====== =================== =====================================================
 
 Tables
@@ -1423,6 +1618,11 @@ offset name                access reset fields
                                         backlog threshold K_u, [31:24] multicast
                                         backlog threshold K_m; 0 turns a threshold
                                         off
+0x740  SHARE[o]            RW     0x100 at 0x740 + 4 o: [0] enable, [13:8] guarantee G,
+                                        1 to XP_DEPTH / 4 (0 stores 1, a larger
+                                        value stores XP_DEPTH / 4), [17:16] shift k
+0x780  SHARE_LIVE[o]       RO     0x100 at 0x780 + 4 o: the sharing settings in use,
+                                        fields as ``SHARE[o]``
 0x800  FENCE[o]            RO     0     at 0x800 + 8 o (rows 31 to 0) and 0x804 + 8 o
                                         (rows 63 to 32): fenced crosspoints of output o
 0x900  SHAPE[o][b]         RW sh  below at 0x900 + 32 o + 4 b, bucket b of local output
@@ -1445,7 +1645,10 @@ reads 0 and counts as 1. Bits [19:17] and [23:21] are reserved and read 0.
 Offsets 0x14 to 0x1C of every 32-byte block, and the blocks and counters of
 outputs at or above ``NUM_OUTPUTS``, are not mapped. The same holds for
 ``MARK`` and ``CNT_MARKED``: their words of outputs at or above
-``NUM_OUTPUTS`` are not mapped.
+``NUM_OUTPUTS`` are not mapped. So do ``SHARE``, ``SHARE_LIVE``,
+``CNT_LOAN``, ``CNT_TAKE`` and ``CNT_RECALL``. Bits of ``SHARE`` outside its
+fields are reserved and read 0, and a write merges its byte strobes before it
+clamps G. ``SHARE_LIVE`` changes as described under Dynamic sharing.
 
 The C register header for software is ``sw/rdg_regs.h``.
 
@@ -1607,7 +1810,45 @@ rdg_qm              rdg_icrd             occupancy [4]           3             u
 rdg_mcam            rdg_icrd             occupancy               3             live addresses of the row
 rdg_qm              rdg_csr              cells_lost [NUM_BANKS]  one clock     cells of fenced
                                                                                crosspoints reinitialized
+rdg_csr             rdg_qm, rdg_icrd     share_cfg_t             every clock   SHARE_LIVE, changes at an
+                                         [NUM_OUTPUTS]                         apply or while the output
+                                                                               is disabled
+rdg_csr             rdg_drain            share_pending           every clock   SHARE differs from
+                                         [NUM_OUTPUTS]                         SHARE_LIVE
+rdg_csr             rdg_qm               recall_idle,            every clock,  RECALL_IDLE, and a write
+                                         recall_idle_write       one clock     of it
+rdg_qm              rdg_oarb             share_flags_t [o][i][s] phases 2 to 1 lend and take-back flags,
+                                                                               change only at the end of
+                                                                               phase 1
+rdg_icrd            rdg_qm               ctrl_record_t           4             own control record of the
+                                                                               slot
+rdg_qm              rdg_drain            recall_t                0             domain of the next recall,
+                                                                               valid when it passed its
+                                                                               check
+rdg_drain           rdg_qm               recall_taken            0 (one clock) a recall starts with the
+                                                                               offered domain
+rdg_icrd            rdg_csr              loan, take              one clock     departures with two
+                                         [NUM_OUTPUTS]                         credits or none
+rdg_drain           rdg_csr              recall [NUM_OUTPUTS]    one clock     a recall passed its check
 =================== ==================== ======================= ============= ==========================
+
+Sharing between units. Allocations change at the end of phase 7, in the
+clock in which the area counters take the slot's departures, so the
+allocations of phase 7 are checked against the allocation at the start of
+the slot. The queue bank evaluates the departing and the granted crosspoint
+and every crosspoint of an apply reset in phases 0 and 1 of the next slot,
+and the flags change at the end of phase 1. The arbiter copies the flags of
+the decided row and sub-port into ``decision_t.lend`` and ``take``, which
+are low for a multicast decision and at a crosspoint that does not share.
+The ingress credit manager sets ``loan`` on the record of a decision with
+lend, makes no record for one with take, and counts both. The bank takes the
+outcome of its departure from the decision's flags and the grants and
+revokes from the instance's own control record of phase 4. The bank and the
+ingress credit manager both take G from ``rdg_pkg::share_guarantee`` of the
+live settings, so the allocation that a grant sets in the bank and the
+amount it carries agree. The drain sequencer sends a recall's revoke and
+grant as a ``drain_scope_t`` of scope domain, and ``recall_taken`` moves
+the recall pointer past the offered domain.
 
 The queue manager clears the non-empty flag of the decided queue at the end
 of phase 4 when its last-cell flag is set, and it refreshes the last-cell

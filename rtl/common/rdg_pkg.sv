@@ -175,6 +175,8 @@ package rdg_pkg;
     logic [SUBPORT_W-1:0]  subport;
     logic [CLASS_W-1:0]    cls;
     logic                  contended;
+    logic                  lend;
+    logic                  take;
   } decision_t;
 
   // Destination and class of the coming decision, per output, valid during phase 1 of the
@@ -208,8 +210,10 @@ package rdg_pkg;
   } dequeue_t;
 
   // Credit records
+  // A unicast record counts one credit, or two when loan is set (Dynamic sharing)
   typedef struct packed {
     logic                  valid;
+    logic                  loan;
     logic [INPUT_W-1:0]    row;
     logic [SUBPORT_W-1:0]  subport;
   } uc_record_t;
@@ -357,12 +361,14 @@ package rdg_pkg;
   } drain_req_t;
 
   // A set of domains for a revoke or a grant: SCOPE_OUTPUT names the unicast domains of
-  // local output output_index, SCOPE_INPUT every domain of row in this group
+  // local output output_index, SCOPE_INPUT every domain of row in this group, and
+  // SCOPE_DOMAIN the unicast domain (row, output_index, subport) of a recall
   typedef struct packed {
     logic                  valid;
     ctrl_scope_e           scope;
     logic [INPUT_W-1:0]    row;
     logic [OUTPUT_W-1:0]   output_index;
+    logic [SUBPORT_W-1:0]  subport;
   } drain_scope_t;
 
   // Occupancy lookup of one crosspoint (unicast areas) and of its row's multicast pool
@@ -373,6 +379,34 @@ package rdg_pkg;
   } occ_query_t;
 
   localparam int unsigned DRAIN_QUEUE_DEPTH = 8;
+
+  // Dynamic sharing of crosspoint locations
+  localparam int unsigned ALLOC_W = 8;
+  localparam int unsigned GUARANTEE_MAX = XP_DEPTH / 4;
+  localparam int unsigned GUARANTEE_W = $clog2(GUARANTEE_MAX + 1);
+  localparam int unsigned SHARE_SHIFT_W = 2;
+  localparam int unsigned RECALL_IDLE_W = 16;
+
+  // Live SHARE settings of one output; the guarantee is stored from 1 to GUARANTEE_MAX
+  typedef struct packed {
+    logic                     enable;
+    logic [GUARANTEE_W-1:0]   guarantee;
+    logic [SHARE_SHIFT_W-1:0] shift;
+  } share_cfg_t;
+
+  // Lend and take-back flags of one unicast domain
+  typedef struct packed {
+    logic lend;
+    logic take;
+  } share_flags_t;
+
+  // Marked domain offered to the drain sequencer for a recall
+  typedef struct packed {
+    logic                  valid;
+    logic [INPUT_W-1:0]    row;
+    logic [OUTPUT_W-1:0]   output_index;
+    logic [SUBPORT_W-1:0]  subport;
+  } recall_t;
 
   // Sub-port mode of an output
   typedef enum logic {
@@ -395,6 +429,26 @@ package rdg_pkg;
     logic [COUNT_W-1:0] unicast;
     unicast = COUNT_W'(XP_DEPTH) - mc_area;
     return (mode == MODE_SUBPORT) ? (unicast >> 2) : unicast;
+  endfunction
+
+  // A crosspoint shares when its output is in sub-port mode with sharing enabled
+  function automatic logic shares(port_mode_e mode, share_cfg_t cfg);
+    return mode == MODE_SUBPORT && cfg.enable;
+  endfunction
+
+  // Guarantee G of crosspoint (i, o): the field, clamped to floor(U / 4) and UC_LIMIT[o]
+  function automatic logic [ALLOC_W-1:0] share_guarantee(share_cfg_t cfg,
+                                                         logic [COUNT_W-1:0] mc_area,
+                                                         logic [LIMIT_W-1:0] uc_limit);
+    logic [ALLOC_W-1:0] guarantee;
+    logic [ALLOC_W-1:0] quarter;
+    logic [COUNT_W-1:0] unicast;
+    guarantee = (cfg.guarantee == '0) ? ALLOC_W'(1) : ALLOC_W'(cfg.guarantee);
+    unicast = COUNT_W'(XP_DEPTH) - mc_area;
+    quarter = ALLOC_W'(unicast >> 2);
+    if (quarter < guarantee) guarantee = quarter;
+    if (ALLOC_W'(uc_limit) < guarantee) guarantee = ALLOC_W'(uc_limit);
+    return guarantee;
   endfunction
 
   function automatic logic [DOMAIN_FIELD_W-1:0] uc_domain(logic [PORT_W-1:0] port,
