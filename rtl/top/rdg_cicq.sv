@@ -60,6 +60,10 @@ module rdg_cicq
   logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][WEIGHT_W-1:0] wrr_weight;
   shape_cfg_t [NUM_OUTPUTS-1:0][NUM_BUCKETS-1:0] shape_cfg;
   mark_cfg_t [NUM_OUTPUTS-1:0] mark_cfg;
+  share_cfg_t [NUM_OUTPUTS-1:0] share_cfg;
+  logic [NUM_OUTPUTS-1:0] share_pending;
+  logic [RECALL_IDLE_W-1:0] recall_idle;
+  logic recall_idle_write;
 
   // Arrival path
   arrival_t [NUM_INPUTS-1:0] arrival;
@@ -94,6 +98,8 @@ module rdg_cicq
   ram_error_t [NUM_BANKS-1:0] ram_double;
   logic [NUM_BANKS-1:0][COUNT_W+1:0] cells_lost;
   logic [NUM_SUBPORTS-1:0][COUNT_W-1:0] uc_occupancy;
+  share_flags_t [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][NUM_SUBPORTS-1:0] share_flags;
+  recall_t recall_offer;
 
   // Departure path and credits
   pick_t [NUM_OUTPUTS-1:0] pick;
@@ -116,6 +122,8 @@ module rdg_cicq
   logic [XCH_ERROR_W-1:0] xch_double;
   occ_query_t occ_query;
   logic [COUNT_W-1:0] mc_occupancy;
+  logic [NUM_OUTPUTS-1:0] loan;
+  logic [NUM_OUTPUTS-1:0] take_back;
 
   // Drain sequencer
   drain_req_t drain_req;
@@ -134,6 +142,8 @@ module rdg_cicq
   logic [NUM_OUTPUTS-1:0] flush;
   logic [NUM_OUTPUTS-1:0] context_clear;
   logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit;
+  logic recall_taken;
+  logic [NUM_OUTPUTS-1:0] recall_started;
 
   rdg_slot_timer u_slot_timer (
     .clk_i        (clk_i),
@@ -184,6 +194,9 @@ module rdg_cicq
     .context_parity_i  (context_parity),
     .shaped_i          (shaped),
     .marked_i          (marked),
+    .loan_i            (loan),
+    .take_i            (take_back),
+    .recall_i          (recall_started),
     .drain_req_o       (drain_req),
     .drain_apply_i     (drain_apply),
     .drain_busy_i      (drain_busy),
@@ -210,7 +223,11 @@ module rdg_cicq
     .class_min_bw_o    (class_min_bw),
     .wrr_weight_o      (wrr_weight),
     .shape_cfg_o       (shape_cfg),
-    .mark_cfg_o        (mark_cfg)
+    .mark_cfg_o        (mark_cfg),
+    .share_cfg_o       (share_cfg),
+    .share_pending_o   (share_pending),
+    .recall_idle_o     (recall_idle),
+    .recall_idle_write_o(recall_idle_write)
   );
 
   always_comb begin
@@ -286,6 +303,12 @@ module rdg_cicq
     .reinit_i      (reinit),
     .scrub_enable_i(scrub_enable),
     .occ_query_i   (occ_query),
+    .share_cfg_i   (share_cfg),
+    .uc_limit_i    (uc_limit),
+    .recall_idle_i (recall_idle),
+    .recall_idle_write_i(recall_idle_write),
+    .ctrl_i        (own_records.ctrl),
+    .recall_taken_i(recall_taken),
     .inject_i      (err_inject),
     .inject_done_o (inject_done),
     .init_done_o   (init_done),
@@ -300,7 +323,9 @@ module rdg_cicq
     .ram_single_o  (ram_single),
     .ram_double_o  (ram_double),
     .cells_lost_o  (cells_lost),
-    .uc_occupancy_o(uc_occupancy)
+    .uc_occupancy_o(uc_occupancy),
+    .share_flags_o (share_flags),
+    .recall_o      (recall_offer)
   );
 
   // Violations of one row come from one manager per slot
@@ -322,6 +347,7 @@ module rdg_cicq
       .subport_mode_i (port_mode[o]),
       .nonempty_i     (nonempty[o]),
       .fence_i        (fence[o]),
+      .share_flags_i  (share_flags[o]),
       .area_credit_i  (area_credit[o]),
       .weight_i       (wrr_weight[o]),
       .class_mode_i   (class_mode[o]),
@@ -378,6 +404,10 @@ module rdg_cicq
     .uc_idle_i       (uc_idle),
     .grant_busy_i    (grant_busy),
     .records_pending_i(records_pending),
+    .recall_i        (recall_offer),
+    .share_pending_i (share_pending),
+    .recall_taken_o  (recall_taken),
+    .recall_o        (recall_started),
     .revoke_o        (revoke),
     .grant_o         (regrant),
     .apply_o         (drain_apply),
@@ -418,6 +448,7 @@ module rdg_cicq
     .mc_area_i       (mc_area),
     .uc_limit_i      (uc_limit),
     .mc_limit_i      (mc_limit),
+    .share_cfg_i     (share_cfg),
     .drain_time_i    (drain_time),
     .refresh_period_i(refresh_period),
     .decision_i      (decision),
@@ -432,7 +463,9 @@ module rdg_cicq
     .records_i       (records),
     .credit_update_o (credit_update),
     .granted_o       (granted),
-    .grant_busy_o    (grant_busy)
+    .grant_busy_o    (grant_busy),
+    .loan_o          (loan),
+    .take_o          (take_back)
   );
 
   rdg_fcx u_fcx (
