@@ -383,6 +383,61 @@ records to send also uses its own immediate-release bit whenever no header
 needs it. A drained input sends nothing, so its records leave at one per
 slot at least, and the hold is bounded by the number of addresses released.
 
+Dynamic sharing of crosspoint locations
+---------------------------------------
+
+In sub-port mode a crosspoint's unicast range is cut into four fixed areas,
+so one sub-port alone can use only a quarter of it. At a round trip of 64
+slots and an area of 32 a lone flow then reaches half of its output. With
+sharing on, every unicast domain of the crosspoint has an allocation A in
+place of its fixed limit. A never falls below a guaranteed share G, which
+keeps the protection against buffer hogging at the sub-port level that the
+reference paper on the 4-Tb/s single-stage CICQ switch gets from fixed areas
+(section 4.3, the logical crosspoint), and the four
+allocations never add up to more than the unicast range U. The rest,
+F = U - ΣA, is the crosspoint's free pool.
+
+Loans and take-backs ride on the domain's own departures, so nothing new has
+to find room on the exchange. Each departure compares A with the threshold
+T = G + F * 2^k of shared-memory switches. Below it, with room in the pool,
+the departure returns two credits and A grows by one. Above it, and above G,
+the departure returns none and A shrinks by one. Otherwise it returns one
+credit as before. The unicast record on the exchange carries the count, and
+the coalescer adds it to the running total, so the ingress interface does
+not change at all. For example, at U = 128, G = 8 and k = 3 a lone
+backlogged domain settles at A = 93, two at 53 each and four at 31 each, and
+a domain that starts sending doubles its allocation every round trip until it
+meets its threshold.
+
+The allocations sit in flops in the queue bank next to the area counters,
+8 bits per domain because a port-mode limit reaches 128, with two flags per
+domain (lend, take back). The flags are computed for the next slot whenever
+an allocation changes, which is at a departure, a grant or an apply, so the
+bank evaluates the departing and the granted crosspoint in phases 0 and 1
+of every slot, and the arbiter copies the decided domain's flags into the
+decision. The ingress credit manager knows the count when it makes the
+record in phase 4, and the bank applies the change at the end of phase 7
+with the area counters. Allocations change at most once per slot per
+crosspoint and depend only on allocations, never on arrivals.
+
+Every grant sets A to the larger of G and the domain's occupancy and grants
+the difference, so a grant also returns the domain's loans, and an apply
+sets every allocation of the crosspoints it covers to G under the new
+settings. Without that, a resize or a larger G would leave old loans beside
+new guarantees, the sum could pass U, and a domain granted early would take
+back its own credits until it had none. The credit protocol model found this
+and the stale flags after a grant (model/README.rst).
+
+A domain that stops sending keeps its loans as credits at its interface,
+and only a revoke can take them back. Every ``RECALL_IDLE`` slots the banks
+look for granted domains with A > G, an empty area and no arrival since the
+previous look, and mark them. The drain sequencer serves marked domains as
+it serves hardware resyncs, one at a time and in turn with the other
+requests: it revokes the one domain, waits the drain time and grants it
+back to G. A recall picker in the queue manager offers the next marked
+domain in round-robin order and checks its mark once more in the slot
+before the recall starts.
+
 Configuration
 -------------
 
