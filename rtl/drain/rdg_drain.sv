@@ -2,8 +2,8 @@
 //
 // Requests from DRAIN_REQ and resyncs raised by header CRC errors wait in
 // rdg_drain_queue. rdg_drain_seq runs one at a time through revoke, wait, empty check,
-// apply and grant, and rdg_drain_empty reduces the queue flags of the covered row and
-// column for its check.
+// apply and grant, taking turns with the recalls that the queue manager offers, and
+// rdg_drain_empty reduces the queue flags of the covered row and column for its check.
 
 `include "rdg_assert.svh"
 
@@ -29,6 +29,10 @@ module rdg_drain
     input logic [NUM_OUTPUTS-1:0] uc_idle_i,
     input logic grant_busy_i,
     input logic [NUM_INPUTS-1:0] records_pending_i,
+    input recall_t recall_i,
+    input logic [NUM_OUTPUTS-1:0] share_pending_i,
+    output logic recall_taken_o,
+    output logic [NUM_OUTPUTS-1:0] recall_o,
     output drain_scope_t revoke_o,
     output drain_scope_t grant_o,
     output drain_req_t apply_o,
@@ -50,6 +54,10 @@ module rdg_drain
   drain_req_t                  sw_request;
   logic                        pop_hw;
   logic                        pop_sw;
+  logic                        restore_hw;
+  logic                        held;
+  logic       [DRAIN_COUNT_W-1:0] fifo_count;
+  logic                        fifo_full;
   logic       [NUM_INPUTS-1:0] suppress;
   logic                        row_cover;
   logic       [   INPUT_W-1:0] row;
@@ -66,11 +74,12 @@ module rdg_drain
       .suppress_i (suppress),
       .pop_hw_i   (pop_hw),
       .pop_sw_i   (pop_sw),
+      .restore_hw_i(restore_hw),
       .hw_valid_o (hw_valid),
       .hw_row_o   (hw_row),
       .sw_o       (sw_request),
-      .count_o    (queued_o),
-      .full_o     (full_o),
+      .count_o    (fifo_count),
+      .full_o     (fifo_full),
       .pending_o  (resync_pending_o)
   );
 
@@ -89,8 +98,14 @@ module rdg_drain
       .hw_valid_i      (hw_valid),
       .hw_row_i        (hw_row),
       .sw_i            (sw_request),
+      .recall_i        (recall_i),
+      .share_pending_i (share_pending_i),
       .pop_hw_o        (pop_hw),
       .pop_sw_o        (pop_sw),
+      .restore_hw_o    (restore_hw),
+      .held_o          (held),
+      .recall_taken_o  (recall_taken_o),
+      .recall_o        (recall_o),
       .suppress_o      (suppress),
       .row_cover_o     (row_cover),
       .row_o           (row),
@@ -129,6 +144,12 @@ module rdg_drain
       .pass_o          (pass)
   );
 
+  // A request that a recall handed back still counts as queued. A DRAIN_REQ write in a
+  // waiting clock before that phase 0 can find the queue one short of full, so the count
+  // may pass the depth by one.
+  assign queued_o = fifo_count + DRAIN_COUNT_W'(held);
+  assign full_o   = fifo_full || queued_o >= DRAIN_COUNT_W'(DRAIN_QUEUE_DEPTH);
+
   // Assertions
   `RDG_ASSERT(a_records_only_aligned,
               !aligned_i |-> !(revoke_o.valid || grant_o.valid || apply_o.valid || done_o), clk_i,
@@ -137,5 +158,7 @@ module rdg_drain
   `RDG_ASSERT(a_crc_in_phase7, crc_error_i != '0 |-> phase_i[SLOT_CYCLES-1], clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_request_known, req_i.valid, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_request_fields_known, req_i, req_i.valid, clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN_IF(a_recall_known, recall_i.valid, aligned_i && phase_i[0], clk_i, rst_ni)
+  `RDG_ASSERT_INIT(a_count_room, DRAIN_QUEUE_DEPTH + 1 < (1 << DRAIN_COUNT_W))
 
 endmodule

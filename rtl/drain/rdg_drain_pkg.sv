@@ -26,4 +26,11 @@ package rdg_drain_pkg;
     ST_GRANT  = 3'd7
   } drain_state_e;
 
+  // Kinds of work that take turns on a free sequencer, in this order
+  typedef enum logic [1:0] {
+    TURN_QUEUED   = 2'd0,
+    TURN_HARDWARE = 2'd1,
+    TURN_RECALL   = 2'd2
+  } drain_turn_e;
+
 endpackage

@@ -20,6 +20,7 @@ module rdg_drain_queue
     input  logic       [   NUM_INPUTS-1:0] suppress_i,
     input  logic                           pop_hw_i,
     input  logic                           pop_sw_i,
+    input  logic                           restore_hw_i,
     output logic                           hw_valid_o,
     output logic       [      INPUT_W-1:0] hw_row_o,
     output drain_req_t                     sw_o,
@@ -43,7 +44,9 @@ module rdg_drain_queue
   localparam logic [INPUT_W-1:0] LastInput = INPUT_W'(NUM_INPUTS - 1);
 
   logic [INPUT_W-1:0] served_q;
+  logic [INPUT_W-1:0] served_before_q;
   logic [INPUT_W-1:0] pointer;
+  logic [NUM_INPUTS-1:0] restored;
 
   assign pointer = (served_q == LastInput) ? '0 : served_q + 1'b1;
 
@@ -57,14 +60,28 @@ module rdg_drain_queue
       .grant_index_o(hw_row_o)
   );
 
+  // A recall that takes the slot of a resync started at the boundary hands the resync back
+  // in the phase 0 clock after it. The input and the pointer are put back as they were, so
+  // the resync is next again.
+  always_comb begin
+    restored = '0;
+    if (restore_hw_i) begin
+      restored[served_q] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= '0;
-      served_q  <= LastInput;
+      pending_q       <= '0;
+      served_q        <= LastInput;
+      served_before_q <= LastInput;
     end else begin
-      pending_q <= candidates & ~(pop_hw_i ? pick_onehot : '0);
+      pending_q <= (candidates & ~(pop_hw_i ? pick_onehot : '0)) | restored;
       if (pop_hw_i) begin
-        served_q <= hw_row_o;
+        served_q        <= hw_row_o;
+        served_before_q <= served_q;
+      end else if (restore_hw_i) begin
+        served_q <= served_before_q;
       end
     end
   end
@@ -112,6 +129,8 @@ module rdg_drain_queue
   `RDG_ASSERT(a_pop_sw_has_request, pop_sw_i |-> !empty, clk_i, rst_ni)
   `RDG_ASSERT(a_pop_hw_has_resync, pop_hw_i |-> hw_valid_o, clk_i, rst_ni)
   `RDG_ASSERT(a_one_pop, !(pop_hw_i && pop_sw_i), clk_i, rst_ni)
+  `RDG_ASSERT(a_restore_after_pop, restore_hw_i |-> !pop_hw_i && !pending_q[served_q], clk_i,
+              rst_ni)
   `RDG_ASSERT(a_count_in_range, count_q <= DRAIN_COUNT_W'(DRAIN_QUEUE_DEPTH), clk_i, rst_ni)
   `RDG_ASSERT(a_stored_valid, !empty |-> entry_q[head_q].valid, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_push_known, push_i.valid, clk_i, rst_ni)

@@ -5,8 +5,12 @@
 // queues every slot from S1 until they are clear, applies two slots after the first good
 // check and then waits until the ingress credit manager has sent every grant. The row's
 // grant set waits while reinit release records of the row are still to go out. States
-// change only at a slot boundary, the end of an aligned phase 7 clock. The phase 0 records
+// change at a slot boundary, the end of an aligned phase 7 clock, and the phase 0 records
 // are loaded there and shown in the next phase 0 clock, after any waiting clocks.
+//
+// Recalls are the exception. The queue manager offers its recall only in phase 0, so when
+// the recall's turn comes we start whatever follows it in turn at the boundary as usual,
+// and in the phase 0 clock a valid offer takes the slot over and hands that request back.
 
 `include "rdg_assert.svh"
 
@@ -28,8 +32,14 @@ module rdg_drain_seq
     input  logic                                                          hw_valid_i,
     input  logic         [                   INPUT_W-1:0]                 hw_row_i,
     input  drain_req_t                                                    sw_i,
+    input  recall_t                                                       recall_i,
+    input  logic         [               NUM_OUTPUTS-1:0]                 share_pending_i,
     output logic                                                          pop_hw_o,
     output logic                                                          pop_sw_o,
+    output logic                                                          restore_hw_o,
+    output logic                                                          held_o,
+    output logic                                                          recall_taken_o,
+    output logic         [               NUM_OUTPUTS-1:0]                 recall_o,
     output logic         [                NUM_INPUTS-1:0]                 suppress_o,
     output logic                                                          row_cover_o,
     output logic         [                   INPUT_W-1:0]                 row_o,
@@ -66,6 +76,14 @@ module rdg_drain_seq
   logic tick;
   assign tick = aligned_i && phase_i[SLOT_CYCLES-1];
 
+  // Software request handed back by a recall. It is older than every queued one, so it
+  // is the next software candidate.
+  drain_req_t held_q;
+  drain_req_t sw_next;
+
+  assign sw_next = held_q.valid ? held_q : sw_i;
+  assign held_o  = held_q.valid;
+
   // Judging the software candidate
   // Port p is row p when p < NUM_INPUTS and local output p mod NUM_OUTPUTS when its
   // upper bits name our group. We judge the oldest request in every clock and register
@@ -81,27 +99,28 @@ module rdg_drain_seq
   logic                       sw_cover_row;
   logic                       sw_cover_column;
 
-  assign sw_row_hit = 32'(sw_i.port) < NUM_INPUTS;
-  assign sw_owned = GROUP_W'(sw_i.port >> OUTPUT_W) == group_id_i;
-  assign sw_row = INPUT_W'(sw_i.port);
-  assign sw_column = OUTPUT_W'(sw_i.port);
+  assign sw_row_hit = 32'(sw_next.port) < NUM_INPUTS;
+  assign sw_owned = GROUP_W'(sw_next.port >> OUTPUT_W) == group_id_i;
+  assign sw_row = INPUT_W'(sw_next.port);
+  assign sw_column = OUTPUT_W'(sw_next.port);
   assign sw_port_enabled = (sw_row_hit && input_enable_i[sw_row]) ||
       (sw_owned && output_enable_i[sw_column]);
-  assign sw_disable = !sw_i.value[0];
+  assign sw_disable = !sw_next.value[0];
 
   always_comb begin
     sw_kind = KIND_NOOP;
     sw_cover_row = 1'b0;
     sw_cover_column = 1'b0;
-    unique case (sw_i.op)
+    unique case (sw_next.op)
       DRAIN_MODE: begin
-        if (sw_owned && sw_i.value[0] != subport_mode_i[sw_column]) begin
+        if (sw_owned && (sw_next.value[0] != subport_mode_i[sw_column] ||
+                         share_pending_i[sw_column])) begin
           sw_kind = output_enable_i[sw_column] ? KIND_DRAIN : KIND_DIRECT;
           sw_cover_column = output_enable_i[sw_column];
         end
       end
       DRAIN_RESIZE: begin
-        if (sw_row_hit && COUNT_W'(sw_i.value) != mc_area_i[sw_row]) begin
+        if (sw_row_hit && COUNT_W'(sw_next.value) != mc_area_i[sw_row]) begin
           sw_kind = input_enable_i[sw_row] ? KIND_DRAIN : KIND_DIRECT;
           sw_cover_row = input_enable_i[sw_row];
         end
@@ -138,7 +157,7 @@ module rdg_drain_seq
       sw_cover_row_q    <= 1'b0;
       sw_cover_column_q <= 1'b0;
     end else begin
-      sw_q              <= sw_i;
+      sw_q              <= sw_next;
       sw_kind_q         <= sw_kind;
       sw_cover_row_q    <= sw_cover_row;
       sw_cover_column_q <= sw_cover_column;
@@ -156,6 +175,9 @@ module rdg_drain_seq
   logic                               cover_row_q;
   logic                               cover_column_q;
   logic                               hardware_q;
+  logic                               recall_q;
+  logic         [      SUBPORT_W-1:0] subport_q;
+  drain_turn_e                        last_q;
   logic                               aborting_q;
   logic                               second_grant_q;
   logic         [          TimeW-1:0] wait_q;
@@ -207,17 +229,84 @@ module rdg_drain_seq
     endcase
   end
 
-  // After a hardware resync a waiting software request goes first, so that CRC errors that
-  // keep coming can never hold back the queue. hardware_q still names the last request.
+  // Turns go queued request, hardware resync, recall, from the kind served last, and a
+  // kind with nothing waiting passes its turn on. So CRC errors that keep coming can never
+  // hold back the queue. A recall's turn that comes before the kind we start is offered to
+  // the recall in the next phase 0 clock.
   logic hw_first;
+  logic offer;
+
+  always_comb begin
+    unique case (last_q)
+      TURN_HARDWARE: begin
+        hw_first = hw_valid_i && !sw_q.valid;
+        offer    = 1'b1;
+      end
+      TURN_RECALL: begin
+        hw_first = hw_valid_i && !sw_q.valid;
+        offer    = !hw_valid_i && !sw_q.valid;
+      end
+      default: begin
+        hw_first = hw_valid_i;
+        offer    = !hw_valid_i;
+      end
+    endcase
+  end
 
   assign free = state_q == ST_IDLE || finishing;
-  assign hw_first = hw_valid_i && !(hardware_q && sw_q.valid);
   assign start_hw = tick && free && hw_first;
   assign start_sw = tick && free && !hw_first && sw_q.valid;
   assign start = start_hw || start_sw;
   assign pop_hw_o = start_hw;
-  assign pop_sw_o = start_sw;
+  assign pop_sw_o = start_sw && !held_q.valid;
+
+  // Recall offer, open from the boundary to the next phase 0 clock
+  logic offer_q;
+  logic offer_hw_q;
+  logic offer_sw_q;
+  logic recall_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_q    <= 1'b0;
+      offer_hw_q <= 1'b0;
+      offer_sw_q <= 1'b0;
+    end else if (tick) begin
+      offer_q    <= free && offer;
+      offer_hw_q <= free && offer && start_hw;
+      offer_sw_q <= free && offer && start_sw;
+    end else if (phase_i[0]) begin
+      offer_q    <= 1'b0;
+      offer_hw_q <= 1'b0;
+      offer_sw_q <= 1'b0;
+    end
+  end
+
+  assign recall_start = offer_q && aligned_i && phase_i[0] && recall_i.valid;
+  assign restore_hw_o = recall_start && offer_hw_q;
+  assign recall_taken_o = recall_start;
+
+  always_comb begin
+    recall_o = '0;
+    if (recall_start) begin
+      recall_o[recall_i.output_index] = 1'b1;
+    end
+  end
+
+  // The request handed back keeps its place: a software one in held_q, a resync in the
+  // pending set of the queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (recall_start && offer_sw_q) begin
+      held_q.valid <= 1'b1;
+      held_q.op    <= op_q;
+      held_q.port  <= port_q;
+      held_q.value <= value_q;
+    end else if (start_sw) begin
+      held_q <= '0;
+    end
+  end
 
   // The hardware candidate is always a resync of an existing row, and of the row alone
   drain_op_e                start_op;
@@ -263,7 +352,9 @@ module rdg_drain_seq
 
   always_comb begin
     state_d = state_q;
-    if (start) begin
+    if (recall_start) begin
+      state_d = ST_WAIT;
+    end else if (start) begin
       state_d = (start_kind == KIND_DRAIN) ? ST_WAIT : ST_FINISH;
     end else if (tick && free) begin
       state_d = ST_IDLE;
@@ -291,12 +382,27 @@ module rdg_drain_seq
       cover_row_q    <= 1'b0;
       cover_column_q <= 1'b0;
       hardware_q     <= 1'b0;
+      recall_q       <= 1'b0;
+      subport_q      <= '0;
+      last_q         <= TURN_QUEUED;
       wait_q         <= '0;
       timeout_q      <= '0;
       timeout_zero_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      if (start) begin
+      // A recall keeps the DRAIN_TIME sampled at the boundary before it and runs as a
+      // resync of one domain, so it has no empty check and no time-out.
+      if (recall_start) begin
+        op_q           <= DRAIN_RESYNC;
+        row_q          <= recall_i.row;
+        column_q       <= recall_i.output_index;
+        subport_q      <= recall_i.subport;
+        cover_row_q    <= 1'b0;
+        cover_column_q <= 1'b0;
+        hardware_q     <= 1'b0;
+        recall_q       <= 1'b1;
+        last_q         <= TURN_RECALL;
+      end else if (start) begin
         op_q           <= start_op;
         port_q         <= start_port;
         value_q        <= start_value;
@@ -305,9 +411,14 @@ module rdg_drain_seq
         cover_row_q    <= start_cover_row;
         cover_column_q <= start_cover_column;
         hardware_q     <= start_hw;
+        recall_q       <= 1'b0;
+        subport_q      <= '0;
+        last_q         <= start_hw ? TURN_HARDWARE : TURN_QUEUED;
         wait_q         <= drain_time_i;
         timeout_q      <= drain_timeout_i;
         timeout_zero_q <= drain_timeout_i == '0;
+      end else if (tick && free) begin
+        wait_q <= drain_time_i;
       end else if (tick && state_q == ST_WAIT) begin
         wait_q <= wait_less_q;
       end else if (tick && state_q == ST_CHECK) begin
@@ -332,11 +443,25 @@ module rdg_drain_seq
       revoke_second_q <= start && start_kind == KIND_DRAIN && start_cover_row && start_cover_column;
     end else if (phase_i[0]) begin
       revoke_q <= '0;
+      if (recall_start) begin
+        revoke_second_q <= 1'b0;
+      end
     end
   end
 
+  drain_scope_t recall_scope;
+
+  always_comb begin
+    recall_scope              = '0;
+    recall_scope.valid        = 1'b1;
+    recall_scope.scope        = SCOPE_DOMAIN;
+    recall_scope.row          = recall_i.row;
+    recall_scope.output_index = recall_i.output_index;
+    recall_scope.subport      = recall_i.subport;
+  end
+
   // Phase 0 records wait in their registers through the waiting clocks
-  assign revoke_o = phase_i[0] ? revoke_q : '0;
+  assign revoke_o = !phase_i[0] ? '0 : recall_start ? recall_scope : revoke_q;
 
   // Apply, reload, grants and abort at phase 0
   // Slot A (or the abort slot) grants the row, or the output alone. A request that covers
@@ -416,9 +541,10 @@ module rdg_drain_seq
       apply_q.port <= apply_setting ? port_q : sw_q.port;
       apply_q.value <= apply_setting ? value_q : sw_q.value;
       grant_q.valid <= (grant_due && !row_hold) || row_release || second_grant_q;
-      grant_q.scope <= row_grant ? SCOPE_INPUT : SCOPE_OUTPUT;
+      grant_q.scope <= recall_q ? SCOPE_DOMAIN : row_grant ? SCOPE_INPUT : SCOPE_OUTPUT;
       grant_q.row <= row_q;
       grant_q.output_index <= column_q;
+      grant_q.subport <= subport_q;
       second_grant_q <= row_grant && cover_column_q;
       reload_q <= '0;
       if (apply_setting && op_q == DRAIN_MODE) begin
@@ -446,10 +572,11 @@ module rdg_drain_seq
     end
   end
 
-  assign apply_o  = phase_i[0] ? apply_q : '0;
+  // A direct setting of a request that a recall hands back is not applied
+  assign apply_o  = (phase_i[0] && !recall_start) ? apply_q : '0;
   assign grant_o  = phase_i[0] ? grant_q : '0;
   assign reload_o = phase_i[0] ? reload_q : '0;
-  assign clear_o  = phase_i[0] ? clear_q : '0;
+  assign clear_o  = (phase_i[0] && !recall_start) ? clear_q : '0;
   assign abort_o  = phase_i[0] && abort_q;
 
   // Flush of a disabled output from S1 until the end of the slot before A or the abort
@@ -506,13 +633,14 @@ module rdg_drain_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aborted_q <= 1'b0;
-    end else if (tick && finishing) begin
+    end else if (tick && finishing && !recall_q) begin
       aborted_q <= aborting_q;
     end
   end
 
-  assign done_o = tick && finishing;
-  assign busy_o = state_q != ST_IDLE;
+  // A recall is no request: it keeps busy set but finishes without done
+  assign done_o = tick && finishing && !recall_q;
+  assign busy_o = state_q != ST_IDLE || recall_start;
   assign aborted_o = aborted_q;
 
   // Sets for the empty check, and the guard against raising a hardware resync twice
@@ -559,6 +687,10 @@ module rdg_drain_seq
               clk_i, rst_ni)
   `RDG_ASSERT(a_start_when_free, start |-> free, clk_i, rst_ni)
   `RDG_ASSERT(a_done_when_busy, done_o |-> busy_o, clk_i, rst_ni)
+  `RDG_ASSERT(a_recall_in_range, recall_i.valid && phase_i[0] |->
+              32'(recall_i.row) < NUM_INPUTS && 32'(recall_i.output_index) < NUM_OUTPUTS, clk_i,
+              rst_ni)
+  `RDG_ASSERT(a_one_held, recall_start && offer_sw_q |-> !held_q.valid, clk_i, rst_ni)
   `RDG_ASSERT(a_timeout_nonzero, state_q == ST_CHECK |-> timeout_q != '0, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_outputs_known, {revoke_o.valid, grant_o.valid, apply_o.valid, reload_o,

@@ -55,6 +55,10 @@ module tb_rdg_drain;
   logic         [  DRAIN_COUNT_W-1:0]                      queued;
   logic                                                    resync_pending;
   logic                                                    full;
+  recall_t                                                 recall;
+  logic         [             NO-1:0]                      share_pending;
+  logic                                                    recall_taken;
+  logic         [             NO-1:0]                      recall_event;
 
   rdg_drain dut (
       .clk_i           (clk),
@@ -75,6 +79,10 @@ module tb_rdg_drain;
       .uc_idle_i       (uc_idle),
       .grant_busy_i    (grant_busy),
       .records_pending_i(records_pending),
+      .recall_i        (recall),
+      .share_pending_i (share_pending),
+      .recall_taken_o  (recall_taken),
+      .recall_o        (recall_event),
       .revoke_o        (revoke),
       .grant_o         (grant),
       .apply_o         (apply),
@@ -1425,6 +1433,8 @@ module tb_rdg_drain;
     if (!$value$plusargs("group=%d", seed)) seed = 1;
     group = GROUP_W'(seed);
     nonempty = '0;
+    recall = '0;
+    share_pending = '0;
     fence = '0;
     uc_idle = '1;
     foreach (idle_from[o]) idle_from[o] = 0;
