@@ -3,8 +3,9 @@
 // An APB4 slave with zero wait states. The read value and the error flag are registered in
 // the setup phase and driven in the access phase, so the wide read mux has a clock of its
 // own; writes act at the end of the access phase. The registers live in six parts:
-// configuration, events (interrupts, captures, counters), drain requests, the shadowed
-// scheduling tables, the shaping settings and the marking settings with their counters.
+// configuration (with the sharing settings), events (interrupts, captures, counters), drain
+// requests, the shadowed scheduling tables, the shaping settings and the marking settings
+// with their counters.
 // Each decodes its own words and answers a read with a hit and a word.
 
 `include "rdg_assert.svh"
@@ -58,6 +59,9 @@ module rdg_csr
     input  logic       [     NUM_OUTPUTS-1:0]                                context_parity_i,
     input  logic       [     NUM_OUTPUTS-1:0]                                shaped_i,
     input  logic       [     NUM_OUTPUTS-1:0]                                marked_i,
+    input  logic       [     NUM_OUTPUTS-1:0]                                loan_i,
+    input  logic       [     NUM_OUTPUTS-1:0]                                take_i,
+    input  logic       [     NUM_OUTPUTS-1:0]                                recall_i,
     // Drain sequencer
     output drain_req_t                                                       drain_req_o,
     input  drain_req_t                                                       drain_apply_i,
@@ -87,7 +91,11 @@ module rdg_csr
     output logic       [     NUM_OUTPUTS-1:0][NUM_CLASSES-1:0][WEIGHT_W-1:0] class_min_bw_o,
     output logic       [     NUM_OUTPUTS-1:0][ NUM_INPUTS-1:0][WEIGHT_W-1:0] wrr_weight_o,
     output shape_cfg_t [     NUM_OUTPUTS-1:0][NUM_BUCKETS-1:0]               shape_cfg_o,
-    output mark_cfg_t  [     NUM_OUTPUTS-1:0]                                mark_cfg_o
+    output mark_cfg_t  [     NUM_OUTPUTS-1:0]                                mark_cfg_o,
+    output share_cfg_t [     NUM_OUTPUTS-1:0]                                share_cfg_o,
+    output logic       [     NUM_OUTPUTS-1:0]                                share_pending_o,
+    output logic       [   RECALL_IDLE_W-1:0]                                recall_idle_o,
+    output logic                                                             recall_idle_write_o
 );
 
   // APB phases
@@ -149,7 +157,11 @@ module rdg_csr
       .mc_area_o        (mc_area_o),
       .mc_limit_o       (mc_limit_o),
       .uc_limit_o       (uc_limit_o),
-      .eg_limit_o       (eg_limit_o)
+      .eg_limit_o       (eg_limit_o),
+      .share_cfg_o      (share_cfg_o),
+      .share_pending_o  (share_pending_o),
+      .recall_idle_o    (recall_idle_o),
+      .recall_idle_write_o(recall_idle_write_o)
   );
 
   // Events, interrupts and counters
@@ -186,7 +198,10 @@ module rdg_csr
       .cells_lost_i      (cells_lost_i),
       .drain_done_i      (drain_done_i),
       .drain_abort_i     (drain_abort_i),
-      .context_parity_i  (context_parity_i)
+      .context_parity_i  (context_parity_i),
+      .loan_i            (loan_i),
+      .take_i            (take_i),
+      .recall_i          (recall_i)
   );
 
   // Drain requests and status

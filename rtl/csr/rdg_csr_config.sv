@@ -1,5 +1,6 @@
 // Configuration registers: commit, port enables, sub-port modes, drain and refresh timing,
-// scrub and error injection, and the multicast and credit limit tables.
+// scrub and error injection, recall period, the multicast and credit limit tables and the
+// sharing settings.
 //
 // Port enables, sub-port modes and multicast areas normally change through the drain
 // sequencer, whose applied setting arrives in phase 0 and goes straight to the live
@@ -47,7 +48,11 @@ module rdg_csr_config
     output logic       [      NUM_INPUTS-1:0][  COUNT_W-1:0]              mc_area_o,
     output logic       [      NUM_INPUTS-1:0][  LIMIT_W-1:0]              mc_limit_o,
     output logic       [     NUM_OUTPUTS-1:0][  LIMIT_W-1:0]              uc_limit_o,
-    output logic       [     NUM_OUTPUTS-1:0][NUM_AREAS-1:0][LIMIT_W-1:0] eg_limit_o
+    output logic       [     NUM_OUTPUTS-1:0][NUM_AREAS-1:0][LIMIT_W-1:0] eg_limit_o,
+    output share_cfg_t [     NUM_OUTPUTS-1:0]                             share_cfg_o,
+    output logic       [     NUM_OUTPUTS-1:0]                             share_pending_o,
+    output logic       [   RECALL_IDLE_W-1:0]                             recall_idle_o,
+    output logic                                                          recall_idle_write_o
 );
 
   function automatic logic write_to(logic [15:2] target);
@@ -63,6 +68,7 @@ module rdg_csr_config
   logic [                23:0] drain_timeout_q;
   logic                        scrub_enable_q;
   logic [                31:0] err_inject_q;
+  logic [   RECALL_IDLE_W-1:0] recall_idle_q;
   logic [                15:0] refresh_merged;
   logic [                63:0] port_word;
 
@@ -142,6 +148,7 @@ module rdg_csr_config
       drain_timeout_q  <= DRAIN_TIMEOUT_RESET;
       scrub_enable_q   <= 1'b1;
       err_inject_q     <= '0;
+      recall_idle_q    <= '0;
     end else begin
       // A commit written in a phase 7 clock waits for the next boundary
       if (write_to(REG_COMMIT[15:2]) && strb_i[0] && wdata_i[0]) begin
@@ -164,6 +171,9 @@ module rdg_csr_config
       end
       if (write_to(REG_SCRUB_CTRL[15:2]) && strb_i[0]) begin
         scrub_enable_q <= wdata_i[0];
+      end
+      if (write_to(REG_RECALL_IDLE[15:2])) begin
+        recall_idle_q <= RECALL_IDLE_W'(merge(32'(recall_idle_q), wdata_i, strb_i));
       end
       if (write_to(REG_ERR_INJECT[15:2])) begin
         err_inject_q <= merge(err_inject_q, wdata_i, strb_i) & ERR_INJECT_MASK;
@@ -261,6 +271,47 @@ module rdg_csr_config
     end
   end
 
+  // Sharing settings
+  // SHARE_LIVE takes SHARE at the apply of a mode change of the output, which the drain
+  // sequencer sends also when only the sharing settings differ, and follows SHARE while
+  // the output is disabled. A SHARE write in the clock of an apply stays pending.
+  share_cfg_t [NUM_OUTPUTS-1:0] share_q;
+  share_cfg_t [NUM_OUTPUTS-1:0] share_live_q;
+  logic                         share_write;
+
+  assign share_write = write_i && output_hit(write_addr_i, REG_SHARE);
+
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_share
+    logic       select_share;
+    logic       select_apply;
+    share_cfg_t share_d;
+
+    assign select_share = share_write && write_output == OUTPUT_W'(o);
+    assign select_apply = apply_mode && apply_group == group_id_i &&
+        apply_output == OUTPUT_W'(o);
+    assign share_d = select_share ? share_store(share_q[o], wdata_i, strb_i) : share_q[o];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        share_q[o]      <= SHARE_RESET;
+        share_live_q[o] <= SHARE_RESET;
+      end else begin
+        share_q[o] <= share_d;
+        if (!own_enable[o]) begin
+          share_live_q[o] <= share_d;
+        end else if (select_apply) begin
+          share_live_q[o] <= share_q[o];
+        end
+      end
+    end
+
+    assign share_pending_o[o] = share_q[o] != share_live_q[o];
+  end
+
+  assign share_cfg_o = share_live_q;
+  assign recall_idle_o = recall_idle_q;
+  assign recall_idle_write_o = write_to(REG_RECALL_IDLE[15:2]);
+
   // Read
   logic [ INPUT_W-1:0] read_row;
   logic [OUTPUT_W-1:0] read_output;
@@ -309,6 +360,18 @@ module rdg_csr_config
     if (read_addr_i == REG_ERR_INJECT[15:2]) begin
       read_hit_o  = 1'b1;
       read_data_o = read_data_o | err_inject_q;
+    end
+    if (read_addr_i == REG_RECALL_IDLE[15:2]) begin
+      read_hit_o  = 1'b1;
+      read_data_o = read_data_o | 32'(recall_idle_q);
+    end
+    if (output_hit(read_addr_i, REG_SHARE)) begin
+      read_hit_o  = 1'b1;
+      read_data_o = read_data_o | share_word(share_q[read_output]);
+    end
+    if (output_hit(read_addr_i, REG_SHARE_LIVE)) begin
+      read_hit_o  = 1'b1;
+      read_data_o = read_data_o | share_word(share_live_q[read_output]);
     end
     if (row_hit(read_addr_i, REG_MC_AREA)) begin
       read_hit_o  = 1'b1;
@@ -360,6 +423,7 @@ module rdg_csr_config
   `RDG_ASSERT(a_apply_owned, apply_mode |-> apply_group == group_id_i, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_apply_valid_known, drain_apply_i.valid, clk_i, rst_ni)
   `RDG_ASSERT_INIT(a_port_groups, NUM_PORTS == NUM_GROUPS * NUM_OUTPUTS)
+  `RDG_ASSERT_INIT(a_share_fields, GUARANTEE_W <= 6 && GUARANTEE_MAX >= 1 && NUM_OUTPUTS <= 16)
   `RDG_ASSERT_INIT(a_port_fields, PORT_W == OUTPUT_W + GROUP_W && NUM_GROUPS == (1 << GROUP_W))
   `RDG_ASSERT_INIT(a_table_sizes, NUM_INPUTS == (1 << INPUT_W) && NUM_OUTPUTS == (1 << OUTPUT_W))
   `RDG_ASSERT_INIT(a_port_bits, NUM_PORTS <= 64 && NUM_INPUTS <= NUM_PORTS && MC_AREA_MAX < 128)

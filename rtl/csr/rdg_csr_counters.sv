@@ -34,8 +34,17 @@ module rdg_csr_counters
   input  logic [NUM_OUTPUTS-1:0]                 context_parity_i,
   input  logic [NUM_COUNTERS-1:0]                clear_i,
   input  logic [ NUM_INPUTS-1:0]                 crc_clear_i,
+  input  logic [NUM_OUTPUTS-1:0]                 loan_i,
+  input  logic [NUM_OUTPUTS-1:0]                 take_i,
+  input  logic [NUM_OUTPUTS-1:0]                 recall_i,
+  input  logic [NUM_OUTPUTS-1:0]                 loan_clear_i,
+  input  logic [NUM_OUTPUTS-1:0]                 take_clear_i,
+  input  logic [NUM_OUTPUTS-1:0]                 recall_clear_i,
   output logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] count_o,
-  output logic [ NUM_INPUTS-1:0][COUNTER_W-1:0]  crc_count_o
+  output logic [ NUM_INPUTS-1:0][COUNTER_W-1:0]  crc_count_o,
+  output logic [NUM_OUTPUTS-1:0][COUNTER_W-1:0]  loan_count_o,
+  output logic [NUM_OUTPUTS-1:0][COUNTER_W-1:0]  take_count_o,
+  output logic [NUM_OUTPUTS-1:0][COUNTER_W-1:0]  recall_count_o
 );
 
   localparam int unsigned InputCountW = $clog2(NUM_INPUTS + 1);
@@ -46,6 +55,9 @@ module rdg_csr_counters
   logic [NUM_COUNTERS-1:0][COUNTER_INC_W-1:0] inc;
   logic [NUM_COUNTERS-1:0][COUNTER_INC_W-1:0] inc_q;
   logic [  NUM_INPUTS-1:0]                    crc_q;
+  logic [ NUM_OUTPUTS-1:0]                    loan_q;
+  logic [ NUM_OUTPUTS-1:0]                    take_q;
+  logic [ NUM_OUTPUTS-1:0]                    recall_q;
 
   logic [ InputCountW-1:0] crc_count;
   logic [ InputCountW-1:0] disabled_input_count;
@@ -111,11 +123,17 @@ module rdg_csr_counters
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inc_q <= '0;
-      crc_q <= '0;
+      inc_q    <= '0;
+      crc_q    <= '0;
+      loan_q   <= '0;
+      take_q   <= '0;
+      recall_q <= '0;
     end else begin
-      inc_q <= inc;
-      crc_q <= crc_error_i;
+      inc_q    <= inc;
+      crc_q    <= crc_error_i;
+      loan_q   <= loan_i;
+      take_q   <= take_i;
+      recall_q <= recall_i;
     end
   end
 
@@ -137,6 +155,33 @@ module rdg_csr_counters
       .inc_i  (COUNTER_INC_W'(crc_q[i])),
       .clear_i(crc_clear_i[i]),
       .count_o(crc_count_o[i])
+    );
+  end
+
+  // Sharing events of each local output
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_share
+    rdg_csr_counter u_loan (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .inc_i  (COUNTER_INC_W'(loan_q[o])),
+      .clear_i(loan_clear_i[o]),
+      .count_o(loan_count_o[o])
+    );
+
+    rdg_csr_counter u_take (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .inc_i  (COUNTER_INC_W'(take_q[o])),
+      .clear_i(take_clear_i[o]),
+      .count_o(take_count_o[o])
+    );
+
+    rdg_csr_counter u_recall (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .inc_i  (COUNTER_INC_W'(recall_q[o])),
+      .clear_i(recall_clear_i[o]),
+      .count_o(recall_count_o[o])
     );
   end
 

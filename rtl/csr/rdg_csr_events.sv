@@ -43,7 +43,10 @@ module rdg_csr_events
     input  logic       [  NUM_BANKS-1:0][COUNT_W+1:0] cells_lost_i,
     input  logic                                      drain_done_i,
     input  logic                                      drain_abort_i,
-    input  logic       [NUM_OUTPUTS-1:0]              context_parity_i
+    input  logic       [NUM_OUTPUTS-1:0]              context_parity_i,
+    input  logic       [NUM_OUTPUTS-1:0]              loan_i,
+    input  logic       [NUM_OUTPUTS-1:0]              take_i,
+    input  logic       [NUM_OUTPUTS-1:0]              recall_i
 );
 
   function automatic logic write_to(logic [15:2] target);
@@ -184,6 +187,9 @@ module rdg_csr_events
   logic                          drain_done_q;
   logic                          drain_abort_q;
   logic       [ NUM_OUTPUTS-1:0] context_parity_q;
+  logic       [ NUM_OUTPUTS-1:0] loan_q;
+  logic       [ NUM_OUTPUTS-1:0] take_q;
+  logic       [ NUM_OUTPUTS-1:0] recall_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,6 +214,9 @@ module rdg_csr_events
       drain_done_q       <= 1'b0;
       drain_abort_q      <= 1'b0;
       context_parity_q   <= '0;
+      loan_q             <= '0;
+      take_q             <= '0;
+      recall_q           <= '0;
     end else begin
       crc_error_q <= crc_error_i;
       disabled_input_q <= disabled_input_i;
@@ -231,6 +240,9 @@ module rdg_csr_events
       drain_done_q <= drain_done_i;
       drain_abort_q <= drain_abort_i;
       context_parity_q <= context_parity_i;
+      loan_q <= loan_i;
+      take_q <= take_i;
+      recall_q <= recall_i;
     end
   end
 
@@ -356,6 +368,12 @@ module rdg_csr_events
   logic [  NUM_INPUTS-1:0][COUNTER_W-1:0] crc_count;
   logic                                   counter_write;
   logic                                   crc_write;
+  logic [ NUM_OUTPUTS-1:0]                loan_clear;
+  logic [ NUM_OUTPUTS-1:0]                take_clear;
+  logic [ NUM_OUTPUTS-1:0]                recall_clear;
+  logic [ NUM_OUTPUTS-1:0][COUNTER_W-1:0] loan_count;
+  logic [ NUM_OUTPUTS-1:0][COUNTER_W-1:0] take_count;
+  logic [ NUM_OUTPUTS-1:0][COUNTER_W-1:0] recall_count;
 
   assign counter_write = write_i && counter_hit(write_addr_i);
   assign crc_write = write_i && row_hit(write_addr_i, REG_CNT_CRC_INPUT);
@@ -366,6 +384,14 @@ module rdg_csr_events
 
   for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_crc_clear
     assign crc_clear[i] = crc_write && row_index(write_addr_i) == INPUT_W'(i);
+  end
+
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_share_clear
+    logic word;
+    assign word = write_i && word_output(write_addr_i) == OUTPUT_W'(o);
+    assign loan_clear[o] = word && output_hit(write_addr_i, REG_CNT_LOAN);
+    assign take_clear[o] = word && output_hit(write_addr_i, REG_CNT_TAKE);
+    assign recall_clear[o] = word && output_hit(write_addr_i, REG_CNT_RECALL);
   end
 
   rdg_csr_counters u_counters (
@@ -392,8 +418,17 @@ module rdg_csr_events
       .departure_i       (departure_q),
       .clear_i           (count_clear),
       .crc_clear_i       (crc_clear),
+      .loan_i            (loan_q),
+      .take_i            (take_q),
+      .recall_i          (recall_q),
+      .loan_clear_i      (loan_clear),
+      .take_clear_i      (take_clear),
+      .recall_clear_i    (recall_clear),
       .count_o           (count),
-      .crc_count_o       (crc_count)
+      .crc_count_o       (crc_count),
+      .loan_count_o      (loan_count),
+      .take_count_o      (take_count),
+      .recall_count_o    (recall_count)
   );
 
   // The counter table is padded to its index; the padding is never read, as the hit
@@ -436,6 +471,18 @@ module rdg_csr_events
     if (row_hit(read_addr_i, REG_CNT_CRC_INPUT)) begin
       read_hit_o  = 1'b1;
       read_data_o = read_data_o | crc_count[row_index(read_addr_i)];
+    end
+    if (output_hit(read_addr_i, REG_CNT_LOAN)) begin
+      read_hit_o  = 1'b1;
+      read_data_o = read_data_o | loan_count[word_output(read_addr_i)];
+    end
+    if (output_hit(read_addr_i, REG_CNT_TAKE)) begin
+      read_hit_o  = 1'b1;
+      read_data_o = read_data_o | take_count[word_output(read_addr_i)];
+    end
+    if (output_hit(read_addr_i, REG_CNT_RECALL)) begin
+      read_hit_o  = 1'b1;
+      read_data_o = read_data_o | recall_count[word_output(read_addr_i)];
     end
   end
 

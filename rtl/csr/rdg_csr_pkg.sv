@@ -28,6 +28,7 @@ package rdg_csr_pkg;
   localparam logic [15:0] REG_IRQ_TEST = 16'h048;
   localparam logic [15:0] REG_VIOLATION_CAPTURE = 16'h050;
   localparam logic [15:0] REG_RAM_ERROR_CAPTURE = 16'h054;
+  localparam logic [15:0] REG_RECALL_IDLE = 16'h058;
 
   // Tables
   localparam logic [15:0] REG_COUNTERS = 16'h100;
@@ -40,8 +41,13 @@ package rdg_csr_pkg;
   localparam logic [15:0] REG_EG_LIMIT = 16'h580;
   localparam logic [15:0] REG_CLASS = 16'h600;
   localparam logic [15:0] REG_MARK = 16'h700;
+  localparam logic [15:0] REG_SHARE = 16'h740;
+  localparam logic [15:0] REG_SHARE_LIVE = 16'h780;
   localparam logic [15:0] REG_FENCE = 16'h800;
   localparam logic [15:0] REG_SHAPE = 16'h900;
+  localparam logic [15:0] REG_CNT_LOAN = 16'hB00;
+  localparam logic [15:0] REG_CNT_TAKE = 16'hB40;
+  localparam logic [15:0] REG_CNT_RECALL = 16'hB80;
   localparam logic [15:0] REG_WRR_WEIGHT = 16'h1000;
 
   // Reset values and field masks
@@ -51,6 +57,7 @@ package rdg_csr_pkg;
   localparam logic [31:0] DRAIN_REQ_MASK = 32'h00FF_3F07;
   localparam logic [31:0] ERR_INJECT_MASK = 32'h00FF_FF0F;
   localparam logic [31:0] SHAPE_RESET = 32'h0101_0000;
+  localparam share_cfg_t SHARE_RESET = '{enable: 1'b0, guarantee: GUARANTEE_W'(1), shift: '0};
 
   // SHAPE word: one 32-byte block per output, one word per bucket
   typedef struct packed {
@@ -128,6 +135,11 @@ package rdg_csr_pkg;
     return a[15:7] == REG_UC_LIMIT[15:7] && 32'(a[6:2]) < NUM_OUTPUTS;
   endfunction
 
+  // A table of one word per local output in a 64-byte block
+  function automatic logic output_hit(logic [15:2] a, logic [15:0] base);
+    return a[15:6] == base[15:6] && 32'(a[5:2]) < NUM_OUTPUTS;
+  endfunction
+
   function automatic logic pair_hit(logic [15:2] a, logic [15:0] base);
     return a[15:7] == base[15:7] && 32'(a[6:3]) < NUM_OUTPUTS;
   endfunction
@@ -166,6 +178,34 @@ package rdg_csr_pkg;
       return old_value;
     end
     return (new_value == '0) ? 8'd1 : new_value;
+  endfunction
+
+  // SHARE word: [0] enable, [13:8] guarantee, [17:16] shift
+  function automatic logic [31:0] share_word(share_cfg_t cfg);
+    logic [31:0] word;
+    word = '0;
+    word[0] = cfg.enable;
+    word[13:8] = 6'(cfg.guarantee);
+    word[17:16] = cfg.shift;
+    return word;
+  endfunction
+
+  // A write merges its strobes first and then clamps the guarantee to 1 to GUARANTEE_MAX
+  function automatic share_cfg_t share_store(share_cfg_t old_value, logic [31:0] new_value,
+                                             logic [3:0] strobe);
+    logic [31:0] word;
+    share_cfg_t  cfg;
+    word = merge(share_word(old_value), new_value, strobe);
+    cfg.enable = word[0];
+    cfg.shift = word[17:16];
+    if (word[13:8] == '0) begin
+      cfg.guarantee = GUARANTEE_W'(1);
+    end else if (32'(word[13:8]) > GUARANTEE_MAX) begin
+      cfg.guarantee = GUARANTEE_W'(GUARANTEE_MAX);
+    end else begin
+      cfg.guarantee = GUARANTEE_W'(word[13:8]);
+    end
+    return cfg;
   endfunction
 
   localparam int unsigned COUNTER_W = 32;

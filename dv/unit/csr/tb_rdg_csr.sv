@@ -79,6 +79,13 @@ module tb_rdg_csr;
   shape_cfg_t  [NUM_OUTPUTS-1:0][NUM_BUCKETS-1:0]         shape_cfg;
   logic        [NUM_OUTPUTS-1:0]                          marked;
   mark_cfg_t   [NUM_OUTPUTS-1:0]                          mark_cfg;
+  logic        [NUM_OUTPUTS-1:0]                          loan;
+  logic        [NUM_OUTPUTS-1:0]                          take;
+  logic        [NUM_OUTPUTS-1:0]                          recall_event;
+  share_cfg_t  [NUM_OUTPUTS-1:0]                          share_cfg;
+  logic        [NUM_OUTPUTS-1:0]                          share_pending;
+  logic        [RECALL_IDLE_W-1:0]                        recall_idle;
+  logic                                                   recall_idle_write;
 
   rdg_csr dut (
     .clk_i             (clk),
@@ -120,6 +127,9 @@ module tb_rdg_csr;
     .context_parity_i  (context_parity),
     .shaped_i          (shaped),
     .marked_i          (marked),
+    .loan_i            (loan),
+    .take_i            (take),
+    .recall_i          (recall_event),
     .drain_req_o       (drain_req),
     .drain_apply_i     (drain_apply),
     .drain_busy_i      (drain_busy),
@@ -146,7 +156,11 @@ module tb_rdg_csr;
     .class_min_bw_o    (class_min_bw),
     .wrr_weight_o      (wrr_weight),
     .shape_cfg_o       (shape_cfg),
-    .mark_cfg_o        (mark_cfg)
+    .mark_cfg_o        (mark_cfg),
+    .share_cfg_o       (share_cfg),
+    .share_pending_o   (share_pending),
+    .recall_idle_o     (recall_idle),
+    .recall_idle_write_o(recall_idle_write)
   );
 
   initial clk = 1'b0;
@@ -209,6 +223,22 @@ module tb_rdg_csr;
       phase <= next_phase;
       if (next_phase[0] && (edge_seen || rising)) timer_aligned <= 1'b1;
       if (follow_timer) aligned <= timer_aligned || (next_phase[0] && (edge_seen || rising));
+    end
+  end
+
+  // RECALL_IDLE write pulses, each in the access clock of a write to the register
+  int unsigned recall_idle_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (recall_idle_write === 1'b1) begin
+        recall_idle_writes++;
+        if (!(psel && penable && pwrite && paddr[15:2] == REG_RECALL_IDLE[15:2])) begin
+          fail("RECALL_IDLE write pulse outside the access clock of its write");
+        end
+      end else if (recall_idle_write !== 1'b0) begin
+        fail("RECALL_IDLE write pulse unknown");
+      end
     end
   end
 
@@ -278,6 +308,13 @@ module tb_rdg_csr;
   logic [31:0] m_mark [NUM_OUTPUTS];
   logic [31:0] m_mark_live [NUM_OUTPUTS];
   logic [31:0] m_marked_count [NUM_OUTPUTS];
+  logic [31:0] m_share [NUM_OUTPUTS];
+  logic [31:0] m_share_live [NUM_OUTPUTS];
+  logic [31:0] m_recall_idle;
+  logic [31:0] m_loan_count [NUM_OUTPUTS];
+  logic [31:0] m_take_count [NUM_OUTPUTS];
+  logic [31:0] m_recall_count [NUM_OUTPUTS];
+  int unsigned m_recall_idle_writes;
 
   task automatic model_reset();
     m_commit = 0;
@@ -324,6 +361,14 @@ module tb_rdg_csr;
       m_mark_live[o] = 0;
       m_marked_count[o] = 0;
     end
+    foreach (m_share[o]) begin
+      m_share[o] = 32'h100;
+      m_share_live[o] = 32'h100;
+      m_loan_count[o] = 0;
+      m_take_count[o] = 0;
+      m_recall_count[o] = 0;
+    end
+    m_recall_idle = 0;
   endtask
 
   // Mapped addresses, from the register tables
@@ -332,7 +377,12 @@ module tb_rdg_csr;
     a = address & 16'hFFFC;
     if (a <= 32'h034) return 1;
     if (a >= 32'h040 && a <= 32'h048) return 1;
-    if (a == 32'h050 || a == 32'h054) return 1;
+    if (a == 32'h050 || a == 32'h054 || a == 32'h058) return 1;
+    if (a >= 32'h740 && a < 32'h740 + 4 * NUM_OUTPUTS) return 1;
+    if (a >= 32'h780 && a < 32'h780 + 4 * NUM_OUTPUTS) return 1;
+    if (a >= 32'hB00 && a < 32'hB00 + 4 * NUM_OUTPUTS) return 1;
+    if (a >= 32'hB40 && a < 32'hB40 + 4 * NUM_OUTPUTS) return 1;
+    if (a >= 32'hB80 && a < 32'hB80 + 4 * NUM_OUTPUTS) return 1;
     if (a >= 32'h100 && a <= 32'h148) return 1;
     if (a >= 32'h180 && a < 32'h180 + 4 * NUM_OUTPUTS) return 1;
     if (a >= 32'h1C0 && a < 32'h1C0 + 4 * NUM_OUTPUTS) return 1;
@@ -383,6 +433,29 @@ module tb_rdg_csr;
     return 16'(32'h1C0 + 4 * o);
   endfunction
 
+  // SHARE keeps [0] enable, [13:8] G and [17:16] k. The strobes merge first, and G is then
+  // stored from 1 to XP_DEPTH / 4.
+  function automatic logic [31:0] share_store(logic [31:0] old_value, logic [31:0] new_value,
+                                              logic [3:0] strobe);
+    logic [31:0] word;
+    word = bytes(old_value, new_value, strobe) & 32'h0003_3F01;
+    if (word[13:8] == 0) word[13:8] = 1;
+    if (word[13:8] > XP_DEPTH / 4) word[13:8] = 6'(XP_DEPTH / 4);
+    return word;
+  endfunction
+
+  function automatic logic [15:0] share_address(int unsigned o);
+    return 16'(32'h740 + 4 * o);
+  endfunction
+
+  function automatic logic [15:0] share_live_address(int unsigned o);
+    return 16'(32'h780 + 4 * o);
+  endfunction
+
+  function automatic bit own_enabled(int unsigned o);
+    return m_port_en[Group*NUM_OUTPUTS+o];
+  endfunction
+
   function automatic logic [7:0] limit(logic [7:0] old_value, logic [7:0] new_value, bit strobe);
     if (!strobe) return old_value;
     return (new_value == 0) ? 8'd1 : new_value;
@@ -415,13 +488,19 @@ module tb_rdg_csr;
   endfunction
 
   // An applied setting of the drain sequencer
+  // SHARE_LIVE takes SHARE at a mode apply of its output and follows it while the output is
+  // disabled.
   task automatic model_apply(int unsigned op, int unsigned port, logic [7:0] value);
     case (op)
-      1: if (port / NUM_OUTPUTS == Group) m_subport[port%NUM_OUTPUTS] = value[0];
+      1: if (port / NUM_OUTPUTS == Group) begin
+        m_subport[port%NUM_OUTPUTS] = value[0];
+        m_share_live[port%NUM_OUTPUTS] = m_share[port%NUM_OUTPUTS];
+      end
       2: if (port < NUM_INPUTS) m_mc_area[port] = value;
       3: m_port_en[port] = value[0];
       default: ;
     endcase
+    foreach (m_share[o]) if (!own_enabled(o)) m_share_live[o] = m_share[o];
   endtask
 
   task automatic model_write(logic [15:0] address, logic [31:0] data, logic [3:0] strobe);
@@ -464,8 +543,20 @@ module tb_rdg_csr;
       32'h048: m_irq_status = m_irq_status | (bytes(0, data, strobe) & 32'h3FF);
       32'h050: m_violation_capture = 0;
       32'h054: m_ram_capture = 0;
+      32'h058: begin
+        m_recall_idle = bytes(m_recall_idle, data, strobe) & 32'hFFFF;
+        m_recall_idle_writes++;
+      end
       default: ;
     endcase
+    if (a >= 32'h740 && a < 32'h780) begin
+      n = (a - 32'h740) / 4;
+      m_share[n] = share_store(m_share[n], data, strobe);
+      if (!own_enabled(n)) m_share_live[n] = m_share[n];
+    end
+    if (a >= 32'hB00 && a < 32'hB40) m_loan_count[(a-32'hB00)/4] = 0;
+    if (a >= 32'hB40 && a < 32'hB80) m_take_count[(a-32'hB40)/4] = 0;
+    if (a >= 32'hB80 && a < 32'hBC0) m_recall_count[(a-32'hB80)/4] = 0;
     m_port_en &= (64'd1 << NUM_PORTS) - 1;
     m_subport &= (32'd1 << NUM_OUTPUTS) - 1;
     if (a >= 32'h100 && a <= 32'h148) m_counter[(a-32'h100)/4] = 0;
@@ -502,7 +593,7 @@ module tb_rdg_csr;
     end
     if (a >= 32'h180 && a < 32'h1C0) m_shaped_count[(a-32'h180)/4] = 0;
     if (a >= 32'h1C0 && a < 32'h200) m_marked_count[(a-32'h1C0)/4] = 0;
-    if (a >= 32'h700 && a < 32'h800) m_mark[(a-32'h700)/4] = bytes(m_mark[(a-32'h700)/4], data, strobe);
+    if (a >= 32'h700 && a < 32'h740) m_mark[(a-32'h700)/4] = bytes(m_mark[(a-32'h700)/4], data, strobe);
     if (a >= 32'h900 && a < 32'hB00) begin
       n = (a - 32'h900) / 32;
       m_shape[n][(a%32)/4] = shape_store(m_shape[n][(a%32)/4], data, strobe);
@@ -535,8 +626,14 @@ module tb_rdg_csr;
       32'h044: value = m_irq_enable;
       32'h050: value = m_violation_capture;
       32'h054: value = m_ram_capture;
+      32'h058: value = m_recall_idle;
       default: ;
     endcase
+    if (a >= 32'h740 && a < 32'h780) value = m_share[(a-32'h740)/4];
+    if (a >= 32'h780 && a < 32'h7C0) value = m_share_live[(a-32'h780)/4];
+    if (a >= 32'hB00 && a < 32'hB40) value = m_loan_count[(a-32'hB00)/4];
+    if (a >= 32'hB40 && a < 32'hB80) value = m_take_count[(a-32'hB40)/4];
+    if (a >= 32'hB80 && a < 32'hBC0) value = m_recall_count[(a-32'hB80)/4];
     if (a >= 32'h100 && a <= 32'h148) value = m_counter[(a-32'h100)/4];
     if (a >= 32'h200 && a < 32'h300) value = m_crc_counter[(a-32'h200)/4];
     if (a >= 32'h300 && a < 32'h400) value = m_mc_area[(a-32'h300)/4];
@@ -569,7 +666,7 @@ module tb_rdg_csr;
     end
     if (a >= 32'h180 && a < 32'h1C0) value = m_shaped_count[(a-32'h180)/4];
     if (a >= 32'h1C0 && a < 32'h200) value = m_marked_count[(a-32'h1C0)/4];
-    if (a >= 32'h700 && a < 32'h800) value = m_mark[(a-32'h700)/4];
+    if (a >= 32'h700 && a < 32'h740) value = m_mark[(a-32'h700)/4];
     if (a >= 32'h900 && a < 32'hB00) value = m_shape[(a-32'h900)/32][(a%32)/4];
     return value;
   endfunction
@@ -642,6 +739,9 @@ module tb_rdg_csr;
     context_parity = 0;
     shaped = 0;
     marked = 0;
+    loan = 0;
+    take = 0;
+    recall_event = 0;
     egress_overflow = 0;
     ram_single = 0;
     ram_double = '0;
@@ -703,6 +803,9 @@ module tb_rdg_csr;
     context_parity = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
     shaped = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
     marked = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
+    loan = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, 40));
+    take = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, 40));
+    recall_event = NUM_OUTPUTS'(random_bits(NUM_OUTPUTS, percent));
 
     m_counter[0] = saturate(m_counter[0], $countones(crc_error));
     m_counter[1] = saturate(m_counter[1], $countones(disabled_input));
@@ -741,6 +844,9 @@ module tb_rdg_csr;
     for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
       m_shaped_count[o] = saturate(m_shaped_count[o], shaped[o]);
       m_marked_count[o] = saturate(m_marked_count[o], marked[o]);
+      m_loan_count[o] = saturate(m_loan_count[o], loan[o]);
+      m_take_count[o] = saturate(m_take_count[o], take[o]);
+      m_recall_count[o] = saturate(m_recall_count[o], recall_event[o]);
     end
 
     if (crc_error != 0) m_irq_status[0] = 1;
@@ -816,6 +922,15 @@ module tb_rdg_csr;
         fail($sformatf("%s: mark_cfg[%0d] %h, expected word %h", where, o, mark_cfg[o],
                        m_mark_live[o]));
       end
+      if (share_cfg[o].enable !== m_share_live[o][0] ||
+          32'(share_cfg[o].guarantee) !== 32'(m_share_live[o][13:8]) ||
+          share_cfg[o].shift !== m_share_live[o][17:16]) begin
+        fail($sformatf("%s: share_cfg[%0d] %h, expected word %h", where, o, share_cfg[o],
+                       m_share_live[o]));
+      end
+      if (share_pending[o] !== (m_share[o] != m_share_live[o])) begin
+        fail($sformatf("%s: share_pending[%0d] %b", where, o, share_pending[o]));
+      end
       for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
         if (wrr_weight[o][i] !== m_weight_live[o*NUM_INPUTS+i]) begin
           fail($sformatf("%s: wrr_weight[%0d][%0d] %0d, expected %0d", where, o, i, wrr_weight[o][i],
@@ -825,6 +940,11 @@ module tb_rdg_csr;
     end
     if (refresh_period !== m_refresh[15:0]) fail($sformatf("%s: refresh_period", where));
     if (drain_time !== m_drain_time[19:0]) fail($sformatf("%s: drain_time", where));
+    if (recall_idle !== m_recall_idle[15:0]) fail($sformatf("%s: recall_idle", where));
+    if (recall_idle_writes != m_recall_idle_writes) begin
+      fail($sformatf("%s: %0d RECALL_IDLE write pulses, expected %0d", where, recall_idle_writes,
+                     m_recall_idle_writes));
+    end
     if (drain_timeout !== m_drain_timeout[23:0]) fail($sformatf("%s: drain_timeout", where));
     if (scrub_enable !== m_scrub[0]) fail($sformatf("%s: scrub_enable", where));
     if (err_inject.arm !== m_err_inject[0] || err_inject.pointer_ram !== m_err_inject[1] ||
@@ -857,6 +977,8 @@ module tb_rdg_csr;
         6: a = 16'(32'h600 + 16 * $urandom_range(0, NUM_OUTPUTS - 1) + 4 * $urandom_range(0, 2));
         7: a = shape_address($urandom_range(0, NUM_OUTPUTS - 1), $urandom_range(0, 4));
         8: a = mark_address($urandom_range(0, NUM_OUTPUTS - 1));
+        9: a = share_address($urandom_range(0, NUM_OUTPUTS - 1));
+        10: a = REG_RECALL_IDLE;
         default: a = 16'(32'h1000 + 4 * $urandom_range(0, NUM_OUTPUTS * NUM_INPUTS / 4 - 1));
       endcase
       if (a != 16'h00C && a != 16'h02C) return a;
@@ -993,7 +1115,7 @@ module tb_rdg_csr;
 
     // Unmapped holes, reads and writes
     begin
-      automatic logic [15:0] holes [14] = '{16'h038, 16'h03C, 16'h04C, 16'h058, 16'h0FC, 16'h14C,
+      automatic logic [15:0] holes [14] = '{16'h038, 16'h03C, 16'h04C, 16'h05C, 16'h0FC, 16'h14C,
                                  16'h17C, 16'h60C, 16'h7FC, 16'h8FC, 16'h914, 16'h91C, 16'h2000,
                                  16'hFFFC};
       foreach (holes[k]) begin
@@ -1498,6 +1620,8 @@ module tb_rdg_csr;
     for (int unsigned o = 0; o < (32'h1000 - 32'h900) / 32; o++) begin
       for (int unsigned b = 0; b < 8; b++) begin
         if (o < NUM_OUTPUTS && b < NUM_BUCKETS) continue;
+        // The sharing counters lie above the SHAPE blocks
+        if (model_mapped(shape_address(o, b))) continue;
         write_reg(shape_address(o, b), 32'hFFFF_FFFF);
         expect_reg(shape_address(o, b), 0, 1);
       end
@@ -1790,6 +1914,8 @@ module tb_rdg_csr;
     // Words of outputs at or above NUM_OUTPUTS are not mapped, and a write to one changes
     // nothing.
     for (o = NUM_OUTPUTS; o < 64; o++) begin
+      // SHARE and SHARE_LIVE follow the MARK words
+      if (model_mapped(mark_address(o))) continue;
       write_reg(mark_address(o), 32'hFFFF_FFFF);
       expect_reg(mark_address(o), 0, 1);
     end
@@ -2209,6 +2335,246 @@ module tb_rdg_csr;
     follow_timer = 1'b0;
   endtask
 
+
+  // ---------------------------------------------------------------------------------------
+  // Sharing settings, the recall period and the sharing counters
+
+  task automatic pulse_share_events(logic [NUM_OUTPUTS-1:0] loans, logic [NUM_OUTPUTS-1:0] takes,
+                                    logic [NUM_OUTPUTS-1:0] recalls);
+    @(negedge clk);
+    loan = loans;
+    take = takes;
+    recall_event = recalls;
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      m_loan_count[o] = saturate(m_loan_count[o], loans[o]);
+      m_take_count[o] = saturate(m_take_count[o], takes[o]);
+      m_recall_count[o] = saturate(m_recall_count[o], recalls[o]);
+    end
+    @(negedge clk);
+    loan = '0;
+    take = '0;
+    recall_event = '0;
+  endtask
+
+  task automatic check_share_words(string where);
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      check_reg(share_address(o));
+      check_reg(share_live_address(o));
+    end
+    check_outputs(where);
+  endtask
+
+  // A SHARE write whose access phase is the phase 0 clock of a mode apply of its output
+  task automatic share_write_at_apply(int unsigned o, logic [31:0] data, logic [7:0] mode);
+    logic [31:0] unused;
+    logic        error;
+    @(negedge clk);
+    while (!phase[SLOT_CYCLES-1]) @(negedge clk);
+    // Setup in phase 7, access in phase 0 together with the apply
+    fork
+      apb_access(share_address(o), 1, data, 4'hF, unused, error, 1);
+      begin
+        @(negedge clk);
+        if (!phase[0]) fail("apply clock is not phase 0");
+        drain_apply = '{valid: 1'b1, op: DRAIN_MODE, port: PORT_W'(Group * NUM_OUTPUTS + o),
+                        value: mode};
+        @(negedge clk);
+        drain_apply = '0;
+      end
+    join
+    if (error !== 1'b0) fail("SHARE write at an apply: pslverr");
+    model_apply(1, Group * NUM_OUTPUTS + o, mode);
+    model_write(share_address(o), data, 4'hF);
+  endtask
+
+  task automatic test_share();
+    logic [31:0] top;
+    logic [63:0] own_ports;
+    logic [31:0] g_max;
+    int unsigned o;
+    g_max = XP_DEPTH / 4;
+    reset_dut(1);
+    aligned = 1'b1;
+    init_done = 1'b1;
+
+    // Reset values
+    for (int unsigned k = 0; k < NUM_OUTPUTS; k++) begin
+      expect_reg(share_address(k), 32'h0000_0100);
+      expect_reg(share_live_address(k), 32'h0000_0100);
+      if (share_cfg[k] !== '{enable: 1'b0, guarantee: GUARANTEE_W'(1), shift: '0}) begin
+        fail($sformatf("share_cfg[%0d] %h after reset", k, share_cfg[k]));
+      end
+    end
+    expect_reg(REG_RECALL_IDLE, 0);
+    if (share_pending !== '0 || recall_idle !== '0) fail("sharing outputs after reset");
+    check_all("share reset");
+
+    // Clamps of G after the strobes merge, and reserved bits
+    o = $urandom_range(0, NUM_OUTPUTS - 1);
+    write_reg(share_address(o), 32'hFFFC_C0FE);
+    expect_reg(share_address(o), 32'h0000_0100);
+    write_reg(share_address(o), 32'h0002_0301);
+    expect_reg(share_address(o), 32'h0002_0301);
+    write_reg(share_address(o), 32'h0000_0000, 4'b0001);
+    expect_reg(share_address(o), 32'h0002_0300);
+    write_reg(share_address(o), 32'h0001_0000, 4'b0010);
+    expect_reg(share_address(o), 32'h0002_0100);
+    write_reg(share_address(o), 32'h00FF_FFFF, 4'b0110);
+    expect_reg(share_address(o), 32'h0003_0000 | (g_max << 8));
+    write_reg(share_address(o), 32'h0000_0000 | ((g_max + 1) << 8), 4'b0010);
+    expect_reg(share_address(o), 32'h0003_0000 | (g_max << 8));
+    write_reg(share_address(o), 32'h0000_0000 | (g_max << 8) | 32'h1, 4'b0011);
+    expect_reg(share_address(o), 32'h0003_0001 | (g_max << 8));
+    write_reg(share_address(o), 32'h0000_0000 | ((g_max - 1) << 8), 4'b1110);
+    expect_reg(share_address(o), 32'h0000_0001 | ((g_max == 1 ? 1 : g_max - 1) << 8));
+    // SHARE_LIVE is read only, and follows SHARE of the disabled output
+    write_reg(share_live_address(o), 32'h0003_0201);
+    expect_reg(share_live_address(o), 32'h0000_0001 | ((g_max == 1 ? 1 : g_max - 1) << 8));
+    check_share_words("clamps");
+
+    // Random words into disabled outputs are live at once
+    for (int unsigned n = 0; n < 200; n++) begin
+      write_reg(share_address($urandom_range(0, NUM_OUTPUTS - 1)), random_data(),
+                4'($urandom_range(0, 15)));
+      if (share_pending !== '0) fail("share pending on a disabled output");
+      if (n % 10 == 0) check_share_words("disabled outputs");
+    end
+
+    // Enabled outputs keep SHARE_LIVE until a mode apply
+    own_ports = ((64'(1) << NUM_OUTPUTS) - 1) << (Group * NUM_OUTPUTS);
+    write_reg(REG_PORT_EN_LO, own_ports[31:0]);
+    write_reg(REG_PORT_EN_HI, own_ports[63:32]);
+    check_share_words("enabled");
+    for (int unsigned n = 0; n < 100; n++) begin
+      o = $urandom_range(0, NUM_OUTPUTS - 1);
+      write_reg(share_address(o), random_data(), 4'($urandom_range(0, 15)));
+      if (n % 4 == 0) apply_setting(DRAIN_MODE, Group * NUM_OUTPUTS + o, 8'($urandom()));
+      if (n % 9 == 0) random_apply();
+      if (n % 5 == 0) check_share_words("enabled, random");
+    end
+    write_reg(REG_PORT_EN_LO, own_ports[31:0]);
+    write_reg(REG_PORT_EN_HI, own_ports[63:32]);
+    for (int unsigned k = 0; k < NUM_OUTPUTS; k++) begin
+      do top = $urandom(); while (share_store(m_share[k], top, 4'hF) == m_share_live[k]);
+      write_reg(share_address(k), top);
+      if (!share_pending[k]) fail($sformatf("no share pending on output %0d", k));
+      check_share_words("pending");
+      apply_setting(DRAIN_MODE, Group * NUM_OUTPUTS + k, 8'(m_subport[k]));
+      if (share_pending[k]) fail($sformatf("share still pending on output %0d", k));
+      check_share_words("applied");
+    end
+
+    // A write in the apply clock stays pending
+    o = $urandom_range(0, NUM_OUTPUTS - 1);
+    write_reg(share_address(o), 32'h0000_0201);
+    share_write_at_apply(o, 32'h0003_0101, 8'h01);
+    expect_reg(share_live_address(o), 32'h0000_0201);
+    expect_reg(share_address(o), 32'h0003_0101);
+    if (!share_pending[o]) fail("a SHARE write in the apply clock was taken or lost");
+    check_share_words("write at apply");
+    apply_setting(DRAIN_MODE, Group * NUM_OUTPUTS + o, 8'h01);
+    expect_reg(share_live_address(o), 32'h0003_0101);
+
+    // Other applies leave SHARE_LIVE, and a disable lets it follow again
+    write_reg(share_address(o), 32'h0002_0401);
+    apply_setting(DRAIN_RESIZE, 0, 8'd1);
+    apply_setting(DRAIN_RESYNC, Group * NUM_OUTPUTS + o, 8'h00);
+    apply_setting(DRAIN_ENABLE, ((Group + 1) % NUM_GROUPS) * NUM_OUTPUTS + o, 8'h00);
+    expect_reg(share_live_address(o), 32'h0003_0101);
+    apply_setting(DRAIN_ENABLE, Group * NUM_OUTPUTS + o, 8'h00);
+    repeat (2) @(negedge clk);
+    expect_reg(share_live_address(o), 32'h0002_0401);
+    check_share_words("disabled by a drain");
+
+    // RECALL_IDLE: strobes, and one pulse per write, also with no strobe
+    write_reg(REG_RECALL_IDLE, 32'hFFFF_1234);
+    expect_reg(REG_RECALL_IDLE, 32'h0000_1234);
+    write_reg(REG_RECALL_IDLE, 32'h0000_AB00, 4'b0010);
+    expect_reg(REG_RECALL_IDLE, 32'h0000_AB34);
+    write_reg(REG_RECALL_IDLE, 32'hFFFF_FFFF, 4'b0000);
+    expect_reg(REG_RECALL_IDLE, 32'h0000_AB34);
+    write_reg(REG_RECALL_IDLE, 32'h0000_0000, 4'b1101);
+    expect_reg(REG_RECALL_IDLE, 32'h0000_AB00);
+    for (int unsigned n = 0; n < 50; n++) begin
+      write_reg(REG_RECALL_IDLE, random_data(), 4'($urandom_range(0, 15)));
+      if (n % 7 == 0) check_reg(REG_RECALL_IDLE);
+    end
+    check_outputs("recall idle");
+    if (m_recall_idle_writes < 54) fail("RECALL_IDLE writes not counted");
+
+    // Counters of loans, take-backs and recalls
+    for (int unsigned round = 0; round < 10; round++) begin
+      repeat ($urandom_range(1, 30)) begin
+        pulse_share_events(NUM_OUTPUTS'($urandom()), NUM_OUTPUTS'($urandom()),
+                           NUM_OUTPUTS'($urandom()));
+      end
+      settle();
+      for (int unsigned k = 0; k < NUM_OUTPUTS; k++) begin
+        check_reg(16'(32'hB00 + 4 * k));
+        check_reg(16'(32'hB40 + 4 * k));
+        check_reg(16'(32'hB80 + 4 * k));
+      end
+      write_reg(16'(32'hB00 + 4 * $urandom_range(0, NUM_OUTPUTS - 1)), $urandom(), 4'h0);
+      write_reg(16'(32'hB40 + 4 * $urandom_range(0, NUM_OUTPUTS - 1)), 0);
+      write_reg(16'(32'hB80 + 4 * $urandom_range(0, NUM_OUTPUTS - 1)), $urandom());
+    end
+    // A write of any value, with any strobes, clears
+    pulse_share_events('1, '1, '1);
+    settle();
+    write_reg(16'hB00, 32'hFFFF_FFFF, 4'h0);
+    write_reg(16'(32'hB40 + 4 * (NUM_OUTPUTS - 1)), 32'h1234_5678, 4'h5);
+    write_reg(16'hB80, 0);
+    expect_reg(16'hB00, 0);
+    expect_reg(16'(32'hB40 + 4 * (NUM_OUTPUTS - 1)), 0);
+    expect_reg(16'hB80, 0);
+
+    // Saturation, preloaded just under the top
+    force dut.u_events.u_counters.g_share[0].u_loan.count_o = 32'hFFFF_FFFD;
+    force dut.u_events.u_counters.g_share[NUM_OUTPUTS-1].u_take.count_o = 32'hFFFF_FFFE;
+    force dut.u_events.u_counters.g_share[0].u_recall.count_o = 32'h0000_FFFF;
+    #0.1;
+    release dut.u_events.u_counters.g_share[0].u_loan.count_o;
+    release dut.u_events.u_counters.g_share[NUM_OUTPUTS-1].u_take.count_o;
+    release dut.u_events.u_counters.g_share[0].u_recall.count_o;
+    m_loan_count[0] = 32'hFFFF_FFFD;
+    m_take_count[NUM_OUTPUTS-1] = 32'hFFFF_FFFE;
+    m_recall_count[0] = 32'h0000_FFFF;
+    repeat (6) pulse_share_events('1, '1, '1);
+    settle();
+    if (m_loan_count[0] != 32'hFFFF_FFFF || m_take_count[NUM_OUTPUTS-1] != 32'hFFFF_FFFF) begin
+      fail("saturation not reached");
+    end
+    for (int unsigned k = 0; k < NUM_OUTPUTS; k++) begin
+      check_reg(16'(32'hB00 + 4 * k));
+      check_reg(16'(32'hB40 + 4 * k));
+      check_reg(16'(32'hB80 + 4 * k));
+    end
+    expect_reg(16'hB00, 32'hFFFF_FFFF);
+    expect_reg(16'hB80, 32'h0001_0005);
+    write_reg(16'hB00, 0, 4'h0);
+    expect_reg(16'hB00, 0);
+
+    // Words of outputs at or above NUM_OUTPUTS and the rest of each block are not mapped
+    begin
+      automatic logic [15:0] bases [5] = '{16'h740, 16'h780, 16'hB00, 16'hB40, 16'hB80};
+      foreach (bases[b]) begin
+        for (int unsigned k = NUM_OUTPUTS; k < 16; k++) begin
+          write_reg(16'(bases[b] + 4 * k), 32'hFFFF_FFFF);
+          expect_reg(16'(bases[b] + 4 * k), 0, 1);
+        end
+      end
+      expect_reg(16'h7C0, 0, 1);
+      expect_reg(16'hBC0, 0, 1);
+      expect_reg(16'h05C, 0, 1);
+    end
+    check_all("share");
+
+    // A reset brings back the reset values
+    reset_dut(0);
+    check_all("share after reset");
+    for (int unsigned k = 0; k < NUM_OUTPUTS; k++) expect_reg(share_live_address(k), 32'h100);
+  endtask
+
   initial begin
     string test;
 
@@ -2244,6 +2610,7 @@ module tb_rdg_csr;
       "mark": test_mark();
       "marked_count": test_marked_count();
       "commit_strobe": test_commit_strobe();
+      "share": test_share();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
