@@ -23,6 +23,7 @@
 #define RDG_IRQ_TEST                  0x048u
 #define RDG_VIOLATION_CAPTURE         0x050u
 #define RDG_RAM_ERROR_CAPTURE         0x054u
+#define RDG_RECALL_IDLE               0x058u
 
 #define RDG_ID_VALUE                  0x52444701u
 
@@ -142,6 +143,9 @@
 #define RDG_RAM_ERROR_WORD_SHIFT      0
 #define RDG_RAM_ERROR_WORD_MASK       0x000000FFu
 
+/* RECALL_IDLE: slots between recall looks, 0 turns recall off */
+#define RDG_RECALL_IDLE_MASK          0x0000FFFFu
+
 /* Counters, 32-bit and saturating; a write clears one */
 #define RDG_CNT_CRC_ERROR             0x100u
 #define RDG_CNT_DISABLED_INPUT        0x104u
@@ -165,6 +169,9 @@
 #define RDG_CNT_SHAPED(o)             (0x180u + 4u * (unsigned)(o))
 #define RDG_CNT_MARKED(o)             (0x1C0u + 4u * (unsigned)(o))
 #define RDG_CNT_CRC_INPUT(i)          (0x200u + 4u * (unsigned)(i))
+#define RDG_CNT_LOAN(o)               (0xB00u + 4u * (unsigned)(o))
+#define RDG_CNT_TAKE(o)               (0xB40u + 4u * (unsigned)(o))
+#define RDG_CNT_RECALL(o)             (0xB80u + 4u * (unsigned)(o))
 
 /* Tables */
 #define RDG_MC_AREA(i)                (0x300u + 4u * (unsigned)(i))
@@ -237,6 +244,28 @@
    (((unsigned)(contention) << RDG_MARK_CONTENTION_SHIFT) & RDG_MARK_CONTENTION_MASK) | \
    (((unsigned)(uc_backlog) << RDG_MARK_UC_BACKLOG_SHIFT) & RDG_MARK_UC_BACKLOG_MASK) | \
    (((unsigned)(mc_backlog) << RDG_MARK_MC_BACKLOG_SHIFT) & RDG_MARK_MC_BACKLOG_MASK))
+
+/*
+ * SHARE(o): sharing settings that software wants for local output o, and
+ * SHARE_LIVE(o), read only, those in use. SHARE_LIVE takes SHARE at the apply of
+ * a mode change of the output (DRAIN_REQ operation 1, which drains also when
+ * only SHARE differs) and follows SHARE while the output is disabled. A write
+ * merges its byte strobes first and then stores a guarantee of 0 as 1 and one
+ * above XP_DEPTH / 4 as XP_DEPTH / 4.
+ */
+#define RDG_SHARE(o)                  (0x740u + 4u * (unsigned)(o))
+#define RDG_SHARE_LIVE(o)             (0x780u + 4u * (unsigned)(o))
+#define RDG_SHARE_ENABLE              0x00000001u
+#define RDG_SHARE_GUARANTEE_SHIFT     8
+#define RDG_SHARE_GUARANTEE_MASK      0x00003F00u
+#define RDG_SHARE_SHIFT_SHIFT         16
+#define RDG_SHARE_SHIFT_MASK          0x00030000u
+#define RDG_SHARE_MASK                0x00033F01u
+#define RDG_SHARE_RESET               0x00000100u
+#define RDG_SHARE_WORD(enable, guarantee, shift) \
+  (((enable) ? RDG_SHARE_ENABLE : 0u) | \
+   (((unsigned)(guarantee) << RDG_SHARE_GUARANTEE_SHIFT) & RDG_SHARE_GUARANTEE_MASK) | \
+   (((unsigned)(shift) << RDG_SHARE_SHIFT_SHIFT) & RDG_SHARE_SHIFT_MASK))
 
 /* Fenced crosspoints of output o, read only */
 #define RDG_FENCE_LO(o)               (0x800u + 8u * (unsigned)(o))

@@ -190,7 +190,9 @@ package rdg_csr_pkg;
     return word;
   endfunction
 
-  // A write merges its strobes first and then clamps the guarantee to 1 to GUARANTEE_MAX
+  // A write merges its strobes first and then clamps the guarantee to 1 to GUARANTEE_MAX.
+  // The reserved bits of the merged word are dropped.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic share_cfg_t share_store(share_cfg_t old_value, logic [31:0] new_value,
                                              logic [3:0] strobe);
     logic [31:0] word;
@@ -207,6 +209,7 @@ package rdg_csr_pkg;
     end
     return cfg;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned COUNTER_INC_W = 16;

@@ -2401,7 +2401,7 @@ module tb_rdg_csr;
     for (int unsigned k = 0; k < NUM_OUTPUTS; k++) begin
       expect_reg(share_address(k), 32'h0000_0100);
       expect_reg(share_live_address(k), 32'h0000_0100);
-      if (share_cfg[k] !== '{enable: 1'b0, guarantee: GUARANTEE_W'(1), shift: '0}) begin
+      if (share_cfg[k] !== SHARE_RESET || share_cfg[k].guarantee !== GUARANTEE_W'(1)) begin
         fail($sformatf("share_cfg[%0d] %h after reset", k, share_cfg[k]));
       end
     end
