@@ -4,7 +4,7 @@
 // slots plus the slots its grants take (grant_slots_i, the time the ingress credit manager
 // is given to send a grant set), and a free sequencer starts a waiting request at the next
 // slot. Flushes, reinits, revokes and grant sets touch only the row and the column that
-// the running request covers. Each property comes as a one-expression assertion for the
+// the running request covers, or the one domain of a recall. Each property comes as a one-expression assertion for the
 // proof (FORMAL) and as concurrent SVA for the simulator.
 
 module rdg_drain_props
@@ -27,6 +27,7 @@ module rdg_drain_props
     input logic         [   OUTPUT_W-1:0]           column_i,
     input logic                                     cover_row_i,
     input logic                                     cover_column_i,
+    input drain_scope_t                             recall_i,
     input drain_scope_t                             revoke_i,
     input drain_scope_t                             grant_i,
     input logic         [NUM_OUTPUTS-1:0]           flush_i,
@@ -87,7 +88,13 @@ module rdg_drain_props
     end
   end
 
-  assign revoke_in_scope = !revoke_i.valid
+  // recall_i names the domain of a recall that starts in this clock or runs
+  function automatic logic same_domain(drain_scope_t a, drain_scope_t b);
+    return a.valid && b.valid && a.scope == SCOPE_DOMAIN && b.scope == SCOPE_DOMAIN &&
+        a.row == b.row && a.output_index == b.output_index && a.subport == b.subport;
+  endfunction
+
+  assign revoke_in_scope = !revoke_i.valid || same_domain(revoke_i, recall_i)
       || (revoke_i.scope == SCOPE_INPUT && cover_row_i && revoke_i.row == row_i)
       || (revoke_i.scope == SCOPE_OUTPUT && cover_column_i && revoke_i.output_index == column_i);
   // The output grant set of a disable goes out in the slot after the request finished, and
@@ -112,7 +119,7 @@ module rdg_drain_props
     end
   end
 
-  assign grant_in_scope = !grant_i.valid
+  assign grant_in_scope = !grant_i.valid || same_domain(grant_i, recall_i)
       || (grant_i.scope == SCOPE_INPUT && cover_row_i && grant_i.row == row_i)
       || (grant_i.scope == SCOPE_OUTPUT && cover_column_i && grant_i.output_index == column_i)
       || (grant_i.scope == SCOPE_OUTPUT && cover_column_q && grant_i.output_index == column_q);

@@ -3,8 +3,9 @@
 // A slot-level model of the drain steps, written from the specification, predicts every
 // record of the sequencer in every clock. The testbench plays the register block (it
 // applies the apply records to its copy of the settings), the queue flags, the fences,
-// the egress idle flags, the grant walker of the ingress credit manager and the reinit
-// records still pending in the multicast address manager. The phase and alignment come
+// the egress idle flags, the grant walker of the ingress credit manager, the reinit
+// records still pending in the multicast address manager and the recall offers of the
+// queue manager. The phase and alignment come
 // from a model of the slot timer that takes a rising edge of the slot strobe in any clock.
 
 `timescale 1ns / 1ps
@@ -131,6 +132,7 @@ module tb_rdg_drain;
   logic [NI-1:0]              cfg_input_enable;
   logic [NO-1:0]              cfg_output_enable;
   logic [NO-1:0]              cfg_mode;
+  logic [NO-1:0]              cfg_share_pending;
   int                         cfg_area            [NI];
   int                         cfg_time;
   int                         cfg_timeout;
@@ -139,6 +141,7 @@ module tb_rdg_drain;
   logic [NI-1:0]              judge_input_enable;
   logic [NO-1:0]              judge_output_enable;
   logic [NO-1:0]              judge_mode;
+  logic [NO-1:0]              judge_share_pending;
   logic [NI-1:0][COUNT_W-1:0] judge_area;
   int                         queue_before;
 
@@ -152,6 +155,12 @@ module tb_rdg_drain;
   localparam int KindNoop = 0;
   localparam int KindDirect = 1;
   localparam int KindDrain = 2;
+  localparam int KindRecall = 3;
+
+  // Kinds that take turns on a free sequencer, in this order
+  localparam int TurnQueued = 0;
+  localparam int TurnHardware = 1;
+  localparam int TurnRecall = 2;
 
   request_t              m_queue             [$];
   bit           [NI-1:0] m_pending;
@@ -173,6 +182,20 @@ module tb_rdg_drain;
   bit                    m_aborted;
   bit                    m_hardware;
   int                    m_next_input;
+  int                    m_subport;
+  int                    m_last;
+
+  // The recall's turn at a boundary: the kind started there as the next in turn (0 none,
+  // 1 queued, 2 hardware), which a recall offered in the next phase 0 takes over and hands
+  // back. A queued request goes back to the head of the queue, and a hardware resync back
+  // to the pending set with the round-robin pointer as it was.
+  bit                    m_offer;
+  int                    m_offer_kind;
+  request_t              m_offer_req;
+  int                    m_offer_input;
+  int                    m_offer_pointer;
+  bit                    m_hand_back;
+  int                    m_boundary_time;
   int                    m_second_slot = -1;
   drain_scope_t          m_second_grant;
 
@@ -191,6 +214,13 @@ module tb_rdg_drain;
   int                    n_hold = 0;
   int                    n_hold_fenced = 0;
   int                    n_hold_slots = 0;
+  int                    n_recall = 0;
+  int                    n_recall_back_sw = 0;
+  int                    n_recall_back_hw = 0;
+  int                    n_recall_dropped = 0;
+  int                    n_dropped_fallback = 0;
+  int                    n_share_only = 0;
+  int                    n_turn[3][8];
 
   function automatic bit owned_port(int port);
     return port / NO == int'(group);
@@ -221,7 +251,7 @@ module tb_rdg_drain;
     m_cover_column = 1'b0;
     case (r.op)
       1: begin
-        if (m_owned && r.value[0] != judge_mode[column]) begin
+        if (m_owned && (r.value[0] != judge_mode[column] || judge_share_pending[column])) begin
           m_kind = judge_output_enable[column] ? KindDrain : KindDirect;
           m_cover_column = judge_output_enable[column];
         end
@@ -261,6 +291,7 @@ module tb_rdg_drain;
     m_hold = 1'b0;
     m_row_grant_slot = -1;
     if (m_kind == KindDrain && r.op == 4) m_apply_slot = m_s1;
+    if (m_kind == KindDrain && r.op == 1 && r.value[0] == judge_mode[column]) n_share_only++;
     if (verbose)
       $display(
           "slot %0d: start op %0d port %0d value %0d kind %0d%s",
@@ -328,7 +359,10 @@ module tb_rdg_drain;
   logic         [NO-1:0]         e_flush;
   logic         [NO-1:0][NI-1:0] e_reinit;
   logic                          e_done;
+  logic                          e_finish;
   logic                          e_abort;
+  logic                          e_recall_taken;
+  logic         [NO-1:0]         e_recall_event;
 
   function automatic drain_scope_t scope(bit row_scope);
     drain_scope_t s;
@@ -340,6 +374,56 @@ module tb_rdg_drain;
     return s;
   endfunction
 
+  function automatic drain_scope_t domain_scope();
+    drain_scope_t s;
+    s = '0;
+    s.valid = 1'b1;
+    s.scope = SCOPE_DOMAIN;
+    s.row = INPUT_W'(m_row);
+    s.output_index = OUTPUT_W'(m_column);
+    s.subport = SUBPORT_W'(m_subport);
+    return s;
+  endfunction
+
+  // A recall offered in the phase 0 clock after a boundary that gave the recall its turn
+  // starts there, as the control record of that slot
+  task automatic model_recall();
+    m_hand_back = 1'b0;
+    if (!(aligned && phase_index == 0 && m_offer)) return;
+    m_offer = 1'b0;
+    if (!recall.valid) begin
+      n_recall_dropped++;
+      if (m_offer_kind != 0) n_dropped_fallback++;
+      return;
+    end
+    m_hand_back = m_offer_kind != 0;
+    if (m_offer_kind == 1) n_recall_back_sw++;
+    if (m_offer_kind == 2) n_recall_back_hw++;
+    m_run = 1'b1;
+    m_kind = KindRecall;
+    m_hardware = 1'b0;
+    m_last = TurnRecall;
+    m_req.op = 0;
+    m_req.port = 0;
+    m_req.value = 0;
+    m_row = int'(recall.row);
+    m_column = int'(recall.output_index);
+    m_subport = int'(recall.subport);
+    m_cover_row = 1'b0;
+    m_cover_column = 1'b0;
+    m_s0 = slot;
+    m_s1 = m_s0 + ((m_boundary_time == 0) ? 1 : m_boundary_time);
+    m_apply_slot = m_s1;
+    m_abort_slot = -1;
+    m_reinit_slot = -1;
+    m_hold = 1'b0;
+    m_row_grant_slot = -1;
+    e_recall_taken = 1'b1;
+    e_recall_event[m_column] = 1'b1;
+    n_recall++;
+    if (verbose) $display("slot %0d: recall (%0d, %0d, %0d)", slot, m_row, m_column, m_subport);
+  endtask
+
   task automatic model_expect();
     int g;
     e_revoke = '0;
@@ -350,12 +434,19 @@ module tb_rdg_drain;
     e_flush  = '0;
     e_reinit = '0;
     e_done   = 1'b0;
+    e_finish = 1'b0;
     e_abort  = 1'b0;
+    e_recall_taken = 1'b0;
+    e_recall_event = '0;
+    model_recall();
     if (!aligned) return;
     if (phase_index == 0 && slot == m_second_slot) e_grant = m_second_grant;
     if (!m_run) return;
     g = first_grant_slot();
-    if (m_kind == KindDrain) begin
+    if (m_kind == KindRecall) begin
+      if (phase_index == 0 && slot == m_s0) e_revoke = domain_scope();
+      if (phase_index == 0 && slot == m_apply_slot) e_grant = domain_scope();
+    end else if (m_kind == KindDrain) begin
       if (phase_index == 0 && slot == m_s0) e_revoke = scope(m_cover_row);
       if (phase_index == 0 && slot == m_s0 + 1 && two_grants()) e_revoke = scope(1'b0);
       if (phase_index == 0 && g >= 0 && slot == g) e_grant = scope(m_cover_row);
@@ -395,14 +486,16 @@ module tb_rdg_drain;
         if ((m_req.op == 1 || m_req.op == 3) && m_owned) e_clear[m_column] = 1'b1;
       end
     end
-    e_done = boundary && done_due();
+    // A recall finishes as a resync of one domain, but sets no done
+    e_finish = boundary && done_due();
+    e_done = e_finish && m_kind != KindRecall;
   endtask
 
   // The running request finishes at the next boundary
   function automatic bit done_due();
     int g;
     if (!m_run) return 1'b0;
-    if (m_kind != KindDrain) return slot == m_s0;
+    if (m_kind != KindDrain && m_kind != KindRecall) return slot == m_s0;
     g = first_grant_slot();
     return g >= 0 && slot >= g + (second_counts() ? 1 : 0) && !grant_busy;
   endfunction
@@ -412,6 +505,10 @@ module tb_rdg_drain;
     if (!expected.valid) return 1'b1;
     if (seen.scope != expected.scope) return 1'b0;
     if (expected.scope == SCOPE_INPUT) return seen.row == expected.row;
+    if (expected.scope == SCOPE_DOMAIN) begin
+      return seen.row == expected.row && seen.output_index == expected.output_index &&
+          seen.subport == expected.subport;
+    end
     return seen.output_index == expected.output_index;
   endfunction
 
@@ -432,7 +529,13 @@ module tb_rdg_drain;
     if (int'(queued) != m_queue.size()) begin
       fail($sformatf("queued %0d, expected %0d", queued, m_queue.size()));
     end
-    if (full !== (m_queue.size() == DRAIN_QUEUE_DEPTH)) fail($sformatf("full %b", full));
+    if (full !== (m_queue.size() >= DRAIN_QUEUE_DEPTH)) fail($sformatf("full %b", full));
+    if (recall_taken !== e_recall_taken) begin
+      fail($sformatf("recall_taken %b, expected %b", recall_taken, e_recall_taken));
+    end
+    if (recall_event !== e_recall_event) begin
+      fail($sformatf("recall %b, expected %b", recall_event, e_recall_event));
+    end
     if (resync_pending !== (m_pending != '0)) fail($sformatf("pending %b", resync_pending));
 
     // Phase 0 records only in an aligned phase 0 clock, never in a waiting clock, and flush
@@ -465,10 +568,24 @@ module tb_rdg_drain;
     end
     if (!aligned) return;
 
-    // Register block: the applied setting is live from the next clock
+    // The request that a recall took the slot from waits again
+    if (m_hand_back) begin
+      if (m_offer_kind == 1) m_queue.push_front(m_offer_req);
+      if (m_offer_kind == 2) begin
+        m_pending[m_offer_input] = 1'b1;
+        m_next_input = m_offer_pointer;
+      end
+      m_hand_back = 1'b0;
+    end
+
+    // Register block: the applied setting is live from the next clock, and a mode apply
+    // moves SHARE to SHARE_LIVE
     if (e_apply.valid) begin
       case (int'(e_apply.op))
-        1: cfg_mode[e_apply.port%NO] = e_apply.value[0];
+        1: begin
+          cfg_mode[e_apply.port%NO] = e_apply.value[0];
+          cfg_share_pending[e_apply.port%NO] = 1'b0;
+        end
         2: cfg_area[e_apply.port] = int'(e_apply.value);
         3: begin
           if (e_apply.port < NI) cfg_input_enable[e_apply.port] = e_apply.value[0];
@@ -534,30 +651,62 @@ module tb_rdg_drain;
       end
     end
 
-    finished = e_done;
+    finished = e_finish;
     if (finished) begin
-      m_aborted = m_abort_slot >= 0;
-      n_done[m_req.op][m_kind]++;
+      if (m_kind != KindRecall) begin
+        m_aborted = m_abort_slot >= 0;
+        n_done[m_req.op][m_kind]++;
+      end
       m_run = 1'b0;
     end
     m_pending = candidates;
-    // After a hardware resync the oldest request goes first. The oldest request is judged
-    // one clock ahead, so one that arrives in this clock waits for the next slot.
+    m_boundary_time = int'(drain_time);
+    // Turns go queued request, hardware resync, recall, from the kind served last. The
+    // recall is known only at the next phase 0, so when its turn comes before the kind we
+    // start here, it is offered then. The oldest request is judged one clock ahead, so one
+    // that arrives in this clock waits for the next slot.
+    m_offer = 1'b0;
     if (!m_run) begin
-      if (candidates != '0 && !(m_hardware && queue_before > 0)) begin
+      bit hw_waiting;
+      bit sw_waiting;
+      int first;
+      hw_waiting = candidates != '0;
+      sw_waiting = queue_before > 0;
+      n_turn[m_last][{1'b0, hw_waiting, sw_waiting}]++;
+      case (m_last)
+        TurnQueued: begin
+          first = hw_waiting ? 2 : sw_waiting ? 1 : 0;
+          m_offer = !hw_waiting;
+        end
+        TurnHardware: begin
+          first = sw_waiting ? 1 : hw_waiting ? 2 : 0;
+          m_offer = 1'b1;
+        end
+        default: begin
+          first = sw_waiting ? 1 : hw_waiting ? 2 : 0;
+          m_offer = !sw_waiting && !hw_waiting;
+        end
+      endcase
+      m_offer_kind = first;
+      if (first == 2) begin
         request_t r;
         int input_index;
         input_index = m_next_input;
+        m_offer_pointer = m_next_input;
         while (!candidates[input_index]) input_index = (input_index + 1) % NI;
         m_pending[input_index] = 1'b0;
         m_next_input = (input_index + 1) % NI;
+        m_offer_input = input_index;
         r.op = 4;
         r.port = input_index;
         r.value = 0;
         model_start(r, 1'b1);
+        m_last = TurnHardware;
         n_hw++;
-      end else if (queue_before > 0) begin
-        model_start(m_queue.pop_front(), 1'b0);
+      end else if (first == 1) begin
+        m_offer_req = m_queue.pop_front();
+        model_start(m_offer_req, 1'b0);
+        m_last = TurnQueued;
       end
     end
     if (m_run && m_kind == KindDrain && m_req.op != 4 && m_apply_slot < 0 &&
@@ -584,7 +733,9 @@ module tb_rdg_drain;
 
   task automatic walker_step();
     if (!aligned) return;
-    if (grant.valid && phase_index == 0) grants_new += $urandom_range(max_grants, 0);
+    if (grant.valid && phase_index == 0) begin
+      grants_new += (grant.scope == SCOPE_DOMAIN) ? 1 : $urandom_range(max_grants, 0);
+    end
     if (apply.valid && apply.op == DRAIN_ENABLE && apply.value[0]) begin
       enable_wait = $urandom_range(4, 0);
     end
@@ -683,6 +834,57 @@ module tb_rdg_drain;
            "resync of input %0d is the second in a row while %0d requests wait", row, m_queue.size()
            ));
     end
+  endtask
+
+  // Recall offers of the queue manager: valid only in phase 0, at a given rate or on demand,
+  // and with junk in the other phases when asked for
+  int recall_percent = 0;
+  bit recall_junk = 1'b0;
+  bit recall_next = 1'b0;
+  int recall_grant_slot = -1;
+
+  task automatic drive_recall();
+    recall = '0;
+    if (aligned && phase_index == 0) begin
+      recall.valid = recall_next || $urandom_range(99, 0) < recall_percent;
+      recall_next = 1'b0;
+    end else if (recall_junk) begin
+      recall.valid = $urandom_range(1, 0);
+    end
+    if (recall.valid || recall_junk) begin
+      recall.row = INPUT_W'($urandom_range(NI - 1, 0));
+      recall.output_index = OUTPUT_W'($urandom_range(NO - 1, 0));
+      recall.subport = SUBPORT_W'($urandom_range(NUM_SUBPORTS - 1, 0));
+    end
+  endtask
+
+  // Start order on the revokes: a recall revokes one domain, a hardware resync a row of
+  // hw_rows and a queued request any other row
+  bit watch_turns = 1'b0;
+  int last_start = -1;
+  int n_turn_checked = 0;
+
+  task automatic turn_watch();
+    int kind;
+    if (phase_index != 0 || !revoke.valid) return;
+    if (revoke.scope == SCOPE_DOMAIN) begin
+      kind = TurnRecall;
+    end else if (revoke.scope == SCOPE_INPUT) begin
+      kind = hw_rows[revoke.row] ? TurnHardware : TurnQueued;
+    end else begin
+      return;
+    end
+    if (watch_turns && last_start >= 0) begin
+      if (kind != (last_start + 1) % 3) begin
+        fail($sformatf("start of kind %0d after kind %0d while all three wait", kind, last_start));
+      end
+      n_turn_checked++;
+    end
+    last_start = kind;
+  endtask
+
+  task automatic grant_watch();
+    if (phase_index == 0 && grant.valid && grant.scope == SCOPE_DOMAIN) recall_grant_slot = slot;
   endtask
 
   // Slot timer
@@ -784,6 +986,7 @@ module tb_rdg_drain;
     input_enable  = cfg_input_enable;
     output_enable = cfg_output_enable;
     subport_mode  = cfg_mode;
+    share_pending = cfg_share_pending;
     for (int i = 0; i < NI; i++) mc_area[i] = COUNT_W'(cfg_area[i]);
     drain_time = TimeW'(cfg_time);
     drain_timeout = DRAIN_TIMEOUT_W'(cfg_timeout);
@@ -806,6 +1009,7 @@ module tb_rdg_drain;
     judge_input_enable = input_enable;
     judge_output_enable = output_enable;
     judge_mode = subport_mode;
+    judge_share_pending = share_pending;
     judge_area = mc_area;
     drive_settings();
     req = next_req;
@@ -817,11 +1021,14 @@ module tb_rdg_drain;
     for (int o = 0; o < NO; o++) uc_idle[o] = slot >= idle_from[o];
     grant_busy = grants_ready + grants_new > 0 || enable_wait > 0;
     drive_records();
+    drive_recall();
     #0.2;
     model_expect();
     compare();
     stretch_note();
     order_watch();
+    turn_watch();
+    grant_watch();
     note_reinit_records();
     model_step();
     walker_step();
@@ -905,6 +1112,9 @@ module tb_rdg_drain;
     m_next_input = 0;
     m_run = 1'b0;
     m_hardware = 1'b0;
+    m_last = TurnQueued;
+    m_offer = 1'b0;
+    m_hand_back = 1'b0;
     m_aborted = 1'b0;
     m_second_slot = -1;
     grants_ready = 0;
@@ -918,7 +1128,9 @@ module tb_rdg_drain;
     cfg_input_enable = '0;
     cfg_output_enable = '0;
     cfg_mode = '0;
+    cfg_share_pending = '0;
     foreach (cfg_area[i]) cfg_area[i] = 0;
+    recall = '0;
     drive_settings();
   endtask
 
@@ -1426,6 +1638,200 @@ module tb_rdg_drain;
     wait_strobe_percent = 0;
   endtask
 
+
+  // Recalls alone, at several rates and drain times, with junk outside phase 0
+  task automatic test_recall();
+    set_enables(100);
+    recall_junk = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      cfg_time = (round < 3) ? round : $urandom_range(6, 0);
+      cfg_timeout = 10;
+      recall_percent = (round % 2 == 0) ? 100 : $urandom_range(60, 10);
+      wait_slots(12 * (cfg_time + 3));
+    end
+    recall_percent = 0;
+    wait_idle();
+    recall_junk = 1'b0;
+  endtask
+
+  // All three kinds wait all the time, so the starts go queued, hardware, recall in a ring
+  task automatic test_recall_turns();
+    int noisy;
+    set_enables(100);
+    cfg_time = 2;
+    cfg_timeout = 10;
+    noisy = NI - 2;
+    hw_rows = '0;
+    hw_rows[noisy] = 1'b1;
+    crc_every_slot[noisy] = 1'b1;
+    recall_percent = 100;
+    recall_junk = 1'b1;
+    last_start = -1;
+    for (int k = 0; k < 30; k++) begin
+      while (m_queue.size() >= 3) clock();
+      write_request(4, k % (NI - 2), 0);
+      if (k == 3) begin
+        watch_turns = 1'b1;
+        last_start = -1;
+      end
+    end
+    watch_turns = 1'b0;
+    crc_every_slot = '0;
+    recall_percent = 0;
+    recall_junk = 1'b0;
+    wait_idle();
+    if (n_turn_checked < 15) fail($sformatf("only %0d starts in turn checked", n_turn_checked));
+  endtask
+
+  // Recalls at random beside every kind of request and resync, so that every order of
+  // the three kinds comes up, with recalls that the queue manager drops at their turn
+  task automatic test_recall_random();
+    recall_percent = 40;
+    recall_junk = 1'b1;
+    test_random(150);
+    // Short drains in segments with each mix of CRC errors, requests and offers, so that
+    // free boundaries meet every set of waiting kinds after every kind
+    cfg_timeout = 4;
+    max_grants = 1;
+    for (int k = 0; k < 720; k++) begin
+      int mix;
+      int crc_rate;
+      int request_rate;
+      mix = (k / 40) % 6;
+      crc_rate = (mix == 0 || mix == 2) ? 0 : (mix == 1 || mix == 5) ? 100 : 33;
+      request_rate = (mix == 0 || mix == 1) ? 0 : 50;
+      if (k % 40 == 0) begin
+        recall_percent = (mix == 4) ? 0 : (mix == 2) ? 30 : (mix == 5) ? 50 : 100;
+        cfg_time = $urandom_range(3, 0);
+        crc_every_slot = '0;
+        if (crc_rate == 100) begin
+          crc_every_slot[$urandom_range(NI / 2 - 1, 0)] = 1'b1;
+          crc_every_slot[$urandom_range(NI - 1, NI / 2)] = 1'b1;
+        end
+      end
+      if ($urandom_range(99, 0) < crc_rate && crc_rate < 100) raise_crc($urandom_range(NI - 1, 0));
+      if ($urandom_range(99, 0) < request_rate && m_queue.size() < 3) begin
+        if ($urandom_range(1, 0) == 0) write_request(4, $urandom_range(NUM_PORTS - 1, 0), 0);
+        else write_request(2, $urandom_range(NI - 1, 0), $urandom_range(MC_AREA_MAX, 0));
+      end
+      repeat ($urandom_range(2 * SLOT_CYCLES, 0)) clock();
+    end
+    crc_every_slot = '0;
+    recall_percent = 0;
+    wait_idle();
+    recall_junk = 1'b0;
+  endtask
+
+  // A recall's turn with no recall offered starts the next kind in the same slot
+  task automatic test_recall_drop();
+    set_enables(100);
+    cfg_time = 2;
+    cfg_timeout = 10;
+    recall_junk = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      recall_percent = (round < 2) ? 0 : 50;
+      raise_crc($urandom_range(NI - 1, 0));
+      write_request(4, $urandom_range(NI - 1, 0), 0);
+      write_request(2, 3, (cfg_area[3] + 1) % (MC_AREA_MAX + 1));
+      raise_crc($urandom_range(NI - 1, 0));
+      write_request(4, $urandom_range(NUM_PORTS - 1, 0), 0);
+      write_request(1, own_port($urandom_range(NO - 1, 0)), $urandom_range(1, 0));
+      wait_idle();
+    end
+    recall_percent = 0;
+    recall_junk = 1'b0;
+  endtask
+
+  // A mode change that changes only SHARE drains in full, one that changes nothing does
+  // nothing, and one of a disabled output applies at once
+  task automatic test_share_mode();
+    int o;
+    int port;
+    int noops;
+    int drains;
+    int directs;
+    set_enables(100);
+    cfg_time = 3;
+    cfg_timeout = 30;
+    for (int round = 0; round < 6; round++) begin
+      o = $urandom_range(NO - 1, 0);
+      port = own_port(o);
+      cfg_output_enable[o] = 1'b1;
+      drains = n_done[1][KindDrain];
+      noops = n_done[1][KindNoop];
+      cfg_share_pending[o] = 1'b1;
+      fill_covered(1, port, 6, 1'b0);
+      uc_idle_after(o, cfg_time + $urandom_range(8, 0));
+      write_request(1, port, cfg_mode[o]);
+      wait_idle();
+      if (cfg_share_pending[o]) fail("SHARE still pending after its drain");
+      if (n_done[1][KindDrain] != drains + 1) fail("a change of SHARE alone did not drain");
+      write_request(1, port, cfg_mode[o]);
+      wait_idle();
+      if (n_done[1][KindNoop] != noops + 1) fail("a mode change of nothing was not a no-op");
+      // SHARE written while the request waits behind another is judged at the start
+      write_request(4, $urandom_range(NI - 1, 0), 0);
+      write_request(1, port, cfg_mode[o]);
+      cfg_share_pending[o] = 1'b1;
+      wait_idle();
+      if (n_done[1][KindDrain] != drains + 2) fail("SHARE written behind a request not drained");
+      // Both the mode and SHARE
+      cfg_share_pending[o] = 1'b1;
+      write_request(1, port, !cfg_mode[o]);
+      wait_idle();
+      if (n_done[1][KindDrain] != drains + 3) fail("mode and SHARE change did not drain");
+      // A disabled output applies at once
+      directs = n_done[1][KindDirect];
+      cfg_output_enable[o] = 1'b0;
+      cfg_share_pending[o] = 1'b1;
+      write_request(1, port, cfg_mode[o]);
+      wait_idle();
+      if (n_done[1][KindDirect] != directs + 1) fail("SHARE of a disabled output not applied");
+      cfg_output_enable[o] = 1'b1;
+      busy_list.delete();
+    end
+  endtask
+
+  // DRAIN_TIME is taken at the boundary before a recall's phase 0: a value visible in the
+  // boundary clock counts, and one written in it (visible from phase 0) does not
+  task automatic recall_sample_case(int old_time, int new_time, bit in_boundary);
+    int s0;
+    int expected;
+    wait_idle();
+    cfg_time = old_time;
+    while (!(aligned && phase_index == 6)) clock();
+    if (!in_boundary) cfg_time = new_time;
+    clock();
+    recall_next = 1'b1;
+    clock();
+    if (in_boundary) cfg_time = new_time;
+    clock();
+    if (!(m_run && m_kind == KindRecall && m_s0 == slot)) fail("the recall did not start");
+    s0 = slot;
+    recall_grant_slot = -1;
+    wait_idle();
+    expected = in_boundary ? old_time : new_time;
+    if (expected == 0) expected = 1;
+    if (recall_grant_slot != s0 + expected) begin
+      fail($sformatf("DRAIN_TIME %0d to %0d %s: recall grant in slot S0 + %0d, expected S0 + %0d",
+                     old_time, new_time, in_boundary ? "in the boundary clock" : "before it",
+                     recall_grant_slot - s0, expected));
+    end
+    n_sample_cases++;
+  endtask
+
+  task automatic test_recall_sample();
+    set_enables(100);
+    cfg_timeout = 10;
+    recall_percent = 0;
+    recall_sample_case(2, 5, 1'b0);
+    recall_sample_case(2, 5, 1'b1);
+    recall_sample_case(4, 0, 1'b0);
+    recall_sample_case(0, 3, 1'b1);
+    recall_sample_case(3, 1, 1'b1);
+    recall_sample_case(1, 3, 1'b0);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -1459,6 +1865,12 @@ module tb_rdg_drain;
       "random": test_random(400);
       "strobe": test_strobe();
       "sample": test_sample();
+      "recall": test_recall();
+      "recall_turns": test_recall_turns();
+      "recall_random": test_recall_random();
+      "recall_drop": test_recall_drop();
+      "share_mode": test_share_mode();
+      "recall_sample": test_recall_sample();
       "all": begin
         test_operations();
         test_noop_direct();
@@ -1493,6 +1905,10 @@ module tb_rdg_drain;
     $display("  before an abort %0d, a grant set %0d; after a finish %0d, a reinit %0d, a CRC error %0d",
              n_wait_abort, n_wait_grant, n_wait_done, n_wait_reinit, n_wait_crc);
     $display("DRAIN_TIME and DRAIN_TIMEOUT write cases %0d", n_sample_cases);
+    $display("recalls %0d (taking the slot of a queued request %0d, of a resync %0d), turns with no recall %0d (another kind started %0d)",
+             n_recall, n_recall_back_sw, n_recall_back_hw, n_recall_dropped, n_dropped_fallback);
+    $display("mode changes of SHARE alone %0d, starts in turn checked %0d", n_share_only,
+             n_turn_checked);
     case (test_name)
       "operations": begin
         for (int op = 1; op <= 4; op++)
@@ -1524,6 +1940,22 @@ module tb_rdg_drain;
         if (n_sample_cases != 9) fail("DRAIN_TIME and DRAIN_TIMEOUT cases missing");
       end
       "sample": if (n_sample_cases != 9) fail("DRAIN_TIME and DRAIN_TIMEOUT cases missing");
+      "recall": if (n_recall < 30) fail("too few recalls");
+      "recall_turns": if (n_recall < 10 || n_hw < 10) fail("too few recalls or resyncs");
+      "recall_random": begin
+        if (n_recall < 20 || n_recall_back_sw == 0 || n_recall_back_hw == 0 || n_dropped_fallback == 0)
+          fail("random run without a recall that took a slot of each kind, or a dropped one");
+        for (int last = 0; last < 3; last++) begin
+          for (int waiting = 0; waiting < 4; waiting++) begin
+            if (n_turn[last][waiting] == 0)
+              fail($sformatf("no free boundary after kind %0d with waiting set %0d", last, waiting));
+          end
+        end
+      end
+      "recall_drop": if (n_dropped_fallback < 4 || n_recall_back_sw + n_recall_back_hw == 0)
+        fail("too few turns handed on");
+      "share_mode": if (n_share_only < 12) fail("too few mode changes of SHARE alone");
+      "recall_sample": if (n_sample_cases != 6) fail("recall DRAIN_TIME cases missing");
       default: ;
     endcase
     rdg_unit_check_pkg::report_result();
@@ -1534,6 +1966,23 @@ module tb_rdg_drain;
   // per domain of a row and of an output, after an enable wait of up to four slots.
   localparam int unsigned PropGrantSlots = NO * NUM_SUBPORTS + 1 + NI * NUM_SUBPORTS + 8;
 
+  // A recall finishes without done, and the bound counts from each start
+  drain_scope_t props_recall;
+  logic         recall_done;
+
+  assign recall_done = dut.u_seq.recall_q && dut.u_seq.tick && dut.u_seq.finishing;
+
+  always_comb begin
+    props_recall = '0;
+    if (recall_taken || dut.u_seq.recall_q) begin
+      props_recall.valid = 1'b1;
+      props_recall.scope = SCOPE_DOMAIN;
+      props_recall.row = recall_taken ? recall.row : dut.u_seq.row_q;
+      props_recall.output_index = recall_taken ? recall.output_index : dut.u_seq.column_q;
+      props_recall.subport = recall_taken ? recall.subport : dut.u_seq.subport_q;
+    end
+  end
+
   rdg_drain_props u_props (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -1543,13 +1992,14 @@ module tb_rdg_drain;
       .drain_timeout_i(drain_timeout),
       .grant_slots_i  (26'(PropGrantSlots)),
       .busy_i         (busy),
-      .done_i         (done),
+      .done_i         (done || recall_done),
       .work_i         (queued != '0 || resync_pending),
       .op_i           (dut.u_seq.op_q),
       .row_i          (dut.u_seq.row_q),
       .column_i       (dut.u_seq.column_q),
       .cover_row_i    (dut.u_seq.cover_row_q),
       .cover_column_i (dut.u_seq.cover_column_q),
+      .recall_i       (props_recall),
       .revoke_i       (revoke),
       .grant_i        (grant),
       .flush_i        (flush),
