@@ -35,8 +35,14 @@ module rdg_drain_queue
   logic [NUM_INPUTS-1:0] candidates;
   logic [NUM_INPUTS-1:0] pick_onehot;
 
+  logic [NUM_INPUTS-1:0] back_q;
+  logic [NUM_INPUTS-1:0] popped_q;
+  logic [NUM_INPUTS-1:0] waiting;
+
+  // Registers first, so that a CRC error of phase 7 meets one OR
+  assign waiting = pending_q | back_q;
   assign raised = crc_error_i & ~suppress_i;
-  assign candidates = pending_q | raised;
+  assign candidates = waiting | raised;
 
   // Round-robin pointer
   // We keep the input served last and derive the pointer from it, so the increment stays
@@ -46,7 +52,6 @@ module rdg_drain_queue
   logic [INPUT_W-1:0] served_q;
   logic [INPUT_W-1:0] served_before_q;
   logic [INPUT_W-1:0] pointer;
-  logic [NUM_INPUTS-1:0] restored;
 
   assign pointer = (served_q == LastInput) ? '0 : served_q + 1'b1;
 
@@ -62,22 +67,21 @@ module rdg_drain_queue
 
   // A recall that takes the slot of a resync started at the boundary hands the resync back
   // in the phase 0 clock after it. The input and the pointer are put back as they were, so
-  // the resync is next again.
-  always_comb begin
-    restored = '0;
-    if (restore_hw_i) begin
-      restored[served_q] = 1'b1;
-    end
-  end
-
+  // the resync is next again. The input comes from a copy of the pick rather than from
+  // served_q, and waits a clock in back_q, so that neither loads the pick path into
+  // pending_q.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q       <= '0;
+      back_q          <= '0;
+      popped_q        <= '0;
       served_q        <= LastInput;
       served_before_q <= LastInput;
     end else begin
-      pending_q <= (candidates & ~(pop_hw_i ? pick_onehot : '0)) | restored;
+      pending_q <= candidates & ~(pop_hw_i ? pick_onehot : '0);
+      back_q    <= restore_hw_i ? popped_q : '0;
       if (pop_hw_i) begin
+        popped_q        <= pick_onehot;
         served_q        <= hw_row_o;
         served_before_q <= served_q;
       end else if (restore_hw_i) begin
@@ -122,15 +126,16 @@ module rdg_drain_queue
 
   assign count_o = count_q;
   assign full_o = count_q == DRAIN_COUNT_W'(DRAIN_QUEUE_DEPTH);
-  assign pending_o = |pending_q;
+  assign pending_o = |(pending_q | back_q);
 
   // Assertions
   `RDG_ASSERT(a_no_push_when_full, full_o |-> !push, clk_i, rst_ni)
   `RDG_ASSERT(a_pop_sw_has_request, pop_sw_i |-> !empty, clk_i, rst_ni)
   `RDG_ASSERT(a_pop_hw_has_resync, pop_hw_i |-> hw_valid_o, clk_i, rst_ni)
   `RDG_ASSERT(a_one_pop, !(pop_hw_i && pop_sw_i), clk_i, rst_ni)
-  `RDG_ASSERT(a_restore_after_pop, restore_hw_i |-> !pop_hw_i && !pending_q[served_q], clk_i,
-              rst_ni)
+  `RDG_ASSERT(a_restore_after_pop, restore_hw_i |-> !pop_hw_i && (popped_q & pending_q) == '0 &&
+              $onehot(popped_q), clk_i, rst_ni)
+  `RDG_ASSERT(a_back_not_popped, back_q != '0 |-> !pop_hw_i, clk_i, rst_ni)
   `RDG_ASSERT(a_count_in_range, count_q <= DRAIN_COUNT_W'(DRAIN_QUEUE_DEPTH), clk_i, rst_ni)
   `RDG_ASSERT(a_stored_valid, !empty |-> entry_q[head_q].valid, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_push_known, push_i.valid, clk_i, rst_ni)
