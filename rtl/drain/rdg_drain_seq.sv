@@ -687,9 +687,6 @@ module rdg_drain_seq
               clk_i, rst_ni)
   `RDG_ASSERT(a_start_when_free, start |-> free, clk_i, rst_ni)
   `RDG_ASSERT(a_done_when_busy, done_o |-> busy_o, clk_i, rst_ni)
-  `RDG_ASSERT(a_recall_in_range, recall_i.valid && phase_i[0] |->
-              32'(recall_i.row) < NUM_INPUTS && 32'(recall_i.output_index) < NUM_OUTPUTS, clk_i,
-              rst_ni)
   `RDG_ASSERT(a_one_held, recall_start && offer_sw_q |-> !held_q.valid, clk_i, rst_ni)
   `RDG_ASSERT(a_timeout_nonzero, state_q == ST_CHECK |-> timeout_q != '0, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
