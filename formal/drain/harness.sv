@@ -13,7 +13,9 @@ module formal_drain
     input logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][XP_QUEUES-1:0] nonempty_i,
     input logic       [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]          fence_i,
     input logic       [NUM_OUTPUTS-1:0]                          uc_idle_i,
-    input logic                                                  grant_busy_i
+    input logic                                                  grant_busy_i,
+    input recall_t                                               recall_i,
+    input logic       [NUM_OUTPUTS-1:0]                          share_pending_i
 );
 
   localparam int unsigned LastPhase = SLOT_CYCLES - 1;
@@ -110,6 +112,16 @@ module formal_drain
   logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] reinit;
   drain_req_t accepted;
   logic grant_busy;
+  recall_t recall_offer;
+  logic recall_taken;
+  logic [NUM_OUTPUTS-1:0] recall_started;
+  drain_scope_t props_recall;
+
+  // Recall offers come from a register and are valid during phase 0 only
+  always_comb begin
+    recall_offer = recall_i;
+    recall_offer.valid = recall_i.valid && phase[0];
+  end
 
   // DRAIN_REQ takes only valid requests, and none while the queue is full
   always_comb begin
@@ -138,6 +150,10 @@ module formal_drain
       .uc_idle_i       (uc_idle_i),
       .grant_busy_i    (grant_busy),
       .records_pending_i('0),
+      .recall_i        (recall_offer),
+      .share_pending_i (share_pending_i),
+      .recall_taken_o  (recall_taken),
+      .recall_o        (recall_started),
       .revoke_o        (revoke),
       .grant_o         (grant_set),
       .apply_o         (apply),
@@ -165,6 +181,18 @@ module formal_drain
 
   assign grant_busy = grant_busy_i && (grant_left_q != '0 || grant_set.valid);
 
+  // Domain of the recall that starts in this clock or runs
+  always_comb begin
+    props_recall = '0;
+    if (recall_taken || u_drain.u_seq.recall_q) begin
+      props_recall.valid = 1'b1;
+      props_recall.scope = SCOPE_DOMAIN;
+      props_recall.row = recall_taken ? recall_offer.row : u_drain.u_seq.row_q;
+      props_recall.output_index = recall_taken ? recall_offer.output_index : u_drain.u_seq.column_q;
+      props_recall.subport = recall_taken ? recall_offer.subport : u_drain.u_seq.subport_q;
+    end
+  end
+
   rdg_drain_props #(
       .SLOT_COUNT_W(6)
   ) u_props (
@@ -183,6 +211,7 @@ module formal_drain
       .column_i       (u_drain.u_seq.column_q),
       .cover_row_i    (u_drain.u_seq.cover_row_q),
       .cover_column_i (u_drain.u_seq.cover_column_q),
+      .recall_i       (props_recall),
       .revoke_i       (revoke),
       .grant_i        (grant_set),
       .flush_i        (flush),
