@@ -431,6 +431,9 @@ package rdg_pkg;
     return (mode == MODE_SUBPORT) ? (unicast >> 2) : unicast;
   endfunction
 
+  // Each of these reads only some fields of the settings
+  // verilator lint_off UNUSEDSIGNAL
+
   // A crosspoint shares when its output is in sub-port mode with sharing enabled
   function automatic logic shares(port_mode_e mode, share_cfg_t cfg);
     return mode == MODE_SUBPORT && cfg.enable;
@@ -450,6 +453,8 @@ package rdg_pkg;
     if (ALLOC_W'(uc_limit) < guarantee) guarantee = ALLOC_W'(uc_limit);
     return guarantee;
   endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [DOMAIN_FIELD_W-1:0] uc_domain(logic [PORT_W-1:0] port,
                                                          logic [SUBPORT_W-1:0] subport);
