@@ -7,3 +7,4 @@ rtl/qm/rdg_qm_memories.sv
 rtl/qm/rdg_qm_occupancy.sv
 rtl/qm/rdg_qm_bank.sv
 rtl/qm/rdg_qm.sv
+rtl/qm/rdg_qm_recall.sv
