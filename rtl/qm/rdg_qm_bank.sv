@@ -7,7 +7,8 @@
 // slot's arrivals at phases 0 to 5, the dequeue of this slot's decision at 4 to 7, and the
 // allocations and free-list push at 7. Non-empty and last-cell flags live in flops, so the
 // arbiter never waits on a memory, and so do copies of the multicast heads, which the
-// multicast address manager reads for the picked class at phase 1.
+// multicast address manager reads for the picked class at phase 1. Crosspoints of a column
+// in sub-port mode with sharing enabled also keep allocations and flags (rdg_qm_share).
 
 `include "rdg_assert.svh"
 
@@ -34,6 +35,10 @@ module rdg_qm_bank
     input  mark_cfg_t                                                   mark_cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic       [  BANK_ROWS-1:0]                                reinit_i,
+    input  share_cfg_t                                                  share_cfg_i,
+    input  logic       [    LIMIT_W-1:0]                                uc_limit_i,
+    input  ctrl_record_t                                                ctrl_i,
+    input  logic                                                        look_i,
     input  logic                                                        scrub_enable_i,
     input  inject_t                                                     inject_i,
     output logic                                                        inject_done_o,
@@ -50,7 +55,10 @@ module rdg_qm_bank
     output logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] area_count_o,
     output logic                                                        ram_single_o,
     output ram_error_t                                                  ram_double_o,
-    output logic       [    COUNT_W+1:0]                                cells_lost_o
+    output logic       [    COUNT_W+1:0]                                cells_lost_o,
+    output share_flags_t [BANK_ROWS-1:0][NUM_SUBPORTS-1:0]              share_flags_o,
+    output logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0]              recall_mark_o,
+    output logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0]              recall_clear_o
 );
 
   localparam int unsigned BankIndex = BANK_GROUP * NUM_OUTPUTS + OUTPUT_INDEX;
@@ -93,16 +101,39 @@ module rdg_qm_bank
     assign area_move[row] = unicast_size_d[row] != unicast_size_q[row];
   end
 
+  share_cfg_t         share_cfg_q;
+  logic [LIMIT_W-1:0] uc_limit_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_mode_q    <= MODE_PORT;
       unicast_size_q <= '0;
       area_size_q    <= '0;
+      share_cfg_q    <= '0;
+      uc_limit_q     <= '0;
     end else begin
       port_mode_q    <= subport_mode_i;
       unicast_size_q <= unicast_size_d;
       area_size_q    <= area_size_d;
+      share_cfg_q    <= share_cfg_i;
+      uc_limit_q     <= uc_limit_i;
     end
+  end
+
+  // Sharing settings of each crosspoint, and a change of any of them in this clock
+  logic                              sharing;
+  logic [BANK_ROWS-1:0][ALLOC_W-1:0] guarantee;
+  logic [BANK_ROWS-1:0]              settings_change;
+  logic                              column_change;
+
+  assign sharing = shares(port_mode_q, share_cfg_q);
+  assign column_change = subport_mode_i != port_mode_q || share_cfg_i != share_cfg_q
+                      || uc_limit_i != uc_limit_q;
+
+  for (genvar row = 0; row < BANK_ROWS; row++) begin : g_share_cfg
+    assign guarantee[row] = share_guarantee(share_cfg_q, COUNT_W'(XP_DEPTH) - unicast_size_q[row],
+                                            uc_limit_q);
+    assign settings_change[row] = column_change || area_move[row];
   end
 
   // Flag of one queue; an index past the last queue reads zero
@@ -141,6 +172,8 @@ module rdg_qm_bank
   logic       [   SUBPORT_W-1:0]                  dec_subport_q;
   logic       [     CLASS_W-1:0]                  dec_cls_q;
   logic                                           dec_contended_q;
+  logic                                           dec_lend_q;
+  logic                                           dec_take_q;
   logic                                           deq_backlog_q;
   logic                                           deq_ok_q;
   logic                                           deq_ptr_single_q;
@@ -246,6 +279,8 @@ module rdg_qm_bank
   logic [    ADDR_W-1:0]              push_data;
 
   logic [ BANK_ROWS-1:0][COUNT_W+1:0] occupancy;
+  logic [ BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] area_next;
+  logic [ BANK_ROWS-1:0][NUM_SUBPORTS-1:0][ALLOC_W-1:0] allocation;
 
   // A discarded cell leaves and frees its location like any other
   assign departure_push = phase_i[LastPhase] && active && dequeue_q.valid
@@ -259,11 +294,14 @@ module rdg_qm_bank
       .mc_area_i        (mc_area_i),
       .unicast_size_i   (unicast_size_q),
       .area_size_i      (area_size_q),
+      .share_i          (sharing),
+      .allocation_i     (allocation),
       .fence_i          (closed),
       .reinit_i         (reinit_i),
       .area_move_i      (area_move),
       .occupancy_o      (occupancy),
       .area_count_o     (area_count_o),
+      .area_next_o      (area_next),
       .request_i        (uc_request),
       .request_subport_i(uc_subport),
       .grant_o          (uc_grant),
@@ -452,6 +490,8 @@ module rdg_qm_bank
       dec_subport_q <= '0;
       dec_cls_q <= '0;
       dec_contended_q <= 1'b0;
+      dec_lend_q <= 1'b0;
+      dec_take_q <= 1'b0;
       deq_backlog_q <= 1'b0;
       enq_link_valid_q <= 1'b0;
       enq_link_row_q <= '0;
@@ -489,6 +529,8 @@ module rdg_qm_bank
         dec_subport_q <= (decision_i.cell_type == CELL_MULTICAST) ? '0 : decide_subport;
         dec_cls_q <= decision_i.cls;
         dec_contended_q <= decision_i.contended;
+        dec_lend_q <= decision_i.lend;
+        dec_take_q <= decision_i.take;
       end
 
       if (phase_i[5]) begin
@@ -693,6 +735,41 @@ module rdg_qm_bank
 
   assign nonempty_o = nonempty_q;
   assign fence_o = fence_q;
+
+  // Allocations, flags and recall marks
+  // A decision's flags count even when its dequeue is refused at a fence, because the
+  // ingress credit manager has made its record from the decision alone.
+  rdg_qm_share #(
+      .BANK_GROUP  (BANK_GROUP),
+      .OUTPUT_INDEX(OUTPUT_INDEX)
+  ) u_share (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .phase_i         (phase_i),
+      .active_i        (active),
+      .share_i         (sharing),
+      .shift_i         (share_cfg_q.shift),
+      .limit_i         (uc_limit_q),
+      .unicast_size_i  (unicast_size_q),
+      .guarantee_i     (guarantee),
+      .change_i        (settings_change),
+      .reinit_i        (reinit_i),
+      .ctrl_i          (ctrl_i),
+      .depart_i        (dec_valid_q && dec_type_q == CELL_UNICAST),
+      .depart_row_i    (dec_row_q),
+      .depart_subport_i(dec_subport_q),
+      .depart_lend_i   (dec_lend_q),
+      .depart_take_i   (dec_take_q),
+      .arrive_i        (uc_grant),
+      .arrive_subport_i(uc_subport),
+      .area_count_i    (area_count_o),
+      .area_next_i     (area_next),
+      .look_i          (look_i),
+      .alloc_o         (allocation),
+      .share_flags_o   (share_flags_o),
+      .recall_mark_o   (recall_mark_o),
+      .recall_clear_o  (recall_clear_o)
+  );
 
   // Schedule checks
   logic last_cell_read;

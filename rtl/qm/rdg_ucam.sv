@@ -7,7 +7,8 @@
 // counters see them only from the next slot on. A reinit empties the crosspoint's pool, and
 // so does a change of the row's multicast area, which moves the fresh pointer to the new
 // area. The mode and the area sizes come from the bank's registered copies of the
-// configuration.
+// configuration. At a sharing crosspoint an area is full at the domain's allocation instead
+// of the area size.
 
 `include "rdg_assert.svh"
 
@@ -21,11 +22,14 @@ module rdg_ucam
     input  logic       [ BANK_ROWS-1:0][     COUNT_W-1:0]              mc_area_i,
     input  logic       [ BANK_ROWS-1:0][     COUNT_W-1:0]              unicast_size_i,
     input  logic       [ BANK_ROWS-1:0][     COUNT_W-1:0]              area_size_i,
+    input  logic                                                       share_i,
+    input  logic       [ BANK_ROWS-1:0][NUM_SUBPORTS-1:0][ALLOC_W-1:0] allocation_i,
     input  logic       [ BANK_ROWS-1:0]                                fence_i,
     input  logic       [ BANK_ROWS-1:0]                                reinit_i,
     input  logic       [ BANK_ROWS-1:0]                                area_move_i,
     output logic       [ BANK_ROWS-1:0][     COUNT_W+1:0]              occupancy_o,
     output logic       [ BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] area_count_o,
+    output logic       [ BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] area_next_o,
     input  logic       [ BANK_ROWS-1:0]                                request_i,
     input  logic       [ BANK_ROWS-1:0][   SUBPORT_W-1:0]              request_subport_i,
     output logic       [ BANK_ROWS-1:0]                                grant_o,
@@ -61,10 +65,14 @@ module rdg_ucam
   logic [BANK_ROWS-1:0] push_links;
   logic [SUBPORT_W-1:0] release_area;
 
+  localparam int unsigned FullWidth = (COUNT_W > ALLOC_W) ? COUNT_W : ALLOC_W;
+
   // Allocation
   for (genvar row = 0; row < BANK_ROWS; row++) begin : g_alloc
     assign area[row] = (subport_mode_i == MODE_SUBPORT) ? request_subport_i[row] : '0;
-    assign area_full[row] = occupancy_q[row][area[row]] >= area_size_i[row];
+    assign area_full[row] = share_i
+        ? FullWidth'(occupancy_q[row][area[row]]) >= FullWidth'(allocation_i[row][area[row]])
+        : occupancy_q[row][area[row]] >= area_size_i[row];
     assign fresh_left[row] = fresh_used_q[row] < unicast_size_i[row];
 
     assign grant_o[row] = alloc_i && request_i[row] && !fence_i[row] && !area_full[row];
@@ -139,6 +147,7 @@ module rdg_ucam
   end
 
   assign area_count_o = occupancy_q;
+  assign area_next_o  = occupancy_d;
 
   // Cells of every area
   always_comb begin

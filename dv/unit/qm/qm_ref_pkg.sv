@@ -214,4 +214,172 @@ package qm_ref_pkg;
     endfunction
   endclass
 
+  // Sharing reference of the rows of one column, from the rules of Dynamic sharing: the
+  // allocations, flags and recall bits of every unicast domain
+  class share_ref;
+    int rows;
+
+    // Settings of the column
+    port_mode_e mode;
+    bit enable;
+    int guarantee_field;
+    int shift;
+    int limit;
+    int unicast[];
+
+    int alloc[][4];
+    bit granted[][4];
+    bit arrival[][4];
+    bit mark[][4];
+    bit pending[];
+
+    // What the last slot did
+    int loans;
+    int takes;
+    int grants;
+    int applies;
+    int applies_with_loans;
+    int marks_set;
+    int marks_cleared;
+
+    function new(int rows);
+      this.rows = rows;
+      unicast = new[rows];
+      alloc = new[rows];
+      granted = new[rows];
+      arrival = new[rows];
+      mark = new[rows];
+      pending = new[rows];
+      mode = MODE_PORT;
+      enable = 0;
+      guarantee_field = 1;
+      shift = 0;
+      limit = 1;
+      reset();
+    endfunction
+
+    // After reset every allocation is 1 and the bits are clear. The bank's copies of the
+    // settings start from zero, so every row applies at its first slot.
+    function void reset();
+      for (int row = 0; row < rows; row++) begin
+        for (int sub = 0; sub < 4; sub++) begin
+          alloc[row][sub] = 1;
+          granted[row][sub] = 0;
+          arrival[row][sub] = 0;
+          mark[row][sub] = 0;
+        end
+        pending[row] = 1;
+      end
+    endfunction
+
+    function bit sharing();
+      return mode == MODE_SUBPORT && enable;
+    endfunction
+
+    // G: the field (0 reads as 1), at most floor(U / 4) and the limit
+    function int guarantee(int row);
+      int value;
+      value = (guarantee_field == 0) ? 1 : guarantee_field;
+      if (unicast[row] / 4 < value) value = unicast[row] / 4;
+      if (limit < value) value = limit;
+      return value;
+    endfunction
+
+    function int pool(int row);
+      return unicast[row] - alloc[row][0] - alloc[row][1] - alloc[row][2] - alloc[row][3];
+    endfunction
+
+    function int threshold(int row);
+      return guarantee(row) + pool(row) * (1 << shift);
+    endfunction
+
+    function bit lend(int row, int sub);
+      if (!sharing()) return 0;
+      return alloc[row][sub] < threshold(row) && alloc[row][sub] < limit && pool(row) >= 1;
+    endfunction
+
+    function bit take(int row, int sub);
+      if (!sharing()) return 0;
+      return alloc[row][sub] > threshold(row) && alloc[row][sub] > guarantee(row);
+    endfunction
+
+    // Domain of an arrival or a departure: sub-port s, or 0 in port mode
+    function int domain_of(int subport);
+      return (mode == MODE_SUBPORT) ? subport : 0;
+    endfunction
+
+    // An arrival to a sharing crosspoint is refused at its allocation
+    function bit full(int row, int sub, int count);
+      return sharing() && count >= alloc[row][sub];
+    endfunction
+
+    function bit loans_out(int row);
+      for (int sub = 0; sub < 4; sub++) if (alloc[row][sub] > guarantee(row)) return 1;
+      return 0;
+    endfunction
+
+    // End of a slot. count_before[row][s] is the area count before the slot's arrivals and
+    // departure, count_after[row][s] the count at the end of the slot. revoked and granted_now
+    // name the domains of the slot's control record, arrived those with an accepted arrival.
+    // Returns the marks that the slot clears.
+    function void end_slot(bit reinit[], int count_before[][4], int count_after[][4],
+                           bit revoked[][4], bit granted_now[][4], bit arrived[][4],
+                           bit depart, int depart_row, int depart_sub, bit depart_lend,
+                           bit depart_take, bit look, output bit cleared[][4]);
+      cleared = new[rows];
+      loans = 0;
+      takes = 0;
+      grants = 0;
+      applies = 0;
+      applies_with_loans = 0;
+      marks_set = 0;
+      marks_cleared = 0;
+      for (int row = 0; row < rows; row++) begin
+        bit apply;
+        apply = reinit[row] || pending[row];
+        pending[row] = 0;
+        if (apply) begin
+          applies++;
+          if (loans_out(row)) applies_with_loans++;
+        end
+        for (int sub = 0; sub < 4; sub++) begin
+          bit here;
+          bit clear;
+          bit idle;
+          here = depart && depart_row == row && depart_sub == sub;
+          if (apply) begin
+            alloc[row][sub] = guarantee(row);
+          end else if (sharing() && granted_now[row][sub]) begin
+            int remaining;
+            remaining = count_before[row][sub] - (here ? 1 : 0);
+            alloc[row][sub] = (remaining > guarantee(row)) ? remaining : guarantee(row);
+            grants++;
+          end else if (sharing() && here && depart_lend) begin
+            alloc[row][sub]++;
+            loans++;
+          end else if (sharing() && here && depart_take) begin
+            alloc[row][sub]--;
+            takes++;
+          end
+
+          if (revoked[row][sub]) granted[row][sub] = 0;
+          if (granted_now[row][sub]) granted[row][sub] = 1;
+
+          clear = revoked[row][sub] || granted_now[row][sub] || apply || arrived[row][sub];
+          cleared[row][sub] = mark[row][sub] && clear;
+          if (cleared[row][sub]) marks_cleared++;
+          if (clear) mark[row][sub] = 0;
+          if (arrived[row][sub]) arrival[row][sub] = 1;
+          idle = sharing() && granted[row][sub] && alloc[row][sub] > guarantee(row)
+              && count_after[row][sub] == 0 && !arrival[row][sub];
+          if (look && idle) begin
+            if (!mark[row][sub]) marks_set++;
+            mark[row][sub] = 1;
+          end
+          if (look) arrival[row][sub] = 0;
+        end
+      end
+    endfunction
+  endclass
+
 endpackage

@@ -57,6 +57,13 @@ module tb_qm_bank;
   logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] area_count;
   logic                                                        ram_single;
   ram_error_t                                                  ram_double;
+  share_cfg_t                                                  share_cfg;
+  logic       [    LIMIT_W-1:0]                                uc_limit;
+  ctrl_record_t                                                ctrl;
+  logic                                                        look;
+  share_flags_t [BANK_ROWS-1:0][NUM_SUBPORTS-1:0]              share_flags;
+  logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0]              recall_mark;
+  logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0]              recall_clear;
 
   rdg_qm_bank #(
       .BANK_GROUP  (GROUP),
@@ -74,6 +81,10 @@ module tb_qm_bank;
       .pick_i          (pick),
       .mark_cfg_i      (mark_cfg),
       .reinit_i        (reinit),
+      .share_cfg_i     (share_cfg),
+      .uc_limit_i      (uc_limit),
+      .ctrl_i          (ctrl),
+      .look_i          (look),
       .scrub_enable_i  (scrub_enable),
       .inject_i        (inject),
       .inject_done_o   (inject_done),
@@ -90,7 +101,10 @@ module tb_qm_bank;
       .area_count_o    (area_count),
       .ram_single_o    (ram_single),
       .ram_double_o    (ram_double),
-      .cells_lost_o    (cells_lost)
+      .cells_lost_o    (cells_lost),
+      .share_flags_o   (share_flags),
+      .recall_mark_o   (recall_mark),
+      .recall_clear_o  (recall_clear)
   );
 
   // Test state
@@ -891,6 +905,10 @@ module tb_qm_bank;
     decision = '0;
     pick = '0;
     mark_cfg = '0;
+    share_cfg = '{enable: 1'b0, guarantee: GUARANTEE_W'(1), shift: '0};
+    uc_limit = LIMIT_W'(255);
+    ctrl = '0;
+    look = 1'b0;
     slot_mark = '0;
     mark_state = 32'h2545_f491;
     slot_pick = '0;
