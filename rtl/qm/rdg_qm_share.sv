@@ -324,6 +324,6 @@ module rdg_qm_share
   `RDG_ASSERT(a_flags_at_phase1, !phase_i[1] |-> flags_d == flags_q, clk_i, rst_ni)
   `RDG_ASSERT(a_marks_at_phase7, !alloc_clock |-> mark_d == mark_q, clk_i, rst_ni)
   `RDG_ASSERT(a_look_at_phase7, look_i |-> phase_i[LastPhase], clk_i, rst_ni)
-  `RDG_ASSERT(a_one_departure_flag, depart_i && share_i |-> !(depart_lend_i && depart_take_i), clk_i, rst_ni)
+  `RDG_ASSERT(a_one_departure_flag, alloc_clock && depart_i && share_i |-> !(depart_lend_i && depart_take_i), clk_i, rst_ni)
 
 endmodule

@@ -321,6 +321,379 @@ module tb_qm_bank;
     end
   endtask
 
+  // Sharing test (+test=share, +share_g=N, +share_k=N, +share_limit=N|below). The domains
+  // get grants, revokes and recalls from a control record of the test's own, a column drain
+  // now and then changes the settings with every row reinitialized, and looks come at
+  // random phase 7 clocks. Unicast cells arrive only for granted domains, as the interface
+  // sends them, and the decision carries the flags of the reference.
+  share_ref                  smodel;
+  bit                        share_test;
+  int                        share_base_g;
+  int                        share_base_k;
+  int                        share_base_limit;
+  ctrl_record_t              slot_ctrl;
+  bit                        slot_look;
+  int                        grant_row            [$];
+  int                        grant_sub            [$];
+  int                        grant_due            [$];
+  bit                        grant_waiting        [BANK_ROWS][NUM_SUBPORTS];
+  bit                        silent               [BANK_ROWS][NUM_SUBPORTS];
+  int                        drain_apply_slot;
+  int                        drain_change_phase;
+  bit                        drain_running;
+  bit                        apply_slot;
+  int                        share_before         [][4];
+  share_flags_t [BANK_ROWS-1:0][NUM_SUBPORTS-1:0] flags_seen;
+  bit                        flags_seen_valid;
+
+  // Measured
+  int                        share_loans;
+  int                        share_takes;
+  int                        share_grants;
+  int                        share_applies;
+  int                        share_loan_applies;
+  int                        share_marks;
+  int                        share_mark_clears;
+  int                        share_violations;
+  int                        share_lend_seen;
+  int                        share_take_seen;
+  int                        share_flag_checks;
+  int                        share_alloc_checks;
+  int                        share_recalls;
+  int                        share_drains;
+  int                        share_foreign;
+  int                        share_looks;
+  int                        share_grown;
+
+  function automatic bit live_domain(int sub);
+    return smodel.mode == MODE_SUBPORT || sub == 0;
+  endfunction
+
+  // Settings of the column, and the same in the reference
+  task automatic share_set(port_mode_e new_mode, bit enable, int g, int k, int limit);
+    mode = new_mode;
+    model.mode[0] = new_mode;
+    share_cfg = '{enable: enable, guarantee: GUARANTEE_W'(g), shift: SHARE_SHIFT_W'(k)};
+    uc_limit = LIMIT_W'(limit);
+    smodel.mode = new_mode;
+    smodel.enable = enable;
+    smodel.guarantee_field = g;
+    smodel.shift = k;
+    smodel.limit = limit;
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      smodel.unicast[row] = XP_DEPTH - model.mc_area[row];
+      smodel.pending[row] = 1'b1;
+    end
+  endtask
+
+  function automatic void schedule_grant(int row, int sub, int due);
+    if (grant_waiting[row][sub] || !live_domain(sub)) return;
+    grant_waiting[row][sub] = 1'b1;
+    grant_row.push_back(row);
+    grant_sub.push_back(sub);
+    grant_due.push_back(due);
+  endfunction
+
+  // After reset and after a drain every live domain gets its grant, one per slot
+  function automatic void grant_all(int first);
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) schedule_grant(row, sub, first);
+    end
+  endfunction
+
+  task automatic share_configure();
+    grant_row = {};
+    grant_sub = {};
+    grant_due = {};
+    foreach (grant_waiting[row, sub]) begin
+      grant_waiting[row][sub] = 1'b0;
+      silent[row][sub] = 1'b0;
+    end
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      mc_area[row] = '0;
+      model.mc_area[row] = 0;
+    end
+    smodel.reset();
+    share_set(MODE_SUBPORT, 1'b1, share_base_g, share_base_k, share_base_limit);
+    drain_running = 1'b0;
+    drain_apply_slot = -1;
+    apply_slot = 1'b0;
+    flags_seen_valid = 1'b0;
+    grant_all(slot_count + 1);
+  endtask
+
+  // Domains of a control record that fall in this bank
+  function automatic bit covers(ctrl_record_t record, ctrl_kind_e kind, int row, int sub);
+    bit in_bank;
+    bit column;
+    if (record.kind != kind) return 0;
+    in_bank = int'(record.row) == ROW_BASE + row;
+    column = int'(record.output_index) == COLUMN;
+    case (record.scope)
+      SCOPE_DOMAIN: return !record.mc && in_bank && column && int'(record.subport) == sub;
+      SCOPE_OUTPUT: return kind == CTRL_REVOKE && column;
+      SCOPE_INPUT:  return kind == CTRL_REVOKE && in_bank;
+      default:      return 0;
+    endcase
+  endfunction
+
+  function automatic ctrl_record_t domain_record(ctrl_kind_e kind, int row, int sub);
+    ctrl_record_t record;
+    record = ctrl_record_t'($urandom());
+    record.kind = kind;
+    record.scope = SCOPE_DOMAIN;
+    record.mc = 1'b0;
+    record.row = INPUT_W'(ROW_BASE + row);
+    record.output_index = OUTPUT_W'(COLUMN);
+    record.subport = SUBPORT_W'(sub);
+    return record;
+  endfunction
+
+  // A record for other domains, which the bank must leave alone
+  function automatic ctrl_record_t foreign_record();
+    ctrl_record_t record;
+    for (int tries = 0; tries < 100; tries++) begin
+      bit hit;
+      record = ctrl_record_t'($urandom());
+      if (record.scope == 2'd3) record.scope = SCOPE_DOMAIN;
+      if (record.kind == 2'd3) record.kind = CTRL_GRANT;
+      hit = 1'b0;
+      for (int row = 0; row < BANK_ROWS; row++) begin
+        for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+          hit |= covers(record, CTRL_REVOKE, row, sub) || covers(record, CTRL_GRANT, row, sub);
+        end
+      end
+      if (!hit) return record;
+    end
+    return '0;
+  endfunction
+
+  // Control record and decision of the slot, chosen at its phase 0
+  task automatic share_plan_slot();
+    int marked_row[$];
+    int marked_sub[$];
+    slot_ctrl = '0;
+    apply_slot = drain_running && slot_count == drain_apply_slot;
+    if (apply_slot) return;
+    if ((slot_count / 250) % 2 == 1 && slot_count % 250 == 0) begin
+      foreach (silent[row, sub]) silent[row][sub] = random_percent() < 40;
+    end else if (slot_count % 250 == 0) begin
+      foreach (silent[row, sub]) silent[row][sub] = 1'b0;
+    end
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        if (smodel.mark[row][sub]) begin
+          marked_row.push_back(row);
+          marked_sub.push_back(sub);
+        end
+      end
+    end
+    if (!drain_running && grant_due.size() > 0 && grant_due[0] <= slot_count) begin
+      int row;
+      int sub;
+      row = grant_row.pop_front();
+      sub = grant_sub.pop_front();
+      void'(grant_due.pop_front());
+      grant_waiting[row][sub] = 1'b0;
+      slot_ctrl = domain_record(CTRL_GRANT, row, sub);
+    end else if (!drain_running && marked_row.size() > 0 && random_percent() < 30) begin
+      // A recall of a marked domain
+      int pick;
+      pick = $urandom_range(marked_row.size() - 1);
+      slot_ctrl = domain_record(CTRL_REVOKE, marked_row[pick], marked_sub[pick]);
+      schedule_grant(marked_row[pick], marked_sub[pick], slot_count + $urandom_range(1, 12));
+      share_recalls++;
+    end else if (!drain_running && random_percent() < 3) begin
+      int row;
+      int sub;
+      row = $urandom_range(BANK_ROWS - 1);
+      sub = smodel.mode == MODE_SUBPORT ? $urandom_range(NUM_SUBPORTS - 1) : 0;
+      slot_ctrl = domain_record(CTRL_REVOKE, row, sub);
+      schedule_grant(row, sub, slot_count + $urandom_range(1, 12));
+    end else if (!drain_running && $urandom_range(999) < 7) begin
+      // A resync of one row
+      int row;
+      row = $urandom_range(BANK_ROWS - 1);
+      slot_ctrl = ctrl_record_t'($urandom());
+      slot_ctrl.kind = CTRL_REVOKE;
+      slot_ctrl.scope = SCOPE_INPUT;
+      slot_ctrl.row = INPUT_W'(ROW_BASE + row);
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        schedule_grant(row, sub, slot_count + $urandom_range(2, 8));
+      end
+    end else if (!drain_running && held_state == 0 && $urandom_range(999) < 4) begin
+      // A drain of the column, whose apply changes the settings
+      slot_ctrl = ctrl_record_t'($urandom());
+      slot_ctrl.kind = CTRL_REVOKE;
+      slot_ctrl.scope = SCOPE_OUTPUT;
+      slot_ctrl.output_index = OUTPUT_W'(COLUMN);
+      drain_running = 1'b1;
+      drain_apply_slot = slot_count + $urandom_range(2, 6);
+      drain_change_phase = $urandom_range(1, SLOT_CYCLES - 2);
+      grant_row = {};
+      grant_sub = {};
+      grant_due = {};
+      foreach (grant_waiting[row, sub]) grant_waiting[row][sub] = 1'b0;
+      share_drains++;
+    end else if (random_percent() < 6) begin
+      slot_ctrl = foreign_record();
+      share_foreign++;
+    end
+  endtask
+
+  // New settings at the apply of a drain: mostly a change of one field of the base
+  task automatic share_change();
+    port_mode_e new_mode;
+    bit enable;
+    int g;
+    int k;
+    int limit;
+    new_mode = (random_percent() < 10) ? MODE_PORT : MODE_SUBPORT;
+    enable = random_percent() < 85;
+    g = smodel.guarantee_field;
+    k = smodel.shift;
+    limit = smodel.limit;
+    case ($urandom_range(3))
+      0: g = $urandom_range(1, GUARANTEE_MAX);
+      1: k = $urandom_range(3);
+      2: limit = (random_percent() < 50) ? share_base_limit : $urandom_range(1, 255);
+      default: begin
+        g = share_base_g;
+        k = share_base_k;
+        limit = share_base_limit;
+      end
+    endcase
+    share_set(new_mode, enable, g, k, limit);
+  endtask
+
+  // A unicast arrival goes only to a granted domain that is sending
+  task automatic share_filter_arrival(int row, ref arrival_t item);
+    int allowed[$];
+    if (!item.valid || item.cell_type != CELL_UNICAST || !item.fanout[COLUMN]) return;
+    for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+      int domain;
+      domain = smodel.domain_of(sub);
+      if (smodel.granted[row][domain] && !silent[row][domain] && !grant_waiting[row][domain]) begin
+        allowed.push_back(sub);
+      end
+    end
+    if (allowed.size() == 0) item.valid = 1'b0;
+    else item.subport = SUBPORT_W'(allowed[$urandom_range(allowed.size() - 1)]);
+  endtask
+
+  task automatic share_snapshot();
+    share_before = new[BANK_ROWS];
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int area = 0; area < 4; area++) share_before[row][area] = model.occupancy[model.xp(row, 0)][area];
+    end
+  endtask
+
+  // End of the slot in the reference, after the queue reference took its arrivals,
+  // departure and reinits
+  task automatic share_end_slot(bit depart, int depart_row, int depart_sub, bit depart_lend,
+                                bit depart_take);
+    bit reinit_rows[];
+    int count_after[][4];
+    bit revoked[][4];
+    bit granted_now[][4];
+    bit arrived[][4];
+    bit cleared[][4];
+    reinit_rows = new[BANK_ROWS];
+    count_after = new[BANK_ROWS];
+    revoked = new[BANK_ROWS];
+    granted_now = new[BANK_ROWS];
+    arrived = new[BANK_ROWS];
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      reinit_rows[row] = slot_reinit[row];
+      for (int sub = 0; sub < 4; sub++) begin
+        count_after[row][sub] = model.occupancy[model.xp(row, 0)][sub];
+        revoked[row][sub] = covers(slot_ctrl, CTRL_REVOKE, row, sub);
+        granted_now[row][sub] = covers(slot_ctrl, CTRL_GRANT, row, sub);
+        arrived[row][sub] = enqueue[row] && slot_arrival[row].cell_type == CELL_UNICAST
+                         && smodel.domain_of(int'(slot_arrival[row].subport)) == sub;
+      end
+    end
+    smodel.end_slot(reinit_rows, share_before, count_after, revoked, granted_now, arrived,
+                    depart, depart_row, depart_sub, depart_lend, depart_take, slot_look, cleared);
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        if (recall_clear[row][sub] !== cleared[row][sub]) begin
+          fail($sformatf("slot %0d row %0d sub-port %0d: recall clear %b, expected %b",
+                         slot_count, row, sub, recall_clear[row][sub], cleared[row][sub]));
+        end
+      end
+    end
+    share_loans += smodel.loans;
+    share_takes += smodel.takes;
+    share_grants += smodel.grants;
+    share_applies += smodel.applies;
+    share_loan_applies += smodel.applies_with_loans;
+    share_marks += smodel.marks_set;
+    share_mark_clears += smodel.marks_cleared;
+    if (slot_look) share_looks++;
+    if (apply_slot) begin
+      drain_running = 1'b0;
+      grant_all(slot_count + 1);
+    end
+  endtask
+
+  // Allocations at phase 0, every domain of every crosspoint
+  task automatic share_check_alloc();
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        if (int'(u_dut.allocation[row][sub]) != smodel.alloc[row][sub]) begin
+          fail($sformatf("slot %0d row %0d sub-port %0d: allocation %0d, expected %0d (G %0d, U %0d)",
+                         slot_count, row, sub, u_dut.allocation[row][sub], smodel.alloc[row][sub],
+                         smodel.guarantee(row), smodel.unicast[row]));
+        end
+        if (smodel.sharing() && smodel.alloc[row][sub] > smodel.guarantee(row)) share_grown++;
+        share_alloc_checks++;
+      end
+    end
+  endtask
+
+  // Flags at phase 2, of every crosspoint whose settings have been applied
+  task automatic share_check_flags();
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      if (smodel.pending[row]) continue;
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        share_flags_t expected;
+        expected.lend = smodel.lend(row, sub);
+        expected.take = smodel.take(row, sub);
+        if (share_flags[row][sub] !== expected) begin
+          fail($sformatf(
+               "slot %0d row %0d sub-port %0d: lend %b take %b, expected %b %b (A %0d %0d %0d %0d, G %0d, U %0d, L %0d, k %0d)",
+               slot_count, row, sub, share_flags[row][sub].lend, share_flags[row][sub].take,
+               expected.lend, expected.take, smodel.alloc[row][0], smodel.alloc[row][1],
+               smodel.alloc[row][2], smodel.alloc[row][3], smodel.guarantee(row),
+               smodel.unicast[row], smodel.limit, smodel.shift));
+        end
+        if (expected.lend) share_lend_seen++;
+        if (expected.take) share_take_seen++;
+        share_flag_checks++;
+      end
+    end
+  endtask
+
+  // Every clock: marks as the reference has them, and flags that move only after phase 1
+  task automatic share_watch();
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        if (recall_mark[row][sub] !== smodel.mark[row][sub]) begin
+          fail($sformatf("slot %0d phase %0d row %0d sub-port %0d: mark %b, expected %b",
+                         slot_count, phase_now, row, sub, recall_mark[row][sub],
+                         smodel.mark[row][sub]));
+        end
+      end
+    end
+    if (flags_seen_valid && prev_phase != 1 && share_flags !== flags_seen) begin
+      fail($sformatf("slot %0d phase %0d: flags changed after a clock other than phase 1",
+                     slot_count, phase_now));
+    end
+    flags_seen = share_flags;
+    flags_seen_valid = 1'b1;
+  endtask
+
   // Random configuration after every reset
   task automatic configure();
     int mark_area;
@@ -342,6 +715,7 @@ module tb_qm_bank;
       mc_area[row] = COUNT_W'(area);
       model.mc_area[row] = area;
     end
+    if (share_test) share_configure();
   endtask
 
   // Arrivals driven during phase 7
@@ -397,6 +771,7 @@ module tb_qm_bank;
           end
         end
       end
+      if (share_test) share_filter_arrival(row, item);
       slot_arrival[row]  = item;
       slot_mc_alloc[row] = alloc;
     end
@@ -404,7 +779,18 @@ module tb_qm_bank;
 
   // Checks at the end of phase 7: allocations, then the dequeue and its release
   task automatic check_phase7();
+    bit depart;
+    int depart_row;
+    int depart_sub;
+    bit depart_lend;
+    bit depart_take;
     slot_enqueues = 0;
+    depart = dec_pending && dec_record.cell_type == CELL_UNICAST;
+    depart_row = dec_row;
+    depart_sub = share_test ? smodel.domain_of(int'(dec_record.subport)) : 0;
+    depart_lend = dec_record.lend;
+    depart_take = dec_record.take;
+    if (share_test) share_snapshot();
     for (int row = 0; row < BANK_ROWS; row++) begin
       arrival_t item;
       outcome_e expect_outcome;
@@ -416,6 +802,14 @@ module tb_qm_bank;
       if (item.valid && item.fanout[COLUMN]) begin
         if (item.cell_type == CELL_UNICAST) begin
           expect_outcome = model.unicast_outcome(row, 0, subport);
+          // At a sharing crosspoint the area is full at the domain's allocation
+          if (share_test && smodel.sharing() && expect_outcome != OUTCOME_FENCE_DROP) begin
+            int area;
+            area = model.area_of(0, subport);
+            expect_outcome = smodel.full(row, area, model.occupancy[model.xp(row, 0)][area])
+                           ? OUTCOME_VIOLATION : OUTCOME_ENQUEUE;
+            if (expect_outcome == OUTCOME_VIOLATION && !slot_reinit[row]) share_violations++;
+          end
         end else if (slot_mc_alloc[row].valid) begin
           expect_outcome = model.fenced[model.xp(row, 0)] ? OUTCOME_FENCE_DROP : OUTCOME_ENQUEUE;
         end
@@ -535,6 +929,7 @@ module tb_qm_bank;
       end
     end
     lost_cells += expected_lost;
+    if (share_test) share_end_slot(depart, depart_row, depart_sub, depart_lend, depart_take);
 
     if (test_name == "throughput" && slot_count >= 2) begin
       measured_slots++;
@@ -628,6 +1023,12 @@ module tb_qm_bank;
     end
 
     dec_pending = 1'b0;
+    if (share_test) begin
+      share_check_alloc();
+      share_plan_slot();
+      // No cell departs in the slot of a drain's apply
+      if (apply_slot) candidates_row = {};
+    end
     if (test_name == "qm_1" || test_name == "qm_2" || test_name == "one_queue") begin
       if (model.length(
               directed_row, 0, directed_queue
@@ -658,6 +1059,15 @@ module tb_qm_bank;
       // bank must not read
       if (queue < UC_QUEUES && !(test_name == "mark" && mode == MODE_PORT)) begin
         dec_record.subport = SUBPORT_W'(queue / NUM_CLASSES);
+      end
+      // The decision carries the flags that the arbiter copies from the bank
+      if (share_test && smodel.sharing()) begin
+        dec_record.lend = 1'b0;
+        dec_record.take = 1'b0;
+        if (queue < UC_QUEUES) begin
+          dec_record.lend = smodel.lend(dec_row, queue / NUM_CLASSES);
+          dec_record.take = smodel.take(dec_row, queue / NUM_CLASSES);
+        end
       end
       // The head has already left the reference queue
       dec_last = model.length(dec_row, 0, queue) == 0;
@@ -842,6 +1252,12 @@ module tb_qm_bank;
     if (!$value$plusargs("slots=%d", slots_wanted)) slots_wanted = 3000;
     mark_kind = "";
     model = new(BANK_ROWS, 1);
+    smodel = new(BANK_ROWS);
+    share_test = 1'b0;
+    drain_running = 1'b0;
+    apply_slot = 1'b0;
+    slot_ctrl = '0;
+    slot_look = 1'b0;
 
     p_arrive = 70;
     p_multicast = 30;
@@ -855,6 +1271,22 @@ module tb_qm_bank;
     directed_cls = -1;
     case (test_name)
       "random": ;
+      "share": begin
+        string limit_name;
+        share_test = 1'b1;
+        if (!$value$plusargs("share_g=%d", share_base_g)) share_base_g = 1;
+        if (share_base_g == 0) share_base_g = GUARANTEE_MAX;
+        if (!$value$plusargs("share_k=%d", share_base_k)) share_base_k = 0;
+        share_base_limit = 255;
+        if ($value$plusargs("share_limit=%s", limit_name)) begin
+          if (limit_name == "below") share_base_limit = share_base_g - 1;
+          else share_base_limit = limit_name.atoi();
+        end
+        if (share_base_limit < 1 || share_base_limit > 255) begin
+          $error("limit %0d out of range", share_base_limit);
+          $fatal(1, "TEST FAILED");
+        end
+      end
       "throughput": begin
         p_arrive = 100;
         p_multicast = 20;
@@ -934,7 +1366,9 @@ module tb_qm_bank;
       watch_errors();
       check_scrub();
       if (phase_now < 0) check_waiting();
+      if (share_test) share_watch();
       if (phase_now == 0) check_phase0();
+      if (share_test && phase_now == 2) share_check_flags();
       if (phase_now == 2) check_heads();
       if (phase_now == SLOT_CYCLES - 1) begin
         check_phase7();
@@ -998,13 +1432,18 @@ module tb_qm_bank;
         area = $urandom_range(MC_AREA_MAX);
         mc_area[held_row] <= COUNT_W'(area);
         model.move_area(held_row, area);
+        if (share_test) begin
+          smodel.unicast[held_row] = XP_DEPTH - area;
+          smodel.pending[held_row] = 1'b1;
+        end
         moved[held_row] = area < MC_AREA_MAX;
         area_moves++;
         held_state = 3;
         held_since = slot_count;
       end
       if (phase_now == 0 && held_state == 3 && slot_count > held_since + 2) held_state = 0;
-      if (phase_now == 0 && held_state == 0 && (test_name == "random" || test_name == "reset")
+      if (phase_now == 0 && held_state == 0 && !drain_running
+          && (test_name == "random" || test_name == "reset" || test_name == "share")
           && $urandom_range(
               999
           ) < 3) begin
@@ -1017,13 +1456,20 @@ module tb_qm_bank;
           if (fenced_since[row] >= 0 && slot_count > fenced_since[row] + XP_DEPTH / 2 + 30) begin
             slot_reinit[row] = 1'b1;
           end
-          if ((test_name == "random" || test_name == "reset") && random_percent() == 0
+          if ((test_name == "random" || test_name == "reset" || test_name == "share")
+              && random_percent() == 0
               && $urandom_range(
                   3
               ) == 0) begin
             slot_reinit[row] = 1'b1;
           end
         end
+      end
+      // A drain's apply: new settings in one clock of the slot, every row reinitialized at
+      // its phase 7
+      if (share_test && apply_slot && phase_now == drain_change_phase) share_change();
+      if (share_test && apply_slot && phase_now == SLOT_CYCLES - 1 && init_done) begin
+        slot_reinit = '1;
       end
       reinit <= slot_reinit;
 
@@ -1059,6 +1505,14 @@ module tb_qm_bank;
         junk = pick_t'($urandom());
         junk.valid = 1'b0;
         pick <= junk;
+      end
+
+      if (share_test) begin
+        ctrl_record_t junk;
+        junk = ctrl_record_t'($urandom());
+        ctrl <= (phase_now == 4) ? slot_ctrl : junk;
+        slot_look = phase_now == SLOT_CYCLES - 1 && init_done && random_percent() < 12;
+        look <= slot_look;
       end
 
       if (phase_now == 4 && dec_pending) begin
@@ -1152,6 +1606,27 @@ module tb_qm_bank;
             && last_blocks > 0;
       endcase
       if (!reached || same_area == 0) fail($sformatf("marking test %s missed its cases", mark_kind));
+    end
+
+    if (share_test) begin
+      $display(
+          "sharing: loans %0d, take-backs %0d, grants %0d, applies %0d (%0d with loans out), drains %0d",
+          share_loans, share_takes, share_grants, share_applies, share_loan_applies, share_drains);
+      $display(
+          "sharing: violations %0d, flag checks %0d (lend %0d, take %0d), allocation checks %0d (%0d above G)",
+          share_violations, share_flag_checks, share_lend_seen, share_take_seen, share_alloc_checks,
+          share_grown);
+      $display("sharing: looks %0d, marks set %0d, cleared %0d, recalls %0d, foreign records %0d",
+               share_looks, share_marks, share_mark_clears, share_recalls, share_foreign);
+      if (share_loans == 0 || share_grants == 0 || share_violations == 0 || share_lend_seen == 0
+          || share_flag_checks == 0 || share_alloc_checks == 0 || share_foreign == 0) begin
+        fail("sharing test saw no loan, grant, violation, lend flag or foreign record");
+      end
+      if (share_base_limit > share_base_g && (share_takes == 0 || share_take_seen == 0
+          || share_marks == 0 || share_mark_clears == 0 || share_recalls == 0
+          || share_loan_applies == 0 || share_drains == 0)) begin
+        fail("sharing test saw no take-back, mark, mark clear, recall or apply with loans out");
+      end
     end
 
     report_result();
