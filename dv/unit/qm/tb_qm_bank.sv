@@ -341,7 +341,10 @@ module tb_qm_bank;
   int                        drain_apply_slot;
   int                        drain_change_phase;
   bit                        drain_running;
+  int                        drain_started;
+  int                        direct_writes;
   bit                        apply_slot;
+  bit                        drain_direct;
   int                        share_before         [][4];
   share_flags_t [BANK_ROWS-1:0][NUM_SUBPORTS-1:0] flags_seen;
   bit                        flags_seen_valid;
@@ -370,7 +373,11 @@ module tb_qm_bank;
   endfunction
 
   // Settings of the column, and the same in the reference
+  // Only a setting that changes resets the allocations
   task automatic share_set(port_mode_e new_mode, bit enable, int g, int k, int limit);
+    bit changed;
+    changed = new_mode != smodel.mode || enable != smodel.enable || g != smodel.guarantee_field
+           || k != smodel.shift || limit != smodel.limit;
     mode = new_mode;
     model.mode[0] = new_mode;
     share_cfg = '{enable: enable, guarantee: GUARANTEE_W'(g), shift: SHARE_SHIFT_W'(k)};
@@ -382,7 +389,7 @@ module tb_qm_bank;
     smodel.limit = limit;
     for (int row = 0; row < BANK_ROWS; row++) begin
       smodel.unicast[row] = XP_DEPTH - model.mc_area[row];
-      smodel.pending[row] = 1'b1;
+      if (changed) smodel.pending[row] = 1'b1;
     end
   endtask
 
@@ -473,6 +480,17 @@ module tb_qm_bank;
     int marked_row[$];
     int marked_sub[$];
     slot_ctrl = '0;
+    // A direct write waits for the column's unicast cells to leave, and gives up after a
+    // while and reinitializes the rows like any apply
+    if (drain_running && drain_direct && slot_count == drain_apply_slot) begin
+      int cells;
+      cells = 0;
+      for (int row = 0; row < BANK_ROWS; row++) begin
+        for (int area = 0; area < 4; area++) cells += model.occupancy[model.xp(row, 0)][area];
+      end
+      if (cells != 0 && slot_count < drain_started + 200) drain_apply_slot++;
+      else if (cells != 0) drain_direct = 1'b0;
+    end
     apply_slot = drain_running && slot_count == drain_apply_slot;
     if (apply_slot) return;
     if ((slot_count / 250) % 2 == 1 && slot_count % 250 == 0) begin
@@ -510,7 +528,7 @@ module tb_qm_bank;
       sub = smodel.mode == MODE_SUBPORT ? $urandom_range(NUM_SUBPORTS - 1) : 0;
       slot_ctrl = domain_record(CTRL_REVOKE, row, sub);
       schedule_grant(row, sub, slot_count + $urandom_range(1, 12));
-    end else if (!drain_running && $urandom_range(999) < 7) begin
+    end else if (!drain_running && $urandom_range(999) < 15) begin
       // A resync of one row
       int row;
       row = $urandom_range(BANK_ROWS - 1);
@@ -519,15 +537,17 @@ module tb_qm_bank;
       slot_ctrl.scope = SCOPE_INPUT;
       slot_ctrl.row = INPUT_W'(ROW_BASE + row);
       for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
-        schedule_grant(row, sub, slot_count + $urandom_range(2, 8));
+        schedule_grant(row, sub, slot_count + $urandom_range(2, 20));
       end
-    end else if (!drain_running && held_state == 0 && $urandom_range(999) < 4) begin
+    end else if (!drain_running && held_state == 0 && $urandom_range(999) < 10) begin
       // A drain of the column, whose apply changes the settings
       slot_ctrl = ctrl_record_t'($urandom());
       slot_ctrl.kind = CTRL_REVOKE;
       slot_ctrl.scope = SCOPE_OUTPUT;
       slot_ctrl.output_index = OUTPUT_W'(COLUMN);
       drain_running = 1'b1;
+      drain_direct = random_percent() < 50;
+      drain_started = slot_count;
       drain_apply_slot = slot_count + $urandom_range(2, 6);
       drain_change_phase = $urandom_range(1, SLOT_CYCLES - 2);
       grant_row = {};
@@ -556,7 +576,7 @@ module tb_qm_bank;
     case ($urandom_range(3))
       0: g = $urandom_range(1, GUARANTEE_MAX);
       1: k = $urandom_range(3);
-      2: limit = (random_percent() < 50) ? share_base_limit : $urandom_range(1, 255);
+      2: limit = (random_percent() < 50) ? $urandom_range(1, XP_DEPTH / 2) : $urandom_range(1, 255);
       default: begin
         g = share_base_g;
         k = share_base_k;
@@ -632,6 +652,7 @@ module tb_qm_bank;
     share_mark_clears += smodel.marks_cleared;
     if (slot_look) share_looks++;
     if (apply_slot) begin
+      if (drain_direct) direct_writes++;
       drain_running = 1'b0;
       grant_all(slot_count + 1);
     end
@@ -645,6 +666,14 @@ module tb_qm_bank;
           fail($sformatf("slot %0d row %0d sub-port %0d: allocation %0d, expected %0d (G %0d, U %0d)",
                          slot_count, row, sub, u_dut.allocation[row][sub], smodel.alloc[row][sub],
                          smodel.guarantee(row), smodel.unicast[row]));
+        end
+        // The granted and arrival bits have no port, so they are read inside
+        if (u_dut.u_share.granted_q[row][sub] !== smodel.granted[row][sub]
+            || u_dut.u_share.arrival_q[row][sub] !== smodel.arrival[row][sub]) begin
+          fail($sformatf("slot %0d row %0d sub-port %0d: granted %b arrival %b, expected %b %b",
+                         slot_count, row, sub, u_dut.u_share.granted_q[row][sub],
+                         u_dut.u_share.arrival_q[row][sub], smodel.granted[row][sub],
+                         smodel.arrival[row][sub]));
         end
         if (smodel.sharing() && smodel.alloc[row][sub] > smodel.guarantee(row)) share_grown++;
         share_alloc_checks++;
@@ -1026,8 +1055,23 @@ module tb_qm_bank;
     if (share_test) begin
       share_check_alloc();
       share_plan_slot();
-      // No cell departs in the slot of a drain's apply
-      if (apply_slot) candidates_row = {};
+      // No cell departs in the slot of a drain's apply, and a drain serves unicast first
+      if (apply_slot) begin
+        candidates_row = {};
+      end else if (drain_running) begin
+        int unicast_row[$];
+        int unicast_queue[$];
+        foreach (candidates_row[index]) begin
+          if (candidates_queue[index] < UC_QUEUES) begin
+            unicast_row.push_back(candidates_row[index]);
+            unicast_queue.push_back(candidates_queue[index]);
+          end
+        end
+        if (unicast_row.size() > 0) begin
+          candidates_row = unicast_row;
+          candidates_queue = unicast_queue;
+        end
+      end
     end
     if (test_name == "qm_1" || test_name == "qm_2" || test_name == "one_queue") begin
       if (model.length(
@@ -1468,7 +1512,7 @@ module tb_qm_bank;
       // A drain's apply: new settings in one clock of the slot, every row reinitialized at
       // its phase 7
       if (share_test && apply_slot && phase_now == drain_change_phase) share_change();
-      if (share_test && apply_slot && phase_now == SLOT_CYCLES - 1 && init_done) begin
+      if (share_test && apply_slot && !drain_direct && phase_now == SLOT_CYCLES - 1 && init_done) begin
         slot_reinit = '1;
       end
       reinit <= slot_reinit;
@@ -1616,15 +1660,16 @@ module tb_qm_bank;
           "sharing: violations %0d, flag checks %0d (lend %0d, take %0d), allocation checks %0d (%0d above G)",
           share_violations, share_flag_checks, share_lend_seen, share_take_seen, share_alloc_checks,
           share_grown);
-      $display("sharing: looks %0d, marks set %0d, cleared %0d, recalls %0d, foreign records %0d",
-               share_looks, share_marks, share_mark_clears, share_recalls, share_foreign);
+      $display("sharing: looks %0d, marks set %0d, cleared %0d, recalls %0d, foreign records %0d, direct writes %0d",
+               share_looks, share_marks, share_mark_clears, share_recalls, share_foreign,
+               direct_writes);
       if (share_loans == 0 || share_grants == 0 || share_violations == 0 || share_lend_seen == 0
           || share_flag_checks == 0 || share_alloc_checks == 0 || share_foreign == 0) begin
         fail("sharing test saw no loan, grant, violation, lend flag or foreign record");
       end
       if (share_base_limit > share_base_g && (share_takes == 0 || share_take_seen == 0
           || share_marks == 0 || share_mark_clears == 0 || share_recalls == 0
-          || share_loan_applies == 0 || share_drains == 0)) begin
+          || share_loan_applies == 0 || share_drains == 0 || direct_writes == 0)) begin
         fail("sharing test saw no take-back, mark, mark clear, recall or apply with loans out");
       end
     end
