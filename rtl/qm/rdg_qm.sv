@@ -6,7 +6,9 @@
 // registered at the end of phase 7. The store commands are held through any waiting clocks
 // to the end of phase 0, and the events last the one clock after phase 7. A drain
 // reinitializes crosspoints at phase 7, and each bank reports the cells it lost. The
-// ingress credit manager looks up the area counters of one crosspoint per slot.
+// ingress credit manager looks up the area counters of one crosspoint per slot. The recall
+// unit tells every bank when to look, gathers their marks and offers the next marked domain
+// to the drain sequencer.
 
 `include "rdg_assert.svh"
 
@@ -28,6 +30,12 @@ module rdg_qm
     input  logic       [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                reinit_i,
     input  logic                                                         scrub_enable_i,
     input  occ_query_t                                                   occ_query_i,
+    input  share_cfg_t [ NUM_OUTPUTS-1:0]                                share_cfg_i,
+    input  logic       [ NUM_OUTPUTS-1:0][   LIMIT_W-1:0]                uc_limit_i,
+    input  logic       [RECALL_IDLE_W-1:0]                               recall_idle_i,
+    input  logic                                                         recall_idle_write_i,
+    input  ctrl_record_t                                                 ctrl_i,
+    input  logic                                                         recall_taken_i,
     input  inject_t                                                      inject_i,
     output logic                                                         inject_done_o,
     output logic                                                         init_done_o,
@@ -42,7 +50,9 @@ module rdg_qm
     output logic       [   NUM_BANKS-1:0]                                ram_single_o,
     output ram_error_t [   NUM_BANKS-1:0]                                ram_double_o,
     output logic       [   NUM_BANKS-1:0][   COUNT_W+1:0]                cells_lost_o,
-    output logic       [NUM_SUBPORTS-1:0][   COUNT_W-1:0]                uc_occupancy_o
+    output logic       [NUM_SUBPORTS-1:0][   COUNT_W-1:0]                uc_occupancy_o,
+    output share_flags_t [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][NUM_SUBPORTS-1:0] share_flags_o,
+    output recall_t                                                      recall_o
 );
 
   localparam int unsigned LastPhase = SLOT_CYCLES - 1;
@@ -57,6 +67,9 @@ module rdg_qm
   logic     [NUM_OUTPUTS-1:0][NUM_BANK_GROUPS-1:0]                                bank_inject_done;
   dequeue_t [NUM_OUTPUTS-1:0][NUM_BANK_GROUPS-1:0]                                bank_dequeue;
   logic     [NUM_OUTPUTS-1:0][     NUM_INPUTS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] area_count;
+  logic     [NUM_OUTPUTS-1:0][     NUM_INPUTS-1:0][NUM_SUBPORTS-1:0]              recall_mark;
+  logic     [NUM_OUTPUTS-1:0][     NUM_INPUTS-1:0][NUM_SUBPORTS-1:0]              recall_clear;
+  logic                                                                           look;
 
   for (genvar group = 0; group < NUM_BANK_GROUPS; group++) begin : g_group
     for (genvar column = 0; column < NUM_OUTPUTS; column++) begin : g_column
@@ -72,6 +85,9 @@ module rdg_qm
       logic [BANK_ROWS-1:0]                                bank_fence;
       logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] bank_area_count;
       mc_head_t [BANK_ROWS-1:0]                            bank_mc_head;
+      share_flags_t [BANK_ROWS-1:0][NUM_SUBPORTS-1:0]      bank_share_flags;
+      logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0]              bank_recall_mark;
+      logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0]              bank_recall_clear;
 
       rdg_qm_bank #(
           .BANK_GROUP  (group),
@@ -89,6 +105,10 @@ module rdg_qm
           .pick_i          (pick_i[column]),
           .mark_cfg_i      (mark_cfg_i[column]),
           .reinit_i        (reinit_i[column][Base+:BANK_ROWS]),
+          .share_cfg_i     (share_cfg_i[column]),
+          .uc_limit_i      (uc_limit_i[column]),
+          .ctrl_i          (ctrl_i),
+          .look_i          (look),
           .scrub_enable_i  (scrub_enable_i),
           .inject_i        (inject_i),
           .inject_done_o   (bank_inject_done[column][group]),
@@ -105,7 +125,10 @@ module rdg_qm
           .area_count_o    (bank_area_count),
           .ram_single_o    (ram_single_o[Bank]),
           .ram_double_o    (ram_double_o[Bank]),
-          .cells_lost_o    (cells_lost_o[Bank])
+          .cells_lost_o    (cells_lost_o[Bank]),
+          .share_flags_o   (bank_share_flags),
+          .recall_mark_o   (bank_recall_mark),
+          .recall_clear_o  (bank_recall_clear)
       );
 
       for (genvar row = 0; row < BANK_ROWS; row++) begin : g_row
@@ -118,6 +141,9 @@ module rdg_qm
         assign fence_drop[Base+row][column] = bank_fence_drop[row];
         assign area_count[column][Base+row] = bank_area_count[row];
         assign mc_head_o[column][Base+row] = bank_mc_head[row];
+        assign share_flags_o[column][Base+row] = bank_share_flags[row];
+        assign recall_mark[column][Base+row] = bank_recall_mark[row];
+        assign recall_clear[column][Base+row] = bank_recall_clear[row];
       end
     end
   end
@@ -144,6 +170,21 @@ module rdg_qm
       .query_i    (occ_query_i),
       .count_i    (area_count),
       .occupancy_o(uc_occupancy_o)
+  );
+
+  // Recall look timer and picker
+  rdg_qm_recall u_recall (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .phase_i            (phase_i),
+      .aligned_i          (aligned_i),
+      .recall_idle_i      (recall_idle_i),
+      .recall_idle_write_i(recall_idle_write_i),
+      .mark_i             (recall_mark),
+      .clear_i            (recall_clear),
+      .recall_taken_i     (recall_taken_i),
+      .look_o             (look),
+      .recall_o           (recall_o)
   );
 
   // Store commands and arrival events of each row
