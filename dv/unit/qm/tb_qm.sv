@@ -2,7 +2,9 @@
 //
 // The random test also reinitializes crosspoints, rows and columns now and then, and looks
 // up one crosspoint's area counts every slot. With +stretch, waiting clocks with no phase
-// follow phase 7 now and then.
+// follow phase 7 now and then. The sharing inputs carry random settings with every enable
+// clear, grants and revokes, and looks, which must change nothing, and each bank's sharing
+// ports are checked against their rows and column of the unit's ports.
 
 `timescale 1ns / 1ps
 
@@ -45,6 +47,13 @@ module tb_qm;
   logic       [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                reinit;
   occ_query_t                                                   occ_query;
   logic       [NUM_SUBPORTS-1:0][   COUNT_W-1:0]                uc_occupancy;
+  share_cfg_t [ NUM_OUTPUTS-1:0]                                share_cfg;
+  logic       [ NUM_OUTPUTS-1:0][   LIMIT_W-1:0]                uc_limit;
+  logic       [RECALL_IDLE_W-1:0]                               recall_idle;
+  logic                                                         recall_idle_write;
+  ctrl_record_t                                                 ctrl;
+  share_flags_t [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][NUM_SUBPORTS-1:0] share_flags;
+  recall_t                                                      recall;
 
   rdg_qm u_dut (
       .clk_i         (clk),
@@ -61,6 +70,12 @@ module tb_qm;
       .reinit_i      (reinit),
       .scrub_enable_i(1'b1),
       .occ_query_i   (occ_query),
+      .share_cfg_i   (share_cfg),
+      .uc_limit_i    (uc_limit),
+      .recall_idle_i (recall_idle),
+      .recall_idle_write_i(recall_idle_write),
+      .ctrl_i        (ctrl),
+      .recall_taken_i(1'b0),
       .inject_i      ('0),
       .inject_done_o (inject_done),
       .init_done_o   (init_done),
@@ -75,8 +90,52 @@ module tb_qm;
       .ram_single_o  (ram_single),
       .ram_double_o  (ram_double),
       .cells_lost_o  (cells_lost),
-      .uc_occupancy_o(uc_occupancy)
+      .uc_occupancy_o(uc_occupancy),
+      .share_flags_o (share_flags),
+      .recall_o      (recall)
   );
+
+  // Sharing ports of every bank against the unit's ports, in every clock
+  int share_wiring_checks = 0;
+  int looks_seen = 0;
+
+  for (genvar group = 0; group < NUM_BANK_GROUPS; group++) begin : g_group
+    for (genvar column = 0; column < NUM_OUTPUTS; column++) begin : g_column
+      always @(negedge clk) begin
+        if (rst_n) begin
+          share_wiring_checks++;
+          if (u_dut.g_group[group].g_column[column].u_bank.share_cfg_i !== share_cfg[column]
+              || u_dut.g_group[group].g_column[column].u_bank.uc_limit_i !== uc_limit[column]
+              || u_dut.g_group[group].g_column[column].u_bank.ctrl_i !== ctrl
+              || u_dut.g_group[group].g_column[column].u_bank.look_i !== u_dut.u_recall.look_o) begin
+            fail($sformatf("bank of group %0d, column %0d: sharing inputs miswired", group,
+                           column));
+          end
+          for (int row = 0; row < BANK_ROWS; row++) begin
+            if (share_flags[column][group*BANK_ROWS+row]
+                    !== u_dut.g_group[group].g_column[column].u_bank.share_flags_o[row]
+                || u_dut.u_recall.mark_i[column][group*BANK_ROWS+row]
+                    !== u_dut.g_group[group].g_column[column].u_bank.recall_mark_o[row]
+                || u_dut.u_recall.clear_i[column][group*BANK_ROWS+row]
+                    !== u_dut.g_group[group].g_column[column].u_bank.recall_clear_o[row]) begin
+              fail($sformatf("bank of group %0d, column %0d, row %0d: sharing outputs miswired",
+                             group, column, row));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Nothing shares, so no flag, mark or offer may show
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (share_flags !== '0) fail("lend or take-back flag with sharing off");
+      if (u_dut.u_recall.mark_i !== '0) fail("recall mark with sharing off");
+      if (recall.valid !== 1'b0) fail("recall offer with sharing off");
+      if (u_dut.u_recall.look_o === 1'b1) looks_seen++;
+    end
+  end
 
   qm_ref                                        model;
   string                                        test_name;
@@ -518,6 +577,11 @@ module tb_qm;
     slot_reinit = '0;
     occ_query = '0;
     slot_query = '0;
+    share_cfg = '0;
+    uc_limit = '0;
+    recall_idle = '0;
+    recall_idle_write = 1'b0;
+    ctrl = '0;
     for (int area = 0; area < NUM_SUBPORTS; area++) expected_count[area] = 0;
     slot_arrival = '0;
     slot_count = 0;
@@ -602,6 +666,23 @@ module tb_qm;
       for (int column = 0; column < NUM_OUTPUTS; column++) begin
         decision[column] <= (phase_now == 4 && dec_pending[column]) ? dec_record[column] : '0;
       end
+
+      // Sharing inputs, with every enable clear
+      if (phase_now == 0 && $urandom_range(9) == 0) begin
+        int column;
+        share_cfg_t cfg;
+        column = $urandom_range(NUM_OUTPUTS - 1);
+        cfg = share_cfg_t'($urandom());
+        cfg.enable = 1'b0;
+        share_cfg[column] <= cfg;
+        uc_limit[column] <= LIMIT_W'($urandom());
+      end
+      ctrl <= (phase_now == 4) ? ctrl_record_t'($urandom()) : '0;
+      recall_idle_write <= 1'b0;
+      if ($urandom_range(199) == 0) begin
+        recall_idle <= RECALL_IDLE_W'($urandom_range(3));
+        recall_idle_write <= 1'b1;
+      end
     end
 
     $display("slots %0d, arrivals %0d, enqueues %0d, dequeues %0d, violations %0d", slot_count,
@@ -638,6 +719,8 @@ module tb_qm;
       fail("too few lookups");
     end
 
+    $display("sharing wiring checks %0d, looks %0d", share_wiring_checks, looks_seen);
+    if (share_wiring_checks == 0 || looks_seen == 0) fail("no sharing wiring check or no look");
     report_result();
     $finish;
   end
