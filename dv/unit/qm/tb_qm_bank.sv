@@ -328,6 +328,7 @@ module tb_qm_bank;
   // sends them, and the decision carries the flags of the reference.
   share_ref                  smodel;
   bit                        share_test;
+  int                        case_id;
   int                        share_base_g;
   int                        share_base_k;
   int                        share_base_limit;
@@ -420,13 +421,18 @@ module tb_qm_bank;
       mc_area[row] = '0;
       model.mc_area[row] = 0;
     end
+    if (test_name == "share_case") begin
+      mc_area[0] = COUNT_W'((case_id == 1) ? MC_AREA_MAX / 2 : MC_AREA_MAX);
+      model.mc_area[0] = int'(mc_area[0]);
+    end
     smodel.reset();
     share_set(MODE_SUBPORT, 1'b1, share_base_g, share_base_k, share_base_limit);
     drain_running = 1'b0;
     drain_apply_slot = -1;
     apply_slot = 1'b0;
     flags_seen_valid = 1'b0;
-    grant_all(slot_count + 1);
+    if (test_name == "share_case") case_next(0);
+    else grant_all(slot_count + 1);
   endtask
 
   // Domains of a control record that fall in this bank
@@ -723,6 +729,211 @@ module tb_qm_bank;
     flags_seen_valid = 1'b1;
   endtask
 
+  // Cases of the sharing model at bank level (+test=share_case +case=1|3|4), on row 0 of
+  // the bank with domains A (sub-port 0), B, C and D. Case 1 resizes the row while A and B
+  // hold loans. Cases 3 and 4 bring A to a take-back flag by a loan in a drain's wait, and
+  // then clear it by a grant (3) or by the apply of a resize (4). The reference checks every
+  // slot as in the random test, and the numbers that each case states are checked as well.
+  int                        case_stage;
+  int                        case_since;
+  int                        case_arrival_sub;
+  int                        case_decide_sub;
+  int                        case_resize_area;
+  int                        case_count;
+  bit                        case_flag_due;
+  share_flags_t              case_flag_expect;
+  int                        case_checks;
+  int                        case_sum_before;
+
+  function automatic bit case_has(int sub);
+    return model.length(0, 0, sub * NUM_CLASSES) > 0;
+  endfunction
+
+  function automatic int case_sum(int row);
+    return smodel.alloc[row][0] + smodel.alloc[row][1] + smodel.alloc[row][2]
+         + smodel.alloc[row][3];
+  endfunction
+
+  // A loan of A now would leave its take-back flag set
+  function automatic bit case_loan_takes();
+    int after;
+    int pool;
+    after = smodel.alloc[0][0] + 1;
+    pool = smodel.pool(0) - 1;
+    return after > smodel.guarantee(0) + pool * (1 << smodel.shift) && after > smodel.guarantee(0);
+  endfunction
+
+  // A stage starts in the next slot
+  task automatic case_next(int stage);
+    case_stage = stage;
+    case_since = slot_count + 1;
+    case_count = 0;
+  endtask
+
+  task automatic case_expect(bit condition, string what);
+    case_checks++;
+    if (!condition) fail($sformatf("case %0d stage %0d slot %0d: %s", case_id, case_stage,
+                                   slot_count, what));
+  endtask
+
+  // Stimulus of one slot, chosen at its phase 0
+  task automatic case_plan();
+    int elapsed;
+    slot_ctrl = '0;
+    case_arrival_sub = -1;
+    case_decide_sub = -1;
+    case_resize_area = -1;
+    elapsed = slot_count - case_since;
+    if ($test$plusargs("case_trace")) $display("slot %0d stage %0d A %0d %0d %0d %0d U %0d G %0d lend %b%b%b%b take %b%b%b%b cells %0d %0d", slot_count, case_stage, smodel.alloc[0][0], smodel.alloc[0][1], smodel.alloc[0][2], smodel.alloc[0][3], smodel.unicast[0], smodel.guarantee(0), smodel.lend(0,0), smodel.lend(0,1), smodel.lend(0,2), smodel.lend(0,3), smodel.take(0,0), smodel.take(0,1), smodel.take(0,2), smodel.take(0,3), model.occupancy[0][0], model.occupancy[0][1]);
+    case (case_stage)
+      // Grants of the four domains
+      0: begin
+        if (elapsed < NUM_SUBPORTS) slot_ctrl = domain_record(CTRL_GRANT, 0, elapsed);
+        else case_next(1);
+      end
+      // Traffic: A and B in case 1, B, C and D in cases 3 and 4
+      1: begin
+        int first;
+        int last;
+        first = (case_id == 1) ? 0 : 1;
+        last = (case_id == 1) ? 1 : 3;
+        if (elapsed < 80) case_arrival_sub = first + elapsed % (last - first + 1);
+        for (int turn = 0; turn <= last - first; turn++) begin
+          int sub;
+          sub = first + (elapsed + turn) % (last - first + 1);
+          if (case_decide_sub < 0 && case_has(sub)) case_decide_sub = sub;
+        end
+        if (elapsed >= 80 && case_decide_sub < 0) begin
+          if (case_id == 1) begin
+            // Both hold loans, and a cell of A is queued when the row is revoked
+            case_expect(smodel.alloc[0][0] > 1 && smodel.alloc[0][1] > 1, "A and B hold loans");
+            case_next(10);
+          end else begin
+            case_next(20);
+          end
+        end
+      end
+      // Case 1: one more cell of A, then the drain's revoke with it queued
+      10: begin
+        if (elapsed == 0) case_arrival_sub = 0;
+        if (elapsed == 1) begin
+          slot_ctrl = domain_record(CTRL_REVOKE, 0, 0);
+          slot_ctrl.scope = SCOPE_INPUT;
+        end
+        if (elapsed >= 2) begin
+          for (int sub = 0; sub < 2; sub++) if (case_decide_sub < 0 && case_has(sub)) case_decide_sub = sub;
+          if (case_decide_sub < 0 && elapsed >= 4) begin
+            case_sum_before = case_sum(0);
+            case_next(11);
+          end
+        end
+      end
+      // Case 1: the resize to U = 16 with the loans still out
+      11: begin
+        if (elapsed == 0) begin
+          case_expect(case_sum_before > XP_DEPTH - MC_AREA_MAX,
+                      $sformatf("loans worth %0d exceed the new range", case_sum_before));
+          case_resize_area = MC_AREA_MAX;
+        end else begin
+          for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+            case_expect(int'(u_dut.allocation[0][sub]) == 1, "allocation at G after the apply");
+          end
+          case_flag_due = 1'b1;
+          case_next(12);
+        end
+      end
+      // Case 1: grants, then A sends again and grows
+      12: begin
+        if (elapsed < NUM_SUBPORTS) slot_ctrl = domain_record(CTRL_GRANT, 0, elapsed);
+        else if (elapsed < NUM_SUBPORTS + 20) begin
+          case_arrival_sub = 0;
+          if (case_has(0)) case_decide_sub = 0;
+        end else begin
+          case_expect(smodel.alloc[0][0] > 1 && case_sum(0) <= XP_DEPTH - MC_AREA_MAX,
+                      "A grows again within the new range");
+          case_next(99);
+        end
+      end
+      // Cases 3 and 4: A sends alone until its next loan sets its take-back flag
+      20: begin
+        if (case_loan_takes()) begin
+          case_next(21);
+        end else if (elapsed % 2 == 0) begin
+          case_arrival_sub = 0;
+        end else begin
+          case_decide_sub = 0;
+          case_expect(smodel.lend(0, 0), "A lends on its way to the take-back flag");
+          if (elapsed > 60) case_next(99);
+        end
+      end
+      // Two cells of A (one in case 4), the revoke of the row, and a loan in the wait
+      21: begin
+        if (elapsed == 0) case_arrival_sub = 0;
+        if (elapsed == 1 && case_id == 3) case_arrival_sub = 0;
+        if (elapsed == 2) begin
+          slot_ctrl = domain_record(CTRL_REVOKE, 0, 0);
+          slot_ctrl.scope = SCOPE_INPUT;
+          case_decide_sub = 0;
+          case_expect(smodel.lend(0, 0), "A's departure in the wait lends");
+        end
+        if (elapsed == 3) begin
+          case_expect(smodel.take(0, 0), "the loan leaves A with its take-back flag");
+          case_flag_due = 1'b1;
+          case_flag_expect = '{lend: 1'b0, take: 1'b1};
+          case_next(case_id == 3 ? 30 : 40);
+        end
+      end
+      // Case 3: grants with A's second cell still queued, then that cell leaves
+      30: begin
+        if (elapsed < NUM_SUBPORTS) begin
+          slot_ctrl = domain_record(CTRL_GRANT, 0, elapsed);
+          if (elapsed == 1) begin
+            case_expect(case_has(0) && int'(u_dut.allocation[0][0]) == 1,
+                        "the grant sets A = max(G, 1) = 1 with one cell queued");
+            case_flag_due = 1'b1;
+          end
+        end else if (elapsed == NUM_SUBPORTS) begin
+          case_decide_sub = 0;
+        end else begin
+          case_expect(int'(u_dut.allocation[0][0]) == 2, "A's next departure lends");
+          case_next(99);
+        end
+      end
+      // Case 4: resize to U = XP_DEPTH - 12 with A's take-back flag set, grants, A sends
+      40: begin
+        if (elapsed == 0) begin
+          case_resize_area = MC_AREA_MAX - 4;
+        end else if (elapsed == 1) begin
+          for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+            case_expect(int'(u_dut.allocation[0][sub]) == 1, "allocation at G after the apply");
+          end
+          case_flag_due = 1'b1;
+        end else if (elapsed < 2 + NUM_SUBPORTS) begin
+          slot_ctrl = domain_record(CTRL_GRANT, 0, elapsed - 2);
+        end else if (elapsed == 2 + NUM_SUBPORTS) begin
+          case_arrival_sub = 0;
+        end else if (elapsed == 3 + NUM_SUBPORTS) begin
+          case_expect(smodel.lend(0, 0), "A lends after the apply");
+          case_decide_sub = 0;
+        end else begin
+          case_expect(int'(u_dut.allocation[0][0]) == 2, "A's next departure lends");
+          case_next(99);
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // A's flags at phase 2, after the loan (take) or after the apply or grant (lend)
+  task automatic case_check_flags();
+    if (!case_flag_due) return;
+    case_flag_due = 1'b0;
+    case_expect(share_flags[0][0] === case_flag_expect,
+                $sformatf("flags of A lend %b take %b, expected %b %b", share_flags[0][0].lend,
+                          share_flags[0][0].take, case_flag_expect.lend, case_flag_expect.take));
+    case_flag_expect = '{lend: 1'b1, take: 1'b0};
+  endtask
+
   // Random configuration after every reset
   task automatic configure();
     int mark_area;
@@ -757,7 +968,16 @@ module tb_qm_bank;
       alloc = '0;
       alloc.addr = ADDR_W'($urandom());
 
-      if (test_name == "qm_1" || test_name == "qm_2" || test_name == "one_queue") begin
+      if (test_name == "share_case") begin
+        if (row == 0 && case_arrival_sub >= 0) begin
+          item.valid = 1'b1;
+          item.cell_type = CELL_UNICAST;
+          item.fanout = '0;
+          item.fanout[COLUMN] = 1'b1;
+          item.cls = '0;
+          item.subport = SUBPORT_W'(case_arrival_sub);
+        end
+      end else if (test_name == "qm_1" || test_name == "qm_2" || test_name == "one_queue") begin
         if (row == directed_row && directed_cls >= 0) begin
           item.valid = 1'b1;
           item.cell_type = CELL_UNICAST;
@@ -800,7 +1020,7 @@ module tb_qm_bank;
           end
         end
       end
-      if (share_test) share_filter_arrival(row, item);
+      if (test_name == "share") share_filter_arrival(row, item);
       slot_arrival[row]  = item;
       slot_mc_alloc[row] = alloc;
     end
@@ -1054,7 +1274,8 @@ module tb_qm_bank;
     dec_pending = 1'b0;
     if (share_test) begin
       share_check_alloc();
-      share_plan_slot();
+      if (test_name == "share_case") case_plan();
+      else share_plan_slot();
       // No cell departs in the slot of a drain's apply, and a drain serves unicast first
       if (apply_slot) begin
         candidates_row = {};
@@ -1073,6 +1294,14 @@ module tb_qm_bank;
         end
       end
     end
+    if (test_name == "share_case") begin
+      candidates_row = {};
+      candidates_queue = {};
+      if (case_decide_sub >= 0 && case_has(case_decide_sub)) begin
+        candidates_row = {0};
+        candidates_queue = {case_decide_sub * NUM_CLASSES};
+      end
+    end
     if (test_name == "qm_1" || test_name == "qm_2" || test_name == "one_queue") begin
       if (model.length(
               directed_row, 0, directed_queue
@@ -1085,7 +1314,7 @@ module tb_qm_bank;
     end
     if (candidates_row.size() > 0
         && (test_name == "throughput" || test_name == "one_queue" || test_name == "qm_2"
-            || random_percent() < p_decide)) begin
+            || test_name == "share_case" || random_percent() < p_decide)) begin
       int pick;
       int queue;
       pick = $urandom_range(candidates_row.size() - 1);
@@ -1315,6 +1544,19 @@ module tb_qm_bank;
     directed_cls = -1;
     case (test_name)
       "random": ;
+      "share_case": begin
+        share_test = 1'b1;
+        if (!$value$plusargs("case=%d", case_id) || !(case_id inside {1, 3, 4})) begin
+          $error("unknown sharing case");
+          $fatal(1, "TEST FAILED");
+        end
+        p_arrive = 0;
+        share_base_g = 1;
+        share_base_k = (case_id == 1) ? 1 : 0;
+        share_base_limit = (case_id == 1) ? 12 : 255;
+        case_flag_due = 1'b0;
+        case_flag_expect = '{lend: 1'b1, take: 1'b0};
+      end
       "share": begin
         string limit_name;
         share_test = 1'b1;
@@ -1413,6 +1655,7 @@ module tb_qm_bank;
       if (share_test) share_watch();
       if (phase_now == 0) check_phase0();
       if (share_test && phase_now == 2) share_check_flags();
+      if (test_name == "share_case" && phase_now == 2) case_check_flags();
       if (phase_now == 2) check_heads();
       if (phase_now == SLOT_CYCLES - 1) begin
         check_phase7();
@@ -1512,6 +1755,16 @@ module tb_qm_bank;
       // A drain's apply: new settings in one clock of the slot, every row reinitialized at
       // its phase 7
       if (share_test && apply_slot && phase_now == drain_change_phase) share_change();
+      if (test_name == "share_case" && case_resize_area >= 0 && phase_now == 1) begin
+        void'(model.reinit(0, 0));
+        model.move_area(0, case_resize_area);
+        mc_area[0] <= COUNT_W'(case_resize_area);
+        smodel.unicast[0] = XP_DEPTH - case_resize_area;
+        smodel.pending[0] = 1'b1;
+      end
+      if (test_name == "share_case" && case_resize_area >= 0 && phase_now == SLOT_CYCLES - 1) begin
+        slot_reinit[0] = 1'b1;
+      end
       if (share_test && apply_slot && !drain_direct && phase_now == SLOT_CYCLES - 1 && init_done) begin
         slot_reinit = '1;
       end
@@ -1652,7 +1905,11 @@ module tb_qm_bank;
       if (!reached || same_area == 0) fail($sformatf("marking test %s missed its cases", mark_kind));
     end
 
-    if (share_test) begin
+    if (test_name == "share_case") begin
+      $display("case %0d: stage %0d reached, %0d case checks", case_id, case_stage, case_checks);
+      if (case_stage != 99 || case_checks < 5) fail("the case did not run to its end");
+    end
+    if (share_test && test_name != "share_case") begin
       $display(
           "sharing: loans %0d, take-backs %0d, grants %0d, applies %0d (%0d with loans out), drains %0d",
           share_loans, share_takes, share_grants, share_applies, share_loan_applies, share_drains);
