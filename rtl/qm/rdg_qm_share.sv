@@ -49,11 +49,15 @@ module rdg_qm_share
   localparam int unsigned EvalWidth = ALLOC_W + 2 + (1 << SHARE_SHIFT_W) + 1;
   localparam int unsigned CountWidth = (COUNT_W > ALLOC_W) ? COUNT_W : ALLOC_W;
 
+  // An allocation lies between 1 and XP_DEPTH, so it is stored less one in the width of an
+  // address, which saves a flop per domain
+  localparam int unsigned StoreWidth = $clog2(XP_DEPTH);
+
   typedef logic [NUM_SUBPORTS-1:0][ALLOC_W-1:0] row_alloc_t;
   typedef share_flags_t [NUM_SUBPORTS-1:0] row_flags_t;
 
   // Flags of one crosspoint from its allocations
-  function automatic row_flags_t evaluate(row_alloc_t alloc, logic [COUNT_W-1:0] unicast,
+  function automatic row_flags_t evaluate(row_alloc_t allocation, logic [COUNT_W-1:0] unicast,
                                           logic [ALLOC_W-1:0] guarantee,
                                           logic [LIMIT_W-1:0] limit,
                                           logic [SHARE_SHIFT_W-1:0] shift);
@@ -63,14 +67,14 @@ module rdg_qm_share
     logic signed [EvalWidth-1:0] value;
     pool = EvalWidth'(unicast);
     for (int index = 0; index < NUM_SUBPORTS; index++) begin
-      pool = pool - EvalWidth'(alloc[index]);
+      pool = pool - EvalWidth'(allocation[index]);
     end
     threshold = EvalWidth'(guarantee) + (pool <<< shift);
     for (int index = 0; index < NUM_SUBPORTS; index++) begin
-      value = EvalWidth'(alloc[index]);
-      flags[index].lend = value < threshold && alloc[index] < ALLOC_W'(limit)
+      value = EvalWidth'(allocation[index]);
+      flags[index].lend = value < threshold && allocation[index] < ALLOC_W'(limit)
                        && pool >= EvalWidth'(1);
-      flags[index].take = value > threshold && alloc[index] > guarantee;
+      flags[index].take = value > threshold && allocation[index] > guarantee;
     end
     return flags;
   endfunction
@@ -149,14 +153,21 @@ module rdg_qm_share
   assign pending_d = (pending_q & ~{BANK_ROWS{alloc_clock}}) | change_i;
 
   // Allocations and recall bits
-  logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0][ALLOC_W-1:0] alloc_q, alloc_d;
+  logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0][ALLOC_W-1:0] alloc, alloc_d;
+  logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0][StoreWidth-1:0] stored_q;
   logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0] granted_q, granted_d;
   logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0] arrival_q, arrival_d;
   logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0] mark_q, mark_d;
   logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0] arrived;
 
+  for (genvar row = 0; row < BANK_ROWS; row++) begin : g_alloc
+    for (genvar sub = 0; sub < NUM_SUBPORTS; sub++) begin : g_domain
+      assign alloc[row][sub] = ALLOC_W'(stored_q[row][sub]) + ALLOC_W'(1);
+    end
+  end
+
   always_comb begin
-    alloc_d   = alloc_q;
+    alloc_d   = alloc;
     granted_d = granted_q;
     arrival_d = arrival_q;
     mark_d    = mark_q;
@@ -177,9 +188,9 @@ module rdg_qm_share
             alloc_d[row][sub] = (remaining > CountWidth'(guarantee_i[row]))
                               ? ALLOC_W'(remaining) : guarantee_i[row];
           end else if (share_i && departing[row][sub] && depart_lend_i) begin
-            alloc_d[row][sub] = alloc_q[row][sub] + ALLOC_W'(1);
+            alloc_d[row][sub] = alloc[row][sub] + ALLOC_W'(1);
           end else if (share_i && departing[row][sub] && depart_take_i) begin
-            alloc_d[row][sub] = alloc_q[row][sub] - ALLOC_W'(1);
+            alloc_d[row][sub] = alloc[row][sub] - ALLOC_W'(1);
           end
 
           if (revoked[row][sub]) granted_d[row][sub] = 1'b0;
@@ -199,20 +210,24 @@ module rdg_qm_share
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
-      alloc_q   <= {(BANK_ROWS * NUM_SUBPORTS) {ALLOC_W'(1)}};
+      stored_q  <= '0;
       granted_q <= '0;
       arrival_q <= '0;
       mark_q    <= '0;
     end else begin
       pending_q <= pending_d;
-      alloc_q   <= alloc_d;
+      for (int row = 0; row < BANK_ROWS; row++) begin
+        for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+          stored_q[row][sub] <= StoreWidth'(alloc_d[row][sub] - ALLOC_W'(1));
+        end
+      end
       granted_q <= granted_d;
       arrival_q <= arrival_d;
       mark_q    <= mark_d;
     end
   end
 
-  assign alloc_o = alloc_q;
+  assign alloc_o = alloc;
   assign recall_mark_o = mark_q;
   assign recall_clear_o = mark_q & ~mark_d;
 
@@ -243,9 +258,9 @@ module rdg_qm_share
   row_flags_t grant_flags;
   share_flags_t [BANK_ROWS-1:0][NUM_SUBPORTS-1:0] flags_q, flags_d;
 
-  assign depart_flags = evaluate(alloc_q[depart_row_i], unicast_size_i[depart_row_i],
+  assign depart_flags = evaluate(alloc[depart_row_i], unicast_size_i[depart_row_i],
                                  guarantee_i[depart_row_i], limit_i, shift_i);
-  assign grant_flags = evaluate(alloc_q[ctrl_row_q], unicast_size_i[ctrl_row_q],
+  assign grant_flags = evaluate(alloc[ctrl_row_q], unicast_size_i[ctrl_row_q],
                                 guarantee_i[ctrl_row_q], limit_i, shift_i);
 
   always_comb begin
@@ -293,7 +308,7 @@ module rdg_qm_share
     logic                 settled;
     always_comb begin
       total = '0;
-      for (int sub = 0; sub < NUM_SUBPORTS; sub++) total = total + EvalWidth'(alloc_q[row][sub]);
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) total = total + EvalWidth'(alloc[row][sub]);
     end
     assign settled = !pending_q[row];
 
@@ -301,16 +316,19 @@ module rdg_qm_share
                 boundary && settled |-> total <= EvalWidth'(unicast_size_i[row]), clk_i, rst_ni)
     `RDG_ASSERT(a_flags_fresh,
                 flags_settled && settled |-> flags_q[row] == evaluate(
-                    alloc_q[row], unicast_size_i[row], guarantee_i[row], limit_i, shift_i),
+                    alloc[row], unicast_size_i[row], guarantee_i[row], limit_i, shift_i),
                 clk_i, rst_ni)
 
     for (genvar sub = 0; sub < NUM_SUBPORTS; sub++) begin : g_domain
       `RDG_ASSERT(a_alloc_bounds,
-                  boundary && settled |-> alloc_q[row][sub] >= guarantee_i[row]
-                  && alloc_q[row][sub] <= ALLOC_W'(limit_i), clk_i, rst_ni)
+                  boundary && settled |-> alloc[row][sub] >= guarantee_i[row]
+                  && alloc[row][sub] <= ALLOC_W'(limit_i), clk_i, rst_ni)
       `RDG_ASSERT(a_area_within_alloc,
                   boundary && settled |-> CountWidth'(area_count_i[row][sub])
-                  <= CountWidth'(alloc_q[row][sub]), clk_i, rst_ni)
+                  <= CountWidth'(alloc[row][sub]), clk_i, rst_ni)
+      `RDG_ASSERT(a_alloc_stored,
+                  alloc_clock |-> alloc_d[row][sub] >= ALLOC_W'(1)
+                  && alloc_d[row][sub] <= ALLOC_W'(XP_DEPTH), clk_i, rst_ni)
       `RDG_ASSERT(a_one_flag, !(flags_q[row][sub].lend && flags_q[row][sub].take), clk_i, rst_ni)
       `RDG_ASSERT(a_mark_granted, mark_q[row][sub] |-> granted_q[row][sub], clk_i, rst_ni)
       `RDG_COVER(c_loan, alloc_clock && share_i && departing[row][sub] && depart_lend_i, clk_i,
