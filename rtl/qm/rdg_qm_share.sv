@@ -26,7 +26,10 @@ module rdg_qm_share
     input  logic         [BANK_ROWS-1:0][ALLOC_W-1:0]                  guarantee_i,
     input  logic         [BANK_ROWS-1:0]                               change_i,
     input  logic         [BANK_ROWS-1:0]                               reinit_i,
+    // The bank takes only the kind, scope and domain of the control record
+    // verilator lint_off UNUSEDSIGNAL
     input  ctrl_record_t                                               ctrl_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                                                       depart_i,
     input  logic         [BANK_ROW_W-1:0]                              depart_row_i,
     input  logic         [SUBPORT_W-1:0]                               depart_subport_i,
@@ -166,40 +169,40 @@ module rdg_qm_share
     end
   end
 
+  // Allocation: apply reset, else grant, else departure. The look takes the state at the
+  // end of the slot.
   always_comb begin
     alloc_d   = alloc;
     granted_d = granted_q;
     arrival_d = arrival_q;
     mark_d    = mark_q;
-    arrived   = '0;
-    if (alloc_clock) begin
-      for (int row = 0; row < BANK_ROWS; row++) begin
-        for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
-          logic [CountWidth-1:0] remaining;
-          logic                  clear;
-          logic                  idle;
-          arrived[row][sub] = arrive_i[row] && arrive_subport_i[row] == SUBPORT_W'(sub);
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        logic [CountWidth-1:0] remaining;
+        logic                  clear;
+        logic                  idle;
+        arrived[row][sub] = alloc_clock && arrive_i[row]
+                         && arrive_subport_i[row] == SUBPORT_W'(sub);
+        remaining = CountWidth'(area_count_i[row][sub]) - CountWidth'(departing[row][sub]);
 
-          // Allocation: apply reset, else grant, else departure
-          remaining = CountWidth'(area_count_i[row][sub]) - CountWidth'(departing[row][sub]);
-          if (apply[row]) begin
-            alloc_d[row][sub] = guarantee_i[row];
-          end else if (share_i && granted_now[row][sub]) begin
-            alloc_d[row][sub] = (remaining > CountWidth'(guarantee_i[row]))
-                              ? ALLOC_W'(remaining) : guarantee_i[row];
-          end else if (share_i && departing[row][sub] && depart_lend_i) begin
-            alloc_d[row][sub] = alloc[row][sub] + ALLOC_W'(1);
-          end else if (share_i && departing[row][sub] && depart_take_i) begin
-            alloc_d[row][sub] = alloc[row][sub] - ALLOC_W'(1);
-          end
+        if (apply[row]) begin
+          alloc_d[row][sub] = guarantee_i[row];
+        end else if (alloc_clock && share_i && granted_now[row][sub]) begin
+          alloc_d[row][sub] = (remaining > CountWidth'(guarantee_i[row]))
+                            ? ALLOC_W'(remaining) : guarantee_i[row];
+        end else if (alloc_clock && share_i && departing[row][sub] && depart_lend_i) begin
+          alloc_d[row][sub] = alloc[row][sub] + ALLOC_W'(1);
+        end else if (alloc_clock && share_i && departing[row][sub] && depart_take_i) begin
+          alloc_d[row][sub] = alloc[row][sub] - ALLOC_W'(1);
+        end
 
-          if (revoked[row][sub]) granted_d[row][sub] = 1'b0;
-          if (granted_now[row][sub]) granted_d[row][sub] = 1'b1;
+        if (alloc_clock && revoked[row][sub]) granted_d[row][sub] = 1'b0;
+        if (alloc_clock && granted_now[row][sub]) granted_d[row][sub] = 1'b1;
 
-          // Look, with the state at the end of the slot
-          clear = revoked[row][sub] || granted_now[row][sub] || apply[row] || arrived[row][sub];
-          idle = share_i && granted_d[row][sub] && alloc_d[row][sub] > guarantee_i[row]
-              && area_next_i[row][sub] == '0 && !arrival_q[row][sub] && !arrived[row][sub];
+        clear = revoked[row][sub] || granted_now[row][sub] || apply[row] || arrived[row][sub];
+        idle = share_i && granted_d[row][sub] && alloc_d[row][sub] > guarantee_i[row]
+            && area_next_i[row][sub] == '0 && !arrival_q[row][sub] && !arrived[row][sub];
+        if (alloc_clock) begin
           mark_d[row][sub] = (mark_q[row][sub] && !clear) || (look_i && idle);
           arrival_d[row][sub] = !look_i && (arrival_q[row][sub] || arrived[row][sub]);
         end
