@@ -23,6 +23,8 @@ module              contents
                     decisions, the enqueue and dequeue pipeline and its memory
                     requests, cells lost at a reinit
 ``rdg_ucam``        fresh pointers, free lists and area counters
+``rdg_qm_share``    allocations, lend and take-back flags, granted, arrival and
+                    mark bits of the unicast domains (Dynamic sharing)
 ``rdg_qm_memories`` the pointer and link memories and the error injector
                     between their write ports and the RAMs
 ``rdg_qm_mem``      one memory: its per-row SEC-DED fields, the init sweep's
@@ -269,10 +271,110 @@ areas 1 to 3 read zero. The answer register is loaded at the end of phase 2
 and cleared at the end of phase 3, so it reads zero in every other clock.
 Waiting clocks come only after phase 7, so they never fall inside the lookup.
 
+Allocations and recall marks
+----------------------------
+
+A crosspoint shares when its column is in sub-port mode with the enable of
+``share_cfg_i`` set. Each of its four unicast domains then has an allocation A
+in place of the fixed area size, and ``rdg_ucam`` refuses an arrival when the
+area count is at A instead of at ``floor(U / 4)``. The rules are those of
+Dynamic sharing in the interface specification. This section covers how the
+bank keeps them. ``rdg_qm_share`` holds, per domain:
+
+=========== ====== ==============================================================
+state       bits   meaning
+=========== ====== ==============================================================
+A           7      allocation, stored as A - 1 in ``log2 XP_DEPTH`` bits
+lend, take  2      flags for the arbiter, ``share_flags_o``
+granted     1      set by a grant to the domain, cleared by a revoke covering it
+arrival     1      an accepted arrival since the last look
+mark        1      ``recall_mark_o``, an idle domain holding loans
+=========== ====== ==============================================================
+
+A lies between G >= 1 and U <= ``XP_DEPTH`` wherever it is used, so the stored
+value fits the width of an address, which is 12 flops per domain and 49,152 in
+the 256 banks at full size. On top of that each bank keeps 38 flops: copies of
+``share_cfg_i`` and ``uc_limit_i``, the control record and the departure flags
+of the slot, a pending bit per row and the evaluator requests.
+
+The bank works from registered copies of the sub-port mode, the multicast
+areas, ``share_cfg_i`` and ``uc_limit_i``, as it already did for the first two.
+G of row r is ``rdg_pkg::share_guarantee`` of those copies, the same function
+the ingress credit manager uses for the amount of a grant. A change of any
+copy sets the pending bit of the rows it affects, and the next aligned phase 7
+resets their allocations. A change seen in a phase 7 clock itself waits for
+the next slot, because the copies are new only after that clock.
+
+Everything changes at the end of the aligned phase 7 clock, with this priority
+for each domain:
+
+1. Apply reset: ``reinit_i`` of the row, or its pending bit. All four A = G.
+2. Grant of the slot's control record (kind grant, scope domain, not
+   multicast, this column, a row of this bank): A = max(G, n), where n is the
+   area count before the slot's departure, less one when the slot's decision
+   departs from that domain.
+3. Departure of the slot's unicast decision: A + 1 with lend, A - 1 with take.
+
+Grants and departures change nothing at a crosspoint that does not share, and
+neither do the decision's flags there. Only the apply reset acts everywhere,
+so A = G at every crosspoint that does not share. The departure is taken from
+the decision of phase 4 and not from the dequeue record, because the ingress
+credit manager makes its record from the decision, also when the dequeue is
+refused at a fence.
+
+The flags are registered and change only at the end of phase 1. Two evaluators
+compute them for the departing row and for the granted row, each from the four
+allocations of that row: F = U - sum(A), T = G + F * 2^k, lend when A < T,
+A < L and F >= 1, take when A > T and A > G. The departing row and the
+control record's row are still in their phase 4 registers at phase 1. A row of
+an apply reset needs no evaluator, since all its allocations are G: lend is
+U > 4G and G < L, and take is clear. A slot has at most one departure and one
+grant per bank, so every row whose allocations changed is covered. For example,
+with U = 16, G = 1 and k = 0, domains B, C and D at 4 and A at 3 after a loan,
+F is 1, T is 2 and every domain has take set. A grant of A with one cell queued
+sets A = 1, and at the next phase 1 the evaluator of the granted row gives
+F = 3, T = 4 and lend for A, so its next departure returns its credit with a
+loan instead of taking it back (model case share_3).
+
+The revoke of the slot's control record clears granted for every domain it
+covers: the four domains of a row for scope input, all sixteen for scope
+output of this column, or one domain. A look (``look_i`` in the aligned
+phase 7 clock) uses the state at the end of the slot. It sets the mark of
+every domain of a sharing crosspoint that is granted, has A > G, an empty area
+after the slot's arrivals and departure, and no arrival bit, and then clears
+every arrival bit. A mark is cleared by a revoke or grant covering the domain,
+an apply reset of its crosspoint or an accepted arrival. ``recall_clear_o``
+shows, in the phase 7 clock, the marks that go at the end of it, so that the
+recall picker can drop an offer that lost its mark in the same clock.
+
+=============== ====== ================================================ ===============================
+port            dir    type                                             meaning
+=============== ====== ================================================ ===============================
+share_cfg_i     in     share_cfg_t                                      ``SHARE_LIVE`` of the column
+uc_limit_i      in     logic [LIMIT_W-1:0]                              ``UC_LIMIT`` of the column
+ctrl_i          in     ctrl_record_t                                    own control record, valid
+                                                                        during phase 4
+look_i          in     logic                                            phase 7 clock of a look slot
+share_flags_o   out    share_flags_t [BANK_ROWS-1:0][NUM_SUBPORTS-1:0]  flops, change at the end of
+                                                                        phase 1
+recall_mark_o   out    logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0]          flops, change at the end of
+                                                                        phase 7
+recall_clear_o  out    logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0]          phase 7 clock: this mark is
+                                                                        cleared at its end
+=============== ====== ================================================ ===============================
+
+Assertions check, at sharing crosspoints with no change pending, that at
+every phase 0 the allocations add up to at most U, G <= A <= L and the area
+count is at most A, that from phase 2 on the flags equal a fresh evaluation,
+and that lend and take are never set together.
+
 Reset and init
 --------------
 
-Reset clears the flags, fences, free lists, fresh pointers and area counters.
+Reset clears the flags, fences, free lists, fresh pointers and area counters,
+sets every allocation to 1 and clears the sharing flags, granted, arrival and
+mark bits. The copies of the settings reset to zero, so every row applies at
+its first aligned phase 7.
 The init sweep then writes every word of both memories with zero, a valid code
 word, one word per clock for ``max(XP_DEPTH, XP_QUEUES)`` clocks (128 at full
 size, 40 at 32 locations). The bank ignores arrivals and decisions until the
@@ -386,7 +488,27 @@ reset           resets at random clocks in mid-traffic, every row arrives in the
                 after the init sweep, and nothing is taken while reset is asserted
 one_queue       one queue fed one cell per slot and drained every slot
 qm_1, qm_2      the model's counterexamples
+share           sub-port mode with sharing, arrivals only to granted domains (some sub-ports
+                fall silent in turns of 250 slots), decisions carrying the reference's flags,
+                grants, revokes of a domain, a row or the column, recalls of marked domains,
+                records for other banks, looks in 12 % of the slots, row reinits and area
+                changes, and drains of the column whose apply changes the settings with every
+                row reinitialized or, after the column has emptied, as a direct write
+share_case      the sharing model's cases share_1 (resize with loans out), share_3 (take-back
+                flag cleared by a grant with a cell queued) and share_4 (the same through the
+                apply of a resize), on row 0
 =============== ==============================================================================
+
+The sharing tests run a reference of their own (``share_ref`` in
+``qm_ref_pkg``), written from Dynamic sharing: it computes G, F, T and the
+flags afresh from the allocations whenever it is asked, and applies resets,
+grants, departures, revokes and looks at the end of each slot. The testbench
+checks every allocation at phase 0, every flag at phase 2, the granted and
+arrival bits at phase 0, every mark in every clock, ``recall_clear_o`` in
+each phase 7 clock and every arrival outcome against the allocation, and that
+the flags move only after phase 1 clocks. The rows are ``qm_bank_share_*``
+(G of 1 and ``XP_DEPTH / 4``, k of 0 and 3, ``UC_LIMIT`` 12 and below G, at
+the chip-test and the full size) and ``qm_bank_stretch_share_chiptest``.
 
 ``tb_qm`` runs the whole queue manager at the chip-test size through its ports.
 Its throughput test sends a multicast to every output from every row in every

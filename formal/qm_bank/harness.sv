@@ -106,6 +106,10 @@ module formal_qm_bank
       .pick_i          ('0),
       .mark_cfg_i      (mark_cfg_i),
       .reinit_i        (reinit_i),
+      .share_cfg_i     ('0),
+      .uc_limit_i      (LIMIT_W'(255)),
+      .ctrl_i          ('0),
+      .look_i          (1'b0),
       .scrub_enable_i  (scrub_enable),
       .inject_i        ('0),
       .inject_done_o   (),
@@ -122,7 +126,10 @@ module formal_qm_bank
       .area_count_o    (),
       .ram_single_o    (),
       .ram_double_o    (),
-      .cells_lost_o    ()
+      .cells_lost_o    (),
+      .share_flags_o   (),
+      .recall_mark_o   (),
+      .recall_clear_o  ()
   );
 
   rdg_qm_bank_props #(
