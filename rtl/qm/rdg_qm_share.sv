@@ -162,6 +162,7 @@ module rdg_qm_share
   logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0] arrival_q, arrival_d;
   logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0] mark_q, mark_d;
   logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0] arrived;
+  logic [BANK_ROWS-1:0][NUM_SUBPORTS-1:0] cleared;
 
   for (genvar row = 0; row < BANK_ROWS; row++) begin : g_alloc
     for (genvar sub = 0; sub < NUM_SUBPORTS; sub++) begin : g_domain
@@ -200,6 +201,7 @@ module rdg_qm_share
         if (alloc_clock && granted_now[row][sub]) granted_d[row][sub] = 1'b1;
 
         clear = revoked[row][sub] || granted_now[row][sub] || apply[row] || arrived[row][sub];
+        cleared[row][sub] = alloc_clock && mark_q[row][sub] && clear;
         idle = share_i && granted_d[row][sub] && alloc_d[row][sub] > guarantee_i[row]
             && area_next_i[row][sub] == '0 && !arrival_q[row][sub] && !arrived[row][sub];
         if (alloc_clock) begin
@@ -232,7 +234,10 @@ module rdg_qm_share
 
   assign alloc_o = alloc;
   assign recall_mark_o = mark_q;
-  assign recall_clear_o = mark_q & ~mark_d;
+  // A look never sets a mark that the same clock clears: a revoke leaves the domain not
+  // granted, a grant or apply leaves A = G or the area not empty, and an arrival sets the
+  // arrival bit. The clear therefore needs none of the look's compares.
+  assign recall_clear_o = cleared;
 
   // Crosspoints to evaluate at the next phase 1. The departure's row and the control
   // record's row stay in their phase 4 registers until then.
@@ -344,6 +349,7 @@ module rdg_qm_share
 
   `RDG_ASSERT(a_flags_at_phase1, !phase_i[1] |-> flags_d == flags_q, clk_i, rst_ni)
   `RDG_ASSERT(a_marks_at_phase7, !alloc_clock |-> mark_d == mark_q, clk_i, rst_ni)
+  `RDG_ASSERT(a_clear_exact, cleared == (mark_q & ~mark_d), clk_i, rst_ni)
   `RDG_ASSERT(a_look_at_phase7, look_i |-> phase_i[LastPhase], clk_i, rst_ni)
   `RDG_ASSERT(a_one_departure_flag, alloc_clock && depart_i && share_i |-> !(depart_lend_i && depart_take_i), clk_i, rst_ni)
 
