@@ -577,9 +577,13 @@ module tb_qm;
     slot_reinit = '0;
     occ_query = '0;
     slot_query = '0;
-    share_cfg = '0;
-    uc_limit = '0;
-    recall_idle = '0;
+    // Register reset values: SHARE 0x100 and a limit of 1
+    for (int column = 0; column < NUM_OUTPUTS; column++) begin
+      share_cfg[column] = '0;
+      share_cfg[column].guarantee = GUARANTEE_W'(1);
+      uc_limit[column] = LIMIT_W'(1);
+    end
+    recall_idle = RECALL_IDLE_W'($urandom_range(3, 1));
     recall_idle_write = 1'b0;
     ctrl = '0;
     for (int area = 0; area < NUM_SUBPORTS; area++) expected_count[area] = 0;
@@ -674,8 +678,9 @@ module tb_qm;
         column = $urandom_range(NUM_OUTPUTS - 1);
         cfg = share_cfg_t'($urandom());
         cfg.enable = 1'b0;
+        cfg.guarantee = GUARANTEE_W'($urandom_range(GUARANTEE_MAX, 1));
         share_cfg[column] <= cfg;
-        uc_limit[column] <= LIMIT_W'($urandom());
+        uc_limit[column] <= LIMIT_W'($urandom_range(255, 1));
       end
       ctrl <= (phase_now == 4) ? ctrl_record_t'($urandom()) : '0;
       recall_idle_write <= 1'b0;
