@@ -548,6 +548,12 @@ one queue                       500 cells, one dequeue in every slot after the f
 queue manager random (chip      1,500 slots: 9,487 enqueues, 5,058 dequeues, 314
 test)                           reinitialized crosspoints, 1,343 lookups (1,204 of
                                 crosspoints holding cells)
-unit synthesis, full size       8,199 cells, 1,046 registers, 3 macros; met at 1.875 ns with
-                                about 724 ps to spare in a build for speed
+bank sharing (chip test, G 1,    4,000 slots: 1,486 loans, 300 take-backs, 542 grants, 143
+k 3)                            applies (77 with loans out, 17 direct writes), 1,408 violations
+                                at the allocation, 115 marks set and cleared, 67 recalls
+bank sharing (full size, G 32,  3,000 slots: 1,018 loans, 296 take-backs, 356 grants, 92
+k 0)                            applies (58 with loans out), 31 marks
+unit synthesis, full size       12,875 cells, 1,505 registers, 3 macros; met at 1.875 ns with
+                                9.4 ps of slack, about 721 ps to spare in a build for speed.
+                                Sharing adds about 4,700 cells and 230 registers
 =============================== ==============================================================

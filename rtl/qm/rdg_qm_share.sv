@@ -113,7 +113,7 @@ module rdg_qm_share
       scope_q <= ctrl_i.scope;
       ctrl_row_q <= ctrl_i.row[BANK_ROW_W-1:0];
       ctrl_subport_q <= ctrl_i.subport;
-      // Only the scope that names the row and column keeps their match bits here
+      // Match of the row and column that the scope names
       case (ctrl_i.scope)
         SCOPE_DOMAIN: ctrl_unicast_q <= !ctrl_i.mc && ctrl_row_here && ctrl_column_here;
         SCOPE_OUTPUT: ctrl_unicast_q <= ctrl_column_here;
