@@ -555,5 +555,6 @@ bank sharing (full size, G 32,  3,000 slots: 1,018 loans, 296 take-backs, 356 gr
 k 0)                            applies (58 with loans out), 31 marks
 unit synthesis, full size       12,875 cells, 1,505 registers, 3 macros; met at 1.875 ns with
                                 9.4 ps of slack, about 721 ps to spare in a build for speed.
-                                Sharing adds about 4,700 cells and 230 registers
+                                Sharing holds 230 of the registers (112 allocation, 32 flag,
+                                48 recall bits and 38 others)
 =============================== ==============================================================
