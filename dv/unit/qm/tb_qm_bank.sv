@@ -1,5 +1,6 @@
 // Queue bank testbench against reference queues (+test=NAME, +slots=N, +no_scrub, +stretch,
-// and for the marking test +mark=zero|one|limit|above|random and +mode=port|subport)
+// for the marking test +mark=zero|one|limit|above|random and +mode=port|subport, for the
+// sharing tests +share_g, +share_k, +share_limit, +case and +case_trace)
 //
 // Besides the queues, the reference follows each crosspoint's fresh pointer and area
 // counts. Random runs also take rows out of traffic now and then, as a disable would:
@@ -784,7 +785,14 @@ module tb_qm_bank;
     case_decide_sub = -1;
     case_resize_area = -1;
     elapsed = slot_count - case_since;
-    if ($test$plusargs("case_trace")) $display("slot %0d stage %0d A %0d %0d %0d %0d U %0d G %0d lend %b%b%b%b take %b%b%b%b cells %0d %0d", slot_count, case_stage, smodel.alloc[0][0], smodel.alloc[0][1], smodel.alloc[0][2], smodel.alloc[0][3], smodel.unicast[0], smodel.guarantee(0), smodel.lend(0,0), smodel.lend(0,1), smodel.lend(0,2), smodel.lend(0,3), smodel.take(0,0), smodel.take(0,1), smodel.take(0,2), smodel.take(0,3), model.occupancy[0][0], model.occupancy[0][1]);
+    if ($test$plusargs("case_trace")) begin
+      $display("slot %0d stage %0d A %0d %0d %0d %0d U %0d G %0d lend %b%b%b%b take %b%b%b%b cells %0d %0d",
+               slot_count, case_stage, smodel.alloc[0][0], smodel.alloc[0][1], smodel.alloc[0][2],
+               smodel.alloc[0][3], smodel.unicast[0], smodel.guarantee(0), smodel.lend(0, 0),
+               smodel.lend(0, 1), smodel.lend(0, 2), smodel.lend(0, 3), smodel.take(0, 0),
+               smodel.take(0, 1), smodel.take(0, 2), smodel.take(0, 3), model.occupancy[0][0],
+               model.occupancy[0][1]);
+    end
     case (case_stage)
       // Grants of the four domains
       0: begin
