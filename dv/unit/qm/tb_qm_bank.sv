@@ -1,5 +1,6 @@
 // Queue bank testbench against reference queues (+test=NAME, +slots=N, +no_scrub, +stretch,
-// and for the marking test +mark=zero|one|limit|above|random and +mode=port|subport)
+// for the marking test +mark=zero|one|limit|above|random and +mode=port|subport, for the
+// sharing tests +share_g, +share_k, +share_limit, +case and +case_trace)
 //
 // Besides the queues, the reference follows each crosspoint's fresh pointer and area
 // counts. Random runs also take rows out of traffic now and then, as a disable would:
@@ -57,6 +58,13 @@ module tb_qm_bank;
   logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0][COUNT_W-1:0] area_count;
   logic                                                        ram_single;
   ram_error_t                                                  ram_double;
+  share_cfg_t                                                  share_cfg;
+  logic       [    LIMIT_W-1:0]                                uc_limit;
+  ctrl_record_t                                                ctrl;
+  logic                                                        look;
+  share_flags_t [BANK_ROWS-1:0][NUM_SUBPORTS-1:0]              share_flags;
+  logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0]              recall_mark;
+  logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0]              recall_clear;
 
   rdg_qm_bank #(
       .BANK_GROUP  (GROUP),
@@ -74,6 +82,10 @@ module tb_qm_bank;
       .pick_i          (pick),
       .mark_cfg_i      (mark_cfg),
       .reinit_i        (reinit),
+      .share_cfg_i     (share_cfg),
+      .uc_limit_i      (uc_limit),
+      .ctrl_i          (ctrl),
+      .look_i          (look),
       .scrub_enable_i  (scrub_enable),
       .inject_i        (inject),
       .inject_done_o   (inject_done),
@@ -90,7 +102,10 @@ module tb_qm_bank;
       .area_count_o    (area_count),
       .ram_single_o    (ram_single),
       .ram_double_o    (ram_double),
-      .cells_lost_o    (cells_lost)
+      .cells_lost_o    (cells_lost),
+      .share_flags_o   (share_flags),
+      .recall_mark_o   (recall_mark),
+      .recall_clear_o  (recall_clear)
   );
 
   // Test state
@@ -307,6 +322,626 @@ module tb_qm_bank;
     end
   endtask
 
+  // Sharing test (+test=share, +share_g=N, +share_k=N, +share_limit=N|below). The domains
+  // get grants, revokes and recalls from a control record of the test's own, a column drain
+  // now and then changes the settings with every row reinitialized, and looks come at
+  // random phase 7 clocks. Unicast cells arrive only for granted domains, as the interface
+  // sends them, and the decision carries the flags of the reference.
+  share_ref                  smodel;
+  bit                        share_test;
+  int                        case_id;
+  int                        share_base_g;
+  int                        share_base_k;
+  int                        share_base_limit;
+  ctrl_record_t              slot_ctrl;
+  bit                        slot_look;
+  int                        grant_row            [$];
+  int                        grant_sub            [$];
+  int                        grant_due            [$];
+  bit                        grant_waiting        [BANK_ROWS][NUM_SUBPORTS];
+  bit                        silent               [BANK_ROWS][NUM_SUBPORTS];
+  int                        drain_apply_slot;
+  int                        drain_change_phase;
+  bit                        drain_running;
+  int                        drain_started;
+  int                        direct_writes;
+  bit                        apply_slot;
+  bit                        drain_direct;
+  int                        share_before         [][4];
+  share_flags_t [BANK_ROWS-1:0][NUM_SUBPORTS-1:0] flags_seen;
+  bit                        flags_seen_valid;
+
+  // Measured
+  int                        share_loans;
+  int                        share_takes;
+  int                        share_grants;
+  int                        share_applies;
+  int                        share_loan_applies;
+  int                        share_marks;
+  int                        share_mark_clears;
+  int                        share_violations;
+  int                        share_lend_seen;
+  int                        share_take_seen;
+  int                        share_flag_checks;
+  int                        share_alloc_checks;
+  int                        share_recalls;
+  int                        share_drains;
+  int                        share_foreign;
+  int                        share_looks;
+  int                        share_grown;
+
+  function automatic bit live_domain(int sub);
+    return smodel.mode == MODE_SUBPORT || sub == 0;
+  endfunction
+
+  // Settings of the column, and the same in the reference
+  // Only a setting that changes resets the allocations
+  task automatic share_set(port_mode_e new_mode, bit enable, int g, int k, int limit);
+    bit changed;
+    changed = new_mode != smodel.mode || enable != smodel.enable || g != smodel.guarantee_field
+           || k != smodel.shift || limit != smodel.limit;
+    mode = new_mode;
+    model.mode[0] = new_mode;
+    share_cfg = '{enable: enable, guarantee: GUARANTEE_W'(g), shift: SHARE_SHIFT_W'(k)};
+    uc_limit = LIMIT_W'(limit);
+    smodel.mode = new_mode;
+    smodel.enable = enable;
+    smodel.guarantee_field = g;
+    smodel.shift = k;
+    smodel.limit = limit;
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      smodel.unicast[row] = XP_DEPTH - model.mc_area[row];
+      if (changed) smodel.pending[row] = 1'b1;
+    end
+  endtask
+
+  function automatic void schedule_grant(int row, int sub, int due);
+    if (grant_waiting[row][sub] || !live_domain(sub)) return;
+    grant_waiting[row][sub] = 1'b1;
+    grant_row.push_back(row);
+    grant_sub.push_back(sub);
+    grant_due.push_back(due);
+  endfunction
+
+  // After reset and after a drain every live domain gets its grant, one per slot
+  function automatic void grant_all(int first);
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) schedule_grant(row, sub, first);
+    end
+  endfunction
+
+  task automatic share_configure();
+    grant_row = {};
+    grant_sub = {};
+    grant_due = {};
+    foreach (grant_waiting[row, sub]) begin
+      grant_waiting[row][sub] = 1'b0;
+      silent[row][sub] = 1'b0;
+    end
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      mc_area[row] = '0;
+      model.mc_area[row] = 0;
+    end
+    if (test_name == "share_case") begin
+      mc_area[0] = COUNT_W'((case_id == 1) ? MC_AREA_MAX / 2 : MC_AREA_MAX);
+      model.mc_area[0] = int'(mc_area[0]);
+    end
+    smodel.reset();
+    share_set(MODE_SUBPORT, 1'b1, share_base_g, share_base_k, share_base_limit);
+    drain_running = 1'b0;
+    drain_apply_slot = -1;
+    apply_slot = 1'b0;
+    flags_seen_valid = 1'b0;
+    if (test_name == "share_case") case_next(0);
+    else grant_all(slot_count + 1);
+  endtask
+
+  // Domains of a control record that fall in this bank
+  function automatic bit covers(ctrl_record_t record, ctrl_kind_e kind, int row, int sub);
+    bit in_bank;
+    bit column;
+    if (record.kind != kind) return 0;
+    in_bank = int'(record.row) == ROW_BASE + row;
+    column = int'(record.output_index) == COLUMN;
+    case (record.scope)
+      SCOPE_DOMAIN: return !record.mc && in_bank && column && int'(record.subport) == sub;
+      SCOPE_OUTPUT: return kind == CTRL_REVOKE && column;
+      SCOPE_INPUT:  return kind == CTRL_REVOKE && in_bank;
+      default:      return 0;
+    endcase
+  endfunction
+
+  function automatic ctrl_record_t domain_record(ctrl_kind_e kind, int row, int sub);
+    ctrl_record_t record;
+    record = ctrl_record_t'($urandom());
+    record.kind = kind;
+    record.scope = SCOPE_DOMAIN;
+    record.mc = 1'b0;
+    record.row = INPUT_W'(ROW_BASE + row);
+    record.output_index = OUTPUT_W'(COLUMN);
+    record.subport = SUBPORT_W'(sub);
+    return record;
+  endfunction
+
+  // A record for other domains, which the bank must leave alone
+  function automatic ctrl_record_t foreign_record();
+    ctrl_record_t record;
+    for (int tries = 0; tries < 100; tries++) begin
+      bit hit;
+      record = ctrl_record_t'($urandom());
+      if (record.scope == 2'd3) record.scope = SCOPE_DOMAIN;
+      if (record.kind == 2'd3) record.kind = CTRL_GRANT;
+      hit = 1'b0;
+      for (int row = 0; row < BANK_ROWS; row++) begin
+        for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+          hit |= covers(record, CTRL_REVOKE, row, sub) || covers(record, CTRL_GRANT, row, sub);
+        end
+      end
+      if (!hit) return record;
+    end
+    return '0;
+  endfunction
+
+  // Control record and decision of the slot, chosen at its phase 0
+  task automatic share_plan_slot();
+    int marked_row[$];
+    int marked_sub[$];
+    slot_ctrl = '0;
+    // A direct write waits for the column's unicast cells to leave, and gives up after a
+    // while and reinitializes the rows like any apply
+    if (drain_running && drain_direct && slot_count == drain_apply_slot) begin
+      int cells;
+      cells = 0;
+      for (int row = 0; row < BANK_ROWS; row++) begin
+        for (int area = 0; area < 4; area++) cells += model.occupancy[model.xp(row, 0)][area];
+      end
+      if (cells != 0 && slot_count < drain_started + 200) drain_apply_slot++;
+      else if (cells != 0) drain_direct = 1'b0;
+    end
+    apply_slot = drain_running && slot_count == drain_apply_slot;
+    if (apply_slot) return;
+    if ((slot_count / 250) % 2 == 1 && slot_count % 250 == 0) begin
+      foreach (silent[row, sub]) silent[row][sub] = random_percent() < 40;
+    end else if (slot_count % 250 == 0) begin
+      foreach (silent[row, sub]) silent[row][sub] = 1'b0;
+    end
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        if (smodel.mark[row][sub]) begin
+          marked_row.push_back(row);
+          marked_sub.push_back(sub);
+        end
+      end
+    end
+    if (!drain_running && grant_due.size() > 0 && grant_due[0] <= slot_count) begin
+      int row;
+      int sub;
+      row = grant_row.pop_front();
+      sub = grant_sub.pop_front();
+      void'(grant_due.pop_front());
+      grant_waiting[row][sub] = 1'b0;
+      slot_ctrl = domain_record(CTRL_GRANT, row, sub);
+    end else if (!drain_running && marked_row.size() > 0 && random_percent() < 30) begin
+      // A recall of a marked domain
+      int pick;
+      pick = $urandom_range(marked_row.size() - 1);
+      slot_ctrl = domain_record(CTRL_REVOKE, marked_row[pick], marked_sub[pick]);
+      schedule_grant(marked_row[pick], marked_sub[pick], slot_count + $urandom_range(1, 12));
+      share_recalls++;
+    end else if (!drain_running && random_percent() < 3) begin
+      int row;
+      int sub;
+      row = $urandom_range(BANK_ROWS - 1);
+      sub = smodel.mode == MODE_SUBPORT ? $urandom_range(NUM_SUBPORTS - 1) : 0;
+      slot_ctrl = domain_record(CTRL_REVOKE, row, sub);
+      schedule_grant(row, sub, slot_count + $urandom_range(1, 12));
+    end else if (!drain_running && $urandom_range(999) < 15) begin
+      // A resync of one row
+      int row;
+      row = $urandom_range(BANK_ROWS - 1);
+      slot_ctrl = ctrl_record_t'($urandom());
+      slot_ctrl.kind = CTRL_REVOKE;
+      slot_ctrl.scope = SCOPE_INPUT;
+      slot_ctrl.row = INPUT_W'(ROW_BASE + row);
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        schedule_grant(row, sub, slot_count + $urandom_range(2, 20));
+      end
+    end else if (!drain_running && held_state == 0 && $urandom_range(999) < 10) begin
+      // A drain of the column, whose apply changes the settings
+      slot_ctrl = ctrl_record_t'($urandom());
+      slot_ctrl.kind = CTRL_REVOKE;
+      slot_ctrl.scope = SCOPE_OUTPUT;
+      slot_ctrl.output_index = OUTPUT_W'(COLUMN);
+      drain_running = 1'b1;
+      drain_direct = random_percent() < 50;
+      drain_started = slot_count;
+      drain_apply_slot = slot_count + $urandom_range(2, 6);
+      drain_change_phase = $urandom_range(1, SLOT_CYCLES - 2);
+      grant_row = {};
+      grant_sub = {};
+      grant_due = {};
+      foreach (grant_waiting[row, sub]) grant_waiting[row][sub] = 1'b0;
+      share_drains++;
+    end else if (random_percent() < 6) begin
+      slot_ctrl = foreign_record();
+      share_foreign++;
+    end
+  endtask
+
+  // New settings at the apply of a drain: mostly a change of one field of the base
+  task automatic share_change();
+    port_mode_e new_mode;
+    bit enable;
+    int g;
+    int k;
+    int limit;
+    new_mode = (random_percent() < 10) ? MODE_PORT : MODE_SUBPORT;
+    enable = random_percent() < 85;
+    g = smodel.guarantee_field;
+    k = smodel.shift;
+    limit = smodel.limit;
+    case ($urandom_range(3))
+      0: g = $urandom_range(1, GUARANTEE_MAX);
+      1: k = $urandom_range(3);
+      2: limit = (random_percent() < 50) ? $urandom_range(1, XP_DEPTH / 2) : $urandom_range(1, 255);
+      default: begin
+        g = share_base_g;
+        k = share_base_k;
+        limit = share_base_limit;
+      end
+    endcase
+    share_set(new_mode, enable, g, k, limit);
+  endtask
+
+  // A unicast arrival goes only to a granted domain that is sending
+  task automatic share_filter_arrival(int row, ref arrival_t item);
+    int allowed[$];
+    if (!item.valid || item.cell_type != CELL_UNICAST || !item.fanout[COLUMN]) return;
+    for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+      int domain;
+      domain = smodel.domain_of(sub);
+      if (smodel.granted[row][domain] && !silent[row][domain] && !grant_waiting[row][domain]) begin
+        allowed.push_back(sub);
+      end
+    end
+    if (allowed.size() == 0) item.valid = 1'b0;
+    else item.subport = SUBPORT_W'(allowed[$urandom_range(allowed.size() - 1)]);
+  endtask
+
+  task automatic share_snapshot();
+    share_before = new[BANK_ROWS];
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int area = 0; area < 4; area++) share_before[row][area] = model.occupancy[model.xp(row, 0)][area];
+    end
+  endtask
+
+  // End of the slot in the reference, after the queue reference took its arrivals,
+  // departure and reinits
+  task automatic share_end_slot(bit depart, int depart_row, int depart_sub, bit depart_lend,
+                                bit depart_take);
+    bit reinit_rows[];
+    int count_after[][4];
+    bit revoked[][4];
+    bit granted_now[][4];
+    bit arrived[][4];
+    bit cleared[][4];
+    reinit_rows = new[BANK_ROWS];
+    count_after = new[BANK_ROWS];
+    revoked = new[BANK_ROWS];
+    granted_now = new[BANK_ROWS];
+    arrived = new[BANK_ROWS];
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      reinit_rows[row] = slot_reinit[row];
+      for (int sub = 0; sub < 4; sub++) begin
+        count_after[row][sub] = model.occupancy[model.xp(row, 0)][sub];
+        revoked[row][sub] = covers(slot_ctrl, CTRL_REVOKE, row, sub);
+        granted_now[row][sub] = covers(slot_ctrl, CTRL_GRANT, row, sub);
+        arrived[row][sub] = enqueue[row] && slot_arrival[row].cell_type == CELL_UNICAST
+                         && smodel.domain_of(int'(slot_arrival[row].subport)) == sub;
+      end
+    end
+    smodel.end_slot(reinit_rows, share_before, count_after, revoked, granted_now, arrived,
+                    depart, depart_row, depart_sub, depart_lend, depart_take, slot_look, cleared);
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        if (recall_clear[row][sub] !== cleared[row][sub]) begin
+          fail($sformatf("slot %0d row %0d sub-port %0d: recall clear %b, expected %b",
+                         slot_count, row, sub, recall_clear[row][sub], cleared[row][sub]));
+        end
+      end
+    end
+    share_loans += smodel.loans;
+    share_takes += smodel.takes;
+    share_grants += smodel.grants;
+    share_applies += smodel.applies;
+    share_loan_applies += smodel.applies_with_loans;
+    share_marks += smodel.marks_set;
+    share_mark_clears += smodel.marks_cleared;
+    if (slot_look) share_looks++;
+    if (apply_slot) begin
+      if (drain_direct) direct_writes++;
+      drain_running = 1'b0;
+      grant_all(slot_count + 1);
+    end
+  endtask
+
+  // Allocations at phase 0, every domain of every crosspoint
+  task automatic share_check_alloc();
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        if (int'(u_dut.allocation[row][sub]) != smodel.alloc[row][sub]) begin
+          fail($sformatf("slot %0d row %0d sub-port %0d: allocation %0d, expected %0d (G %0d, U %0d)",
+                         slot_count, row, sub, u_dut.allocation[row][sub], smodel.alloc[row][sub],
+                         smodel.guarantee(row), smodel.unicast[row]));
+        end
+        // The granted and arrival bits have no port, so they are read inside
+        if (u_dut.u_share.granted_q[row][sub] !== smodel.granted[row][sub]
+            || u_dut.u_share.arrival_q[row][sub] !== smodel.arrival[row][sub]) begin
+          fail($sformatf("slot %0d row %0d sub-port %0d: granted %b arrival %b, expected %b %b",
+                         slot_count, row, sub, u_dut.u_share.granted_q[row][sub],
+                         u_dut.u_share.arrival_q[row][sub], smodel.granted[row][sub],
+                         smodel.arrival[row][sub]));
+        end
+        if (smodel.sharing() && smodel.alloc[row][sub] > smodel.guarantee(row)) share_grown++;
+        share_alloc_checks++;
+      end
+    end
+  endtask
+
+  // Flags at phase 2, of every crosspoint whose settings have been applied
+  task automatic share_check_flags();
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      if (smodel.pending[row]) continue;
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        share_flags_t expected;
+        expected.lend = smodel.lend(row, sub);
+        expected.take = smodel.take(row, sub);
+        if (share_flags[row][sub] !== expected) begin
+          fail($sformatf(
+               "slot %0d row %0d sub-port %0d: lend %b take %b, expected %b %b (A %0d %0d %0d %0d, G %0d, U %0d, L %0d, k %0d)",
+               slot_count, row, sub, share_flags[row][sub].lend, share_flags[row][sub].take,
+               expected.lend, expected.take, smodel.alloc[row][0], smodel.alloc[row][1],
+               smodel.alloc[row][2], smodel.alloc[row][3], smodel.guarantee(row),
+               smodel.unicast[row], smodel.limit, smodel.shift));
+        end
+        if (expected.lend) share_lend_seen++;
+        if (expected.take) share_take_seen++;
+        share_flag_checks++;
+      end
+    end
+  endtask
+
+  // Every clock: marks as the reference has them, and flags that move only after phase 1
+  task automatic share_watch();
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        if (recall_mark[row][sub] !== smodel.mark[row][sub]) begin
+          fail($sformatf("slot %0d phase %0d row %0d sub-port %0d: mark %b, expected %b",
+                         slot_count, phase_now, row, sub, recall_mark[row][sub],
+                         smodel.mark[row][sub]));
+        end
+      end
+    end
+    if (flags_seen_valid && prev_phase != 1 && share_flags !== flags_seen) begin
+      fail($sformatf("slot %0d phase %0d: flags changed after a clock other than phase 1",
+                     slot_count, phase_now));
+    end
+    flags_seen = share_flags;
+    flags_seen_valid = 1'b1;
+  endtask
+
+  // Cases of the sharing model at bank level (+test=share_case +case=1|3|4), on row 0 of
+  // the bank with domains A (sub-port 0), B, C and D. Case 1 resizes the row while A and B
+  // hold loans. Cases 3 and 4 bring A to a take-back flag by a loan in a drain's wait, and
+  // then clear it by a grant (3) or by the apply of a resize (4). The reference checks every
+  // slot as in the random test, and the numbers that each case states are checked as well.
+  int                        case_stage;
+  int                        case_since;
+  int                        case_arrival_sub;
+  int                        case_decide_sub;
+  int                        case_resize_area;
+  int                        case_count;
+  bit                        case_flag_due;
+  share_flags_t              case_flag_expect;
+  int                        case_checks;
+  int                        case_sum_before;
+
+  function automatic bit case_has(int sub);
+    return model.length(0, 0, sub * NUM_CLASSES) > 0;
+  endfunction
+
+  function automatic int case_sum(int row);
+    return smodel.alloc[row][0] + smodel.alloc[row][1] + smodel.alloc[row][2]
+         + smodel.alloc[row][3];
+  endfunction
+
+  // A loan of A now would leave its take-back flag set
+  function automatic bit case_loan_takes();
+    int after;
+    int pool;
+    after = smodel.alloc[0][0] + 1;
+    pool = smodel.pool(0) - 1;
+    return after > smodel.guarantee(0) + pool * (1 << smodel.shift) && after > smodel.guarantee(0);
+  endfunction
+
+  // A stage starts in the next slot
+  task automatic case_next(int stage);
+    case_stage = stage;
+    case_since = slot_count + 1;
+    case_count = 0;
+  endtask
+
+  task automatic case_expect(bit condition, string what);
+    case_checks++;
+    if (!condition) fail($sformatf("case %0d stage %0d slot %0d: %s", case_id, case_stage,
+                                   slot_count, what));
+  endtask
+
+  // Stimulus of one slot, chosen at its phase 0
+  task automatic case_plan();
+    int elapsed;
+    slot_ctrl = '0;
+    case_arrival_sub = -1;
+    case_decide_sub = -1;
+    case_resize_area = -1;
+    elapsed = slot_count - case_since;
+    if ($test$plusargs("case_trace")) begin
+      $display("slot %0d stage %0d A %0d %0d %0d %0d U %0d G %0d lend %b%b%b%b take %b%b%b%b cells %0d %0d",
+               slot_count, case_stage, smodel.alloc[0][0], smodel.alloc[0][1], smodel.alloc[0][2],
+               smodel.alloc[0][3], smodel.unicast[0], smodel.guarantee(0), smodel.lend(0, 0),
+               smodel.lend(0, 1), smodel.lend(0, 2), smodel.lend(0, 3), smodel.take(0, 0),
+               smodel.take(0, 1), smodel.take(0, 2), smodel.take(0, 3), model.occupancy[0][0],
+               model.occupancy[0][1]);
+    end
+    case (case_stage)
+      // Grants of the four domains
+      0: begin
+        if (elapsed < NUM_SUBPORTS) slot_ctrl = domain_record(CTRL_GRANT, 0, elapsed);
+        else case_next(1);
+      end
+      // Traffic: A and B in case 1, B, C and D in cases 3 and 4
+      1: begin
+        int first;
+        int last;
+        first = (case_id == 1) ? 0 : 1;
+        last = (case_id == 1) ? 1 : 3;
+        if (elapsed < 80) case_arrival_sub = first + elapsed % (last - first + 1);
+        for (int turn = 0; turn <= last - first; turn++) begin
+          int sub;
+          sub = first + (elapsed + turn) % (last - first + 1);
+          if (case_decide_sub < 0 && case_has(sub)) case_decide_sub = sub;
+        end
+        if (elapsed >= 80 && case_decide_sub < 0) begin
+          if (case_id == 1) begin
+            // Both hold loans, and a cell of A is queued when the row is revoked
+            case_expect(smodel.alloc[0][0] > 1 && smodel.alloc[0][1] > 1, "A and B hold loans");
+            case_next(10);
+          end else begin
+            case_next(20);
+          end
+        end
+      end
+      // Case 1: one more cell of A, then the drain's revoke with it queued
+      10: begin
+        if (elapsed == 0) case_arrival_sub = 0;
+        if (elapsed == 1) begin
+          slot_ctrl = domain_record(CTRL_REVOKE, 0, 0);
+          slot_ctrl.scope = SCOPE_INPUT;
+        end
+        if (elapsed >= 2) begin
+          for (int sub = 0; sub < 2; sub++) if (case_decide_sub < 0 && case_has(sub)) case_decide_sub = sub;
+          if (case_decide_sub < 0 && elapsed >= 4) begin
+            case_sum_before = case_sum(0);
+            case_next(11);
+          end
+        end
+      end
+      // Case 1: the resize to U = 16 with the loans still out
+      11: begin
+        if (elapsed == 0) begin
+          case_expect(case_sum_before > XP_DEPTH - MC_AREA_MAX,
+                      $sformatf("loans worth %0d exceed the new range", case_sum_before));
+          case_resize_area = MC_AREA_MAX;
+        end else begin
+          for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+            case_expect(int'(u_dut.allocation[0][sub]) == 1, "allocation at G after the apply");
+          end
+          case_flag_due = 1'b1;
+          case_next(12);
+        end
+      end
+      // Case 1: grants, then A sends again and grows
+      12: begin
+        if (elapsed < NUM_SUBPORTS) slot_ctrl = domain_record(CTRL_GRANT, 0, elapsed);
+        else if (elapsed < NUM_SUBPORTS + 20) begin
+          case_arrival_sub = 0;
+          if (case_has(0)) case_decide_sub = 0;
+        end else begin
+          case_expect(smodel.alloc[0][0] > 1 && case_sum(0) <= XP_DEPTH - MC_AREA_MAX,
+                      "A grows again within the new range");
+          case_next(99);
+        end
+      end
+      // Cases 3 and 4: A sends alone until its next loan sets its take-back flag
+      20: begin
+        if (case_loan_takes()) begin
+          case_next(21);
+        end else if (elapsed % 2 == 0) begin
+          case_arrival_sub = 0;
+        end else begin
+          case_decide_sub = 0;
+          case_expect(smodel.lend(0, 0), "A lends on its way to the take-back flag");
+          if (elapsed > 60) case_next(99);
+        end
+      end
+      // Two cells of A (one in case 4), the revoke of the row, and a loan in the wait
+      21: begin
+        if (elapsed == 0) case_arrival_sub = 0;
+        if (elapsed == 1 && case_id == 3) case_arrival_sub = 0;
+        if (elapsed == 2) begin
+          slot_ctrl = domain_record(CTRL_REVOKE, 0, 0);
+          slot_ctrl.scope = SCOPE_INPUT;
+          case_decide_sub = 0;
+          case_expect(smodel.lend(0, 0), "A's departure in the wait lends");
+        end
+        if (elapsed == 3) begin
+          case_expect(smodel.take(0, 0), "the loan leaves A with its take-back flag");
+          case_flag_due = 1'b1;
+          case_flag_expect = '{lend: 1'b0, take: 1'b1};
+          case_next(case_id == 3 ? 30 : 40);
+        end
+      end
+      // Case 3: grants with A's second cell still queued, then that cell leaves
+      30: begin
+        if (elapsed < NUM_SUBPORTS) begin
+          slot_ctrl = domain_record(CTRL_GRANT, 0, elapsed);
+          if (elapsed == 1) begin
+            case_expect(case_has(0) && int'(u_dut.allocation[0][0]) == 1,
+                        "the grant sets A = max(G, 1) = 1 with one cell queued");
+            case_flag_due = 1'b1;
+          end
+        end else if (elapsed == NUM_SUBPORTS) begin
+          case_decide_sub = 0;
+        end else begin
+          case_expect(int'(u_dut.allocation[0][0]) == 2, "A's next departure lends");
+          case_next(99);
+        end
+      end
+      // Case 4: resize to U = XP_DEPTH - 12 with A's take-back flag set, grants, A sends
+      40: begin
+        if (elapsed == 0) begin
+          case_resize_area = MC_AREA_MAX - 4;
+        end else if (elapsed == 1) begin
+          for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+            case_expect(int'(u_dut.allocation[0][sub]) == 1, "allocation at G after the apply");
+          end
+          case_flag_due = 1'b1;
+        end else if (elapsed < 2 + NUM_SUBPORTS) begin
+          slot_ctrl = domain_record(CTRL_GRANT, 0, elapsed - 2);
+        end else if (elapsed == 2 + NUM_SUBPORTS) begin
+          case_arrival_sub = 0;
+        end else if (elapsed == 3 + NUM_SUBPORTS) begin
+          case_expect(smodel.lend(0, 0), "A lends after the apply");
+          case_decide_sub = 0;
+        end else begin
+          case_expect(int'(u_dut.allocation[0][0]) == 2, "A's next departure lends");
+          case_next(99);
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // A's flags at phase 2, after the loan (take) or after the apply or grant (lend)
+  task automatic case_check_flags();
+    if (!case_flag_due) return;
+    case_flag_due = 1'b0;
+    case_expect(share_flags[0][0] === case_flag_expect,
+                $sformatf("flags of A lend %b take %b, expected %b %b", share_flags[0][0].lend,
+                          share_flags[0][0].take, case_flag_expect.lend, case_flag_expect.take));
+    case_flag_expect = '{lend: 1'b1, take: 1'b0};
+  endtask
+
   // Random configuration after every reset
   task automatic configure();
     int mark_area;
@@ -328,6 +963,7 @@ module tb_qm_bank;
       mc_area[row] = COUNT_W'(area);
       model.mc_area[row] = area;
     end
+    if (share_test) share_configure();
   endtask
 
   // Arrivals driven during phase 7
@@ -340,7 +976,16 @@ module tb_qm_bank;
       alloc = '0;
       alloc.addr = ADDR_W'($urandom());
 
-      if (test_name == "qm_1" || test_name == "qm_2" || test_name == "one_queue") begin
+      if (test_name == "share_case") begin
+        if (row == 0 && case_arrival_sub >= 0) begin
+          item.valid = 1'b1;
+          item.cell_type = CELL_UNICAST;
+          item.fanout = '0;
+          item.fanout[COLUMN] = 1'b1;
+          item.cls = '0;
+          item.subport = SUBPORT_W'(case_arrival_sub);
+        end
+      end else if (test_name == "qm_1" || test_name == "qm_2" || test_name == "one_queue") begin
         if (row == directed_row && directed_cls >= 0) begin
           item.valid = 1'b1;
           item.cell_type = CELL_UNICAST;
@@ -383,6 +1028,7 @@ module tb_qm_bank;
           end
         end
       end
+      if (test_name == "share") share_filter_arrival(row, item);
       slot_arrival[row]  = item;
       slot_mc_alloc[row] = alloc;
     end
@@ -390,7 +1036,18 @@ module tb_qm_bank;
 
   // Checks at the end of phase 7: allocations, then the dequeue and its release
   task automatic check_phase7();
+    bit depart;
+    int depart_row;
+    int depart_sub;
+    bit depart_lend;
+    bit depart_take;
     slot_enqueues = 0;
+    depart = dec_pending && dec_record.cell_type == CELL_UNICAST;
+    depart_row = dec_row;
+    depart_sub = share_test ? smodel.domain_of(int'(dec_record.subport)) : 0;
+    depart_lend = dec_record.lend;
+    depart_take = dec_record.take;
+    if (share_test) share_snapshot();
     for (int row = 0; row < BANK_ROWS; row++) begin
       arrival_t item;
       outcome_e expect_outcome;
@@ -402,6 +1059,14 @@ module tb_qm_bank;
       if (item.valid && item.fanout[COLUMN]) begin
         if (item.cell_type == CELL_UNICAST) begin
           expect_outcome = model.unicast_outcome(row, 0, subport);
+          // At a sharing crosspoint the area is full at the domain's allocation
+          if (share_test && smodel.sharing() && expect_outcome != OUTCOME_FENCE_DROP) begin
+            int area;
+            area = model.area_of(0, subport);
+            expect_outcome = smodel.full(row, area, model.occupancy[model.xp(row, 0)][area])
+                           ? OUTCOME_VIOLATION : OUTCOME_ENQUEUE;
+            if (expect_outcome == OUTCOME_VIOLATION && !slot_reinit[row]) share_violations++;
+          end
         end else if (slot_mc_alloc[row].valid) begin
           expect_outcome = model.fenced[model.xp(row, 0)] ? OUTCOME_FENCE_DROP : OUTCOME_ENQUEUE;
         end
@@ -521,6 +1186,7 @@ module tb_qm_bank;
       end
     end
     lost_cells += expected_lost;
+    if (share_test) share_end_slot(depart, depart_row, depart_sub, depart_lend, depart_take);
 
     if (test_name == "throughput" && slot_count >= 2) begin
       measured_slots++;
@@ -614,6 +1280,36 @@ module tb_qm_bank;
     end
 
     dec_pending = 1'b0;
+    if (share_test) begin
+      share_check_alloc();
+      if (test_name == "share_case") case_plan();
+      else share_plan_slot();
+      // No cell departs in the slot of a drain's apply, and a drain serves unicast first
+      if (apply_slot) begin
+        candidates_row = {};
+      end else if (drain_running) begin
+        int unicast_row[$];
+        int unicast_queue[$];
+        foreach (candidates_row[index]) begin
+          if (candidates_queue[index] < UC_QUEUES) begin
+            unicast_row.push_back(candidates_row[index]);
+            unicast_queue.push_back(candidates_queue[index]);
+          end
+        end
+        if (unicast_row.size() > 0) begin
+          candidates_row = unicast_row;
+          candidates_queue = unicast_queue;
+        end
+      end
+    end
+    if (test_name == "share_case") begin
+      candidates_row = {};
+      candidates_queue = {};
+      if (case_decide_sub >= 0 && case_has(case_decide_sub)) begin
+        candidates_row = {0};
+        candidates_queue = {case_decide_sub * NUM_CLASSES};
+      end
+    end
     if (test_name == "qm_1" || test_name == "qm_2" || test_name == "one_queue") begin
       if (model.length(
               directed_row, 0, directed_queue
@@ -626,7 +1322,7 @@ module tb_qm_bank;
     end
     if (candidates_row.size() > 0
         && (test_name == "throughput" || test_name == "one_queue" || test_name == "qm_2"
-            || random_percent() < p_decide)) begin
+            || test_name == "share_case" || random_percent() < p_decide)) begin
       int pick;
       int queue;
       pick = $urandom_range(candidates_row.size() - 1);
@@ -644,6 +1340,15 @@ module tb_qm_bank;
       // bank must not read
       if (queue < UC_QUEUES && !(test_name == "mark" && mode == MODE_PORT)) begin
         dec_record.subport = SUBPORT_W'(queue / NUM_CLASSES);
+      end
+      // The decision carries the flags that the arbiter copies from the bank
+      if (share_test && smodel.sharing()) begin
+        dec_record.lend = 1'b0;
+        dec_record.take = 1'b0;
+        if (queue < UC_QUEUES) begin
+          dec_record.lend = smodel.lend(dec_row, queue / NUM_CLASSES);
+          dec_record.take = smodel.take(dec_row, queue / NUM_CLASSES);
+        end
       end
       // The head has already left the reference queue
       dec_last = model.length(dec_row, 0, queue) == 0;
@@ -828,6 +1533,12 @@ module tb_qm_bank;
     if (!$value$plusargs("slots=%d", slots_wanted)) slots_wanted = 3000;
     mark_kind = "";
     model = new(BANK_ROWS, 1);
+    smodel = new(BANK_ROWS);
+    share_test = 1'b0;
+    drain_running = 1'b0;
+    apply_slot = 1'b0;
+    slot_ctrl = '0;
+    slot_look = 1'b0;
 
     p_arrive = 70;
     p_multicast = 30;
@@ -841,6 +1552,35 @@ module tb_qm_bank;
     directed_cls = -1;
     case (test_name)
       "random": ;
+      "share_case": begin
+        share_test = 1'b1;
+        if (!$value$plusargs("case=%d", case_id) || !(case_id inside {1, 3, 4})) begin
+          $error("unknown sharing case");
+          $fatal(1, "TEST FAILED");
+        end
+        p_arrive = 0;
+        share_base_g = 1;
+        share_base_k = (case_id == 1) ? 1 : 0;
+        share_base_limit = (case_id == 1) ? 12 : 255;
+        case_flag_due = 1'b0;
+        case_flag_expect = '{lend: 1'b1, take: 1'b0};
+      end
+      "share": begin
+        string limit_name;
+        share_test = 1'b1;
+        if (!$value$plusargs("share_g=%d", share_base_g)) share_base_g = 1;
+        if (share_base_g == 0) share_base_g = GUARANTEE_MAX;
+        if (!$value$plusargs("share_k=%d", share_base_k)) share_base_k = 0;
+        share_base_limit = 255;
+        if ($value$plusargs("share_limit=%s", limit_name)) begin
+          if (limit_name == "below") share_base_limit = share_base_g - 1;
+          else share_base_limit = limit_name.atoi();
+        end
+        if (share_base_limit < 1 || share_base_limit > 255) begin
+          $error("limit %0d out of range", share_base_limit);
+          $fatal(1, "TEST FAILED");
+        end
+      end
       "throughput": begin
         p_arrive = 100;
         p_multicast = 20;
@@ -891,6 +1631,10 @@ module tb_qm_bank;
     decision = '0;
     pick = '0;
     mark_cfg = '0;
+    share_cfg = '{enable: 1'b0, guarantee: GUARANTEE_W'(1), shift: '0};
+    uc_limit = LIMIT_W'(255);
+    ctrl = '0;
+    look = 1'b0;
     slot_mark = '0;
     mark_state = 32'h2545_f491;
     slot_pick = '0;
@@ -916,7 +1660,10 @@ module tb_qm_bank;
       watch_errors();
       check_scrub();
       if (phase_now < 0) check_waiting();
+      if (share_test) share_watch();
       if (phase_now == 0) check_phase0();
+      if (share_test && phase_now == 2) share_check_flags();
+      if (test_name == "share_case" && phase_now == 2) case_check_flags();
       if (phase_now == 2) check_heads();
       if (phase_now == SLOT_CYCLES - 1) begin
         check_phase7();
@@ -980,13 +1727,18 @@ module tb_qm_bank;
         area = $urandom_range(MC_AREA_MAX);
         mc_area[held_row] <= COUNT_W'(area);
         model.move_area(held_row, area);
+        if (share_test) begin
+          smodel.unicast[held_row] = XP_DEPTH - area;
+          smodel.pending[held_row] = 1'b1;
+        end
         moved[held_row] = area < MC_AREA_MAX;
         area_moves++;
         held_state = 3;
         held_since = slot_count;
       end
       if (phase_now == 0 && held_state == 3 && slot_count > held_since + 2) held_state = 0;
-      if (phase_now == 0 && held_state == 0 && (test_name == "random" || test_name == "reset")
+      if (phase_now == 0 && held_state == 0 && !drain_running
+          && (test_name == "random" || test_name == "reset" || test_name == "share")
           && $urandom_range(
               999
           ) < 3) begin
@@ -999,13 +1751,30 @@ module tb_qm_bank;
           if (fenced_since[row] >= 0 && slot_count > fenced_since[row] + XP_DEPTH / 2 + 30) begin
             slot_reinit[row] = 1'b1;
           end
-          if ((test_name == "random" || test_name == "reset") && random_percent() == 0
+          if ((test_name == "random" || test_name == "reset" || test_name == "share")
+              && random_percent() == 0
               && $urandom_range(
                   3
               ) == 0) begin
             slot_reinit[row] = 1'b1;
           end
         end
+      end
+      // A drain's apply: new settings in one clock of the slot, every row reinitialized at
+      // its phase 7
+      if (share_test && apply_slot && phase_now == drain_change_phase) share_change();
+      if (test_name == "share_case" && case_resize_area >= 0 && phase_now == 1) begin
+        void'(model.reinit(0, 0));
+        model.move_area(0, case_resize_area);
+        mc_area[0] <= COUNT_W'(case_resize_area);
+        smodel.unicast[0] = XP_DEPTH - case_resize_area;
+        smodel.pending[0] = 1'b1;
+      end
+      if (test_name == "share_case" && case_resize_area >= 0 && phase_now == SLOT_CYCLES - 1) begin
+        slot_reinit[0] = 1'b1;
+      end
+      if (share_test && apply_slot && !drain_direct && phase_now == SLOT_CYCLES - 1 && init_done) begin
+        slot_reinit = '1;
       end
       reinit <= slot_reinit;
 
@@ -1041,6 +1810,14 @@ module tb_qm_bank;
         junk = pick_t'($urandom());
         junk.valid = 1'b0;
         pick <= junk;
+      end
+
+      if (share_test) begin
+        ctrl_record_t junk;
+        junk = ctrl_record_t'($urandom());
+        ctrl <= (phase_now == 4) ? slot_ctrl : junk;
+        slot_look = phase_now == SLOT_CYCLES - 1 && init_done && random_percent() < 12;
+        look <= slot_look;
       end
 
       if (phase_now == 4 && dec_pending) begin
@@ -1134,6 +1911,32 @@ module tb_qm_bank;
             && last_blocks > 0;
       endcase
       if (!reached || same_area == 0) fail($sformatf("marking test %s missed its cases", mark_kind));
+    end
+
+    if (test_name == "share_case") begin
+      $display("case %0d: stage %0d reached, %0d case checks", case_id, case_stage, case_checks);
+      if (case_stage != 99 || case_checks < 5) fail("the case did not run to its end");
+    end
+    if (share_test && test_name != "share_case") begin
+      $display(
+          "sharing: loans %0d, take-backs %0d, grants %0d, applies %0d (%0d with loans out), drains %0d",
+          share_loans, share_takes, share_grants, share_applies, share_loan_applies, share_drains);
+      $display(
+          "sharing: violations %0d, flag checks %0d (lend %0d, take %0d), allocation checks %0d (%0d above G)",
+          share_violations, share_flag_checks, share_lend_seen, share_take_seen, share_alloc_checks,
+          share_grown);
+      $display("sharing: looks %0d, marks set %0d, cleared %0d, recalls %0d, foreign records %0d, direct writes %0d",
+               share_looks, share_marks, share_mark_clears, share_recalls, share_foreign,
+               direct_writes);
+      if (share_loans == 0 || share_grants == 0 || share_violations == 0 || share_lend_seen == 0
+          || share_flag_checks == 0 || share_alloc_checks == 0 || share_foreign == 0) begin
+        fail("sharing test saw no loan, grant, violation, lend flag or foreign record");
+      end
+      if (share_base_limit > share_base_g && (share_takes == 0 || share_take_seen == 0
+          || share_marks == 0 || share_mark_clears == 0 || share_recalls == 0
+          || share_loan_applies == 0 || share_drains == 0 || direct_writes == 0)) begin
+        fail("sharing test saw no take-back, mark, mark clear, recall or apply with loans out");
+      end
     end
 
     report_result();
