@@ -594,9 +594,11 @@ current one and whose ``SHARE[o]`` equals ``SHARE_LIVE[o]`` changes nothing
 and completes in the slot in which it starts. A request that changes only
 the sharing settings runs a full drain of the column.
 
-Settled allocations. A lone backlogged domain settles where its lend flag
-falls, at A = T. With U = 128, G = 8 and k = 3 one backlogged domain settles
-at A = 93, two at 53 each and four at 31 each. A domain that starts sending
+Settled allocations. A backlogged domain grows until its allocation meets
+the threshold and then moves by one around it, lending below T and taking
+back above it. With U = 128, G = 8 and k = 3 one backlogged domain beside
+three idle ones at G alternates between 93 and 94, two backlogged domains
+hover around 53 each and four around 31 each. A domain that starts sending
 grows from G by one loan per departure, so its allocation doubles every
 round trip until it meets its threshold.
 

@@ -181,6 +181,10 @@ module formal_drain
 
   assign grant_busy = grant_busy_i && (grant_left_q != '0 || grant_set.valid);
 
+  // A recall ends in the slot of its grant without done_o
+  logic recall_done;
+  assign recall_done = u_drain.u_seq.recall_q && u_drain.u_seq.tick && u_drain.u_seq.finishing;
+
   // Domain of the recall that starts in this clock or runs
   always_comb begin
     props_recall = '0;
@@ -204,7 +208,7 @@ module formal_drain
       .drain_timeout_i(drain_timeout),
       .grant_slots_i  (6'(GrantSlots)),
       .busy_i         (busy),
-      .done_i         (done),
+      .done_i         (done || recall_done),
       .work_i         (queued != '0 || resync_pending),
       .op_i           (u_drain.u_seq.op_q),
       .row_i          (u_drain.u_seq.row_q),
