@@ -405,7 +405,8 @@ the departure returns none and A shrinks by one. Otherwise it returns one
 credit as before. The unicast record on the exchange carries the count, and
 the coalescer adds it to the running total, so the ingress interface does
 not change at all. For example, at U = 128, G = 8 and k = 3 a lone
-backlogged domain settles at A = 93, two at 53 each and four at 31 each, and
+backlogged domain moves between 93 and 94, two around 53 each and four
+around 31 each, and
 a domain that starts sending doubles its allocation every round trip until it
 meets its threshold.
 
