@@ -10,6 +10,8 @@
 // after.
 // Beside the search, phases 1 and 2 count the eligible rows of the chosen destination and class,
 // and phase 3 compares the count with the contention threshold for the decision's contended bit.
+// The sharing flags of the chosen sub-port enter the search at phase 2 and leave the tree with
+// the winner, so the decided row's flags reach the decision without a select on its row.
 
 `include "rdg_assert.svh"
 
@@ -36,6 +38,7 @@ module rdg_oarb
     input  inject_t                                     inject_i,
     input  shape_cfg_t [NUM_BUCKETS-1:0]                shape_i,
     input  mark_cfg_t                                   mark_cfg_i,
+    input  share_flags_t [NUM_INPUTS-1:0][NUM_SUBPORTS-1:0] share_flags_i,
     output logic                                        inject_done_o,
     output logic                                        context_parity_o,
     output logic                                        shaped_o,
@@ -76,6 +79,8 @@ module rdg_oarb
   logic      [     DEST_W-1:0]                                  chosen_dest;
   logic                                                         winner_valid;
   logic      [    INPUT_W-1:0]                                  winner_row;
+  share_flags_t [NUM_INPUTS-1:0]                                chosen_flags;
+  share_flags_t                                                 winner_flags;
   decision_t                                                    decision_q;
   logic                                                         served;
 
@@ -259,6 +264,16 @@ module rdg_oarb
       cls: chosen_class
   };
 
+  // Sharing flags of the chosen sub-port, none for multicast
+  always_comb begin
+    for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+      chosen_flags[row] = '0;
+      for (int unsigned subport = 0; subport < NUM_SUBPORTS; subport++) begin
+        chosen_flags[row] = chosen_flags[row] | (dest_q[subport] ? share_flags_i[row][subport] : '0);
+      end
+    end
+  end
+
   // Crosspoint
   rdg_oarb_wrr #(
       .OUTPUT_INDEX(OUTPUT_INDEX)
@@ -270,12 +285,14 @@ module rdg_oarb
       .context_i     ({chosen_dest, chosen_class}),
       .eligible_i    (chosen_rows),
       .weight_i      (weight_i),
+      .flags_i       (chosen_flags),
       .update_i      (served),
       .clear_i       (clear_i),
       .inject_i      (inject_i),
       .inject_done_o (inject_done_o),
       .winner_valid_o(winner_valid),
       .winner_row_o  (winner_row),
+      .winner_flags_o(winner_flags),
       .parity_error_o(context_parity_o)
   );
 
@@ -323,6 +340,8 @@ module rdg_oarb
         decision_q.subport   <= chosen_subport;
         decision_q.cls       <= chosen_class;
         decision_q.contended <= contended;
+        decision_q.lend      <= winner_flags.lend;
+        decision_q.take      <= winner_flags.take;
       end
     end
   end
@@ -378,6 +397,15 @@ module rdg_oarb
                   CompareWidth'(contention_q) >= CompareWidth'(mark_cfg_i.contention)),
               clk_i, rst_ni)
   `RDG_COVER(c_mark_contended, served && decision_o.contended, clk_i, rst_ni)
+  // Sharing flags hold from phase 2 to the next phase 1
+  `RDG_ASSERT(a_share_flags_stable,
+              aligned_i && $past(aligned_i) && !$past(phase_i[1]) |->
+                  $stable(share_flags_i),
+              clk_i, rst_ni)
+  `RDG_ASSERT(a_multicast_no_flags,
+              decision_o.valid && decision_o.cell_type == CELL_MULTICAST |->
+                  !decision_o.lend && !decision_o.take,
+              clk_i, rst_ni)
   `RDG_ASSERT(a_port_mode_subport,
               decision_o.valid && subport_mode_i == MODE_PORT |-> decision_o.subport == '0, clk_i,
               rst_ni)

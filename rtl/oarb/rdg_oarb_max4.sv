@@ -32,13 +32,14 @@ module rdg_oarb_max4
     end
   end
 
-  // Winner and weight sum
+  // Winner, its flags and weight sum
   always_comb begin
     node_o = '0;
     node_o.valid = |wins;
     for (int unsigned a = 0; a < TREE_RADIX; a++) begin
       node_o.key = node_o.key | (wins[a] ? child_i[a].key : '0);
       node_o.row = node_o.row | (wins[a] ? child_i[a].row : '0);
+      node_o.flags = node_o.flags | (wins[a] ? child_i[a].flags : '0);
       node_o.weight_sum = node_o.weight_sum + child_i[a].weight_sum;
     end
   end

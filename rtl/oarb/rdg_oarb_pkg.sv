@@ -73,11 +73,12 @@ package rdg_oarb_pkg;
   typedef logic signed [OWED_W-1:0] owed_t;
   typedef logic signed [CLASS_VALUE_W-1:0] class_value_t;
 
-  // Best candidate of a subtree and the eligible weight below it
+  // Best candidate of a subtree, its sharing flags and the eligible weight below it
   typedef struct packed {
     logic               valid;
     wrr_key_t           key;
     logic [INPUT_W-1:0] row;
+    share_flags_t       flags;
     logic [SUM_W-1:0]   weight_sum;
   } wrr_node_t;
 

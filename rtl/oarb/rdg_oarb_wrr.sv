@@ -5,7 +5,8 @@
 // four-way nodes in phase 2, and the remaining levels in phase 3. The update is worked out in
 // phase 4 and the whole context is written back, limited and with parity, in the clock after
 // the decision is taken. A word that fails parity counts as zeros, and that decision goes to
-// the context's fallback pointer instead of the tree.
+// the context's fallback pointer instead of the tree. The sharing flags of every row ride in
+// the tree beside the row number, so the winner's flags come out with it.
 
 `include "rdg_assert.svh"
 
@@ -22,6 +23,7 @@ module rdg_oarb_wrr
     input  logic [  CONTEXT_W-1:0]               context_i,
     input  logic [ NUM_INPUTS-1:0]               eligible_i,
     input  logic [ NUM_INPUTS-1:0][WEIGHT_W-1:0] weight_i,
+    input  share_flags_t [NUM_INPUTS-1:0]        flags_i,
     input  logic                                 update_i,
     input  logic                                 clear_i,
     // The pointer memory and double error bits belong to the queue banks.
@@ -31,6 +33,7 @@ module rdg_oarb_wrr
     output logic                                 inject_done_o,
     output logic                                 winner_valid_o,
     output logic [    INPUT_W-1:0]               winner_row_o,
+    output share_flags_t                         winner_flags_o,
     output logic                                 parity_error_o
 );
 
@@ -96,6 +99,7 @@ module rdg_oarb_wrr
       leaf[row].valid = eligible_q[row];
       leaf[row].key = {raised[row], upper_q[row]};
       leaf[row].row = INPUT_W'(row);
+      leaf[row].flags = flags_i[row];
       leaf[row].weight_sum = eligible_q[row] ? SUM_W'(weight_i[row]) : '0;
     end
     for (int unsigned field = 0; field < NUM_FIELDS; field++) begin
@@ -118,6 +122,10 @@ module rdg_oarb_wrr
   logic                  after_found;
   logic [   INPUT_W-1:0] after_row;
   logic [   INPUT_W-1:0] first_row;
+  logic [NUM_INPUTS-1:0] after_onehot;
+  logic [NUM_INPUTS-1:0] first_onehot;
+  logic [NUM_INPUTS-1:0] fallback_onehot;
+  share_flags_t          fallback_flags;
 
   always_comb begin
     for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
@@ -131,7 +139,7 @@ module rdg_oarb_wrr
   ) u_after (
       .in_i    (at_or_after),
       .valid_o (after_found),
-      .onehot_o(),
+      .onehot_o(after_onehot),
       .index_o (after_row)
   );
 
@@ -140,14 +148,24 @@ module rdg_oarb_wrr
   ) u_first (
       .in_i    (eligible_q),
       .valid_o (),
-      .onehot_o(),
+      .onehot_o(first_onehot),
       .index_o (first_row)
   );
   // verilator lint_on PINCONNECTEMPTY
 
+  assign fallback_onehot = after_found ? after_onehot : first_onehot;
+
+  always_comb begin
+    fallback_flags = '0;
+    for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+      fallback_flags = fallback_flags | (fallback_onehot[row] ? flags_i[row] : '0);
+    end
+  end
+
   wrr_raised_t [NUM_INPUTS-1:0] raised_q;
   logic                         parity_bad_q;
   logic        [   INPUT_W-1:0] fallback_row_q;
+  share_flags_t                 fallback_flags_q;
 
   always_ff @(posedge clk_i) begin
     if (phase_i[2]) begin
@@ -155,6 +173,7 @@ module rdg_oarb_wrr
       raised_q <= raised;
       parity_bad_q <= context_valid_sel_q && |field_bad;
       fallback_row_q <= after_found ? after_row : first_row;
+      fallback_flags_q <= fallback_flags;
     end
   end
 
@@ -189,6 +208,7 @@ module rdg_oarb_wrr
   assign root = g_level[TREE_LEVELS].node[0];
   assign winner_valid_o = root.valid;
   assign winner_row_o = parity_bad_q ? fallback_row_q : root.row;
+  assign winner_flags_o = parity_bad_q ? fallback_flags_q : root.flags;
 
   logic               winner_valid_q;
   logic [INPUT_W-1:0] winner_row_q;

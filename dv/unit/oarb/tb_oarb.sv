@@ -39,6 +39,13 @@ module tb_oarb;
   pick_t                                       pick;
   decision_t                                   decision;
 
+  // Sharing flags of the queue banks, drawn anew at the end of every phase 1 when
+  // +share_flags is given, and the copy that the decision of the slot must carry
+  share_flags_t [NUM_INPUTS-1:0][NUM_SUBPORTS-1:0] share_flags;
+  share_flags_t [NUM_INPUTS-1:0][NUM_SUBPORTS-1:0] flags_seen;
+  bit                                          flags_on;
+  int unsigned                                 flag_decisions [3];
+
   // Settings that take effect at the next slot boundary, as a commit or the drain sequencer does
   logic       [NUM_CLASSES-1:0]                next_class_mode;
   logic       [NUM_CLASSES-1:0][          7:0] next_class_min_bw;
@@ -63,6 +70,7 @@ module tb_oarb;
       .inject_i       (inject),
       .shape_i        ('0),
       .mark_cfg_i     (mark_cfg),
+      .share_flags_i  (share_flags),
       .inject_done_o  (inject_done),
       .context_parity_o(context_parity),
       .shaped_o       (),
@@ -401,9 +409,10 @@ module tb_oarb;
     if (decision !== expected) begin
       fail($sformatf(
            {
-             "decision type %0d row %0d sub-port %0d class %0d discard %0d contended %0d, ",
+             "decision type %0d row %0d sub-port %0d class %0d discard %0d contended %0d ",
+             "lend %0d take %0d, ",
              "model type %0d row %0d sub-port %0d class %0d discard %0d contended %0d ",
-             "(%0d rows, threshold %0d)"
+             "lend %0d take %0d (%0d rows, threshold %0d)"
            },
            decision.cell_type,
            decision.row,
@@ -411,12 +420,16 @@ module tb_oarb;
            decision.cls,
            decision.discard,
            decision.contended,
+           decision.lend,
+           decision.take,
            expected.cell_type,
            expected.row,
            expected.subport,
            expected.cls,
            expected.discard,
            expected.contended,
+           expected.lend,
+           expected.take,
            expected_count,
            mark_cfg.contention
            ));
@@ -532,9 +545,30 @@ module tb_oarb;
             if (!area_credit[area]) masked_slots++;
           end
         end
-        1: check_pick();
+        1: begin
+          check_pick();
+          if (flags_on) begin
+            for (int row = 0; row < NUM_INPUTS; row++) begin
+              for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
+                case ($urandom_range(2))
+                  0: flags_seen[row][subport] = '{lend: 1'b0, take: 1'b0};
+                  1: flags_seen[row][subport] = '{lend: 1'b1, take: 1'b0};
+                  default: flags_seen[row][subport] = '{lend: 1'b0, take: 1'b1};
+                endcase
+              end
+            end
+            share_flags <= flags_seen;
+          end
+        end
         4: begin
           decision_pending = 1'b0;
+          if (expected_valid && expected.cell_type == CELL_UNICAST) begin
+            expected.lend = flags_seen[expected.row][expected.subport].lend;
+            expected.take = flags_seen[expected.row][expected.subport].take;
+            if (decision.valid === 1'b1) begin
+              flag_decisions[expected.lend ? 1 : expected.take ? 2 : 0]++;
+            end
+          end
           check_decision();
           drive_flags();
         end
@@ -1681,6 +1715,10 @@ module tb_oarb;
     end
     nonempty = '0;
     area_credit = '0;
+    flags_on = $test$plusargs("share_flags");
+    share_flags = '0;
+    flags_seen = '0;
+    for (int kind = 0; kind < 3; kind++) flag_decisions[kind] = 0;
     reset_dut(1'b1);
 
     case (test_name)
@@ -1711,6 +1749,15 @@ module tb_oarb;
       "mark": run_mark();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
+
+    // Random flags: unicast decisions with lend, with take and with neither
+    if (flags_on) begin
+      $display("sharing flags: %0d unicast decisions with lend, %0d with take, %0d with neither",
+               flag_decisions[1], flag_decisions[2], flag_decisions[0]);
+      if (flag_decisions[0] == 0 || flag_decisions[1] == 0 || flag_decisions[2] == 0) begin
+        fail("the random flags missed a kind of decision");
+      end
+    end
 
     report_result();
     $finish;

@@ -56,6 +56,7 @@ module tb_oarb_shape;
       .inject_i        ('0),
       .shape_i         (shape),
       .mark_cfg_i      (mark_cfg),
+      .share_flags_i   ('0),
       .inject_done_o   (inject_done),
       .context_parity_o(context_parity),
       .shaped_o        (shaped),
