@@ -5,7 +5,9 @@
 // exchange. On the
 // coalescer side the records of all four instances land on the domain totals of our local
 // inputs, and every slot each local input gets one credit update for the egress header of
-// the output with its port number.
+// the output with its port number. At a sharing crosspoint a decision with the lend flag
+// makes a record that counts two, and one with the take flag makes no record, though it still
+// frees its location for the grant walker.
 
 `include "rdg_assert.svh"
 
@@ -25,6 +27,7 @@ module rdg_icrd
   input  logic           [ NUM_INPUTS-1:0][COUNT_W-1:0] mc_area_i,
   input  logic           [NUM_OUTPUTS-1:0][LIMIT_W-1:0] uc_limit_i,
   input  logic           [ NUM_INPUTS-1:0][LIMIT_W-1:0] mc_limit_i,
+  input  share_cfg_t     [NUM_OUTPUTS-1:0]              share_cfg_i,
   input  logic           [DRAIN_TIME_W-1:0]             drain_time_i,
   input  logic           [REFRESH_PERIOD_W-1:0]         refresh_period_i,
   input  decision_t      [NUM_OUTPUTS-1:0]              decision_i,
@@ -39,13 +42,19 @@ module rdg_icrd
   input  xch_records_t   [ NUM_GROUPS-1:0]              records_i,
   output credit_update_t [NUM_OUTPUTS-1:0]              credit_update_o,
   output logic           [ NUM_INPUTS-1:0][NUM_OUTPUTS*NUM_SUBPORTS:0] granted_o,
-  output logic                                          grant_busy_o
+  output logic                                          grant_busy_o,
+  output logic           [NUM_OUTPUTS-1:0]              loan_o,
+  output logic           [NUM_OUTPUTS-1:0]              take_o
 );
 
   // Source side
   logic [NUM_INPUTS-1:0] immediate_q;
   ctrl_record_t          ctrl;
   uc_record_t [NUM_OUTPUTS-1:0] uc_departure;
+  uc_record_t [NUM_OUTPUTS-1:0] uc_record;
+  logic       [NUM_OUTPUTS-1:0] sharing;
+  logic       [NUM_OUTPUTS-1:0] lend;
+  logic       [NUM_OUTPUTS-1:0] take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,13 +67,28 @@ module rdg_icrd
   // A cell discarded by a flush frees its location as any departure does. The departures
   // feed the grant's correction, which comes back in ctrl, so they are kept apart from the
   // record assembly.
+  // The flags count only at a sharing crosspoint, as the arbiter sets them nowhere else.
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_departure
+    assign sharing[o] = shares(port_mode_e'(subport_mode_i[o]), share_cfg_i[o]);
+    assign lend[o] = sharing[o] && decision_i[o].lend;
+    assign take[o] = sharing[o] && decision_i[o].take && !decision_i[o].lend;
+
     assign uc_departure[o].valid = decision_i[o].valid && decision_i[o].cell_type == CELL_UNICAST;
+    assign uc_departure[o].loan = lend[o];
     assign uc_departure[o].row = decision_i[o].row;
     assign uc_departure[o].subport = subport_mode_i[o] ? decision_i[o].subport : '0;
+
+    assign uc_record[o].valid = uc_departure[o].valid && !take[o];
+    assign uc_record[o].loan = lend[o];
+    assign uc_record[o].row = uc_departure[o].row;
+    assign uc_record[o].subport = uc_departure[o].subport;
+
+    // Loans and take-backs count also at a frozen domain
+    assign loan_o[o] = aligned_i && phase_i[PH_DECISION] && uc_departure[o].valid && lend[o];
+    assign take_o[o] = aligned_i && phase_i[PH_DECISION] && uc_departure[o].valid && take[o];
   end
 
-  assign records_o.uc = uc_departure;
+  assign records_o.uc = uc_record;
   assign records_o.mc = mc_release_i;
   assign records_o.immediate = immediate_q;
   assign records_o.ctrl = ctrl;
@@ -81,6 +105,7 @@ module rdg_icrd
     .mc_area_i      (mc_area_i),
     .uc_limit_i     (uc_limit_i),
     .mc_limit_i     (mc_limit_i),
+    .share_cfg_i    (share_cfg_i),
     .drain_time_i   (drain_time_i),
     .revoke_i       (revoke_i),
     .grant_i        (grant_i),
@@ -147,6 +172,7 @@ module rdg_icrd
   // Coalescers of the local inputs
   // The control records are held for the totals, which add their grants at the next phase 0.
   logic [NUM_GROUPS-1:0][NUM_OUTPUTS-1:0][SUBPORT_W-1:0] uc_subport;
+  logic [NUM_GROUPS-1:0][NUM_OUTPUTS-1:0]                uc_loan;
   ctrl_record_t [NUM_GROUPS-1:0]                         ctrl_by_instance;
   ctrl_record_t [NUM_GROUPS-1:0]                         ctrl_by_instance_q;
 
@@ -154,6 +180,7 @@ module rdg_icrd
     assign ctrl_by_instance[k] = by_instance[k].ctrl;
     for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_lane
       assign uc_subport[k][o] = by_instance[k].uc[o].subport;
+      assign uc_loan[k][o] = by_instance[k].uc[o].loan;
     end
   end
 
@@ -208,6 +235,7 @@ module rdg_icrd
       .refresh_turn_i     (refresh_turn),
       .uc_hit_i           (uc_hit),
       .uc_subport_i       (uc_subport),
+      .uc_loan_i          (uc_loan),
       .mc_count_i         (mc_count),
       .ctrl_i             (ctrl_by_instance),
       .ctrl_row_hit_i     (ctrl_row_hit),
@@ -224,6 +252,11 @@ module rdg_icrd
                        clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_records_known, records_i, land, clk_i, rst_ni)
   `RDG_ASSERT(a_phase_onehot, $onehot0(phase_i), clk_i, rst_ni)
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_flag_check
+    `RDG_ASSERT(a_flags_not_both,
+                aligned_i && phase_i[PH_DECISION] && decision_i[o].valid && sharing[o] |->
+                    !(decision_i[o].lend && decision_i[o].take), clk_i, rst_ni)
+  end
   `RDG_ASSERT(a_landed_held, land_q |-> phase_i[0] || phase_i == '0, clk_i, rst_ni)
 
 endmodule

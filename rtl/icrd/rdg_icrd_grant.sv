@@ -6,7 +6,9 @@
 // every live domain that has had no grant since it became live. The next grant is chosen in
 // phases 5 to 7 of the slot before, its crosspoint is looked up at phase 0, and the record
 // carries the limit minus the occupancy, plus one for a departure of the same slot from the
-// same unicast domain.
+// same unicast domain. A unicast domain of a sharing crosspoint takes the guarantee G in place
+// of the limit, so that its grant is max(G, n) - n for the occupancy n after the departures.
+// A recall revokes and grants one unicast domain, with scope domain.
 
 `include "rdg_assert.svh"
 
@@ -25,6 +27,7 @@ module rdg_icrd_grant
   input  logic         [ NUM_INPUTS-1:0][COUNT_W-1:0]            mc_area_i,
   input  logic         [NUM_OUTPUTS-1:0][LIMIT_W-1:0]            uc_limit_i,
   input  logic         [ NUM_INPUTS-1:0][LIMIT_W-1:0]            mc_limit_i,
+  input  share_cfg_t   [NUM_OUTPUTS-1:0]                         share_cfg_i,
   input  logic         [DRAIN_TIME_W-1:0]                        drain_time_i,
   input  drain_scope_t                                           revoke_i,
   input  drain_scope_t                                           grant_i,
@@ -75,6 +78,10 @@ module rdg_icrd_grant
   logic [   INPUT_W-1:0]   hold_row_q;
   logic                    hold_output_valid_q;
   logic [  OUTPUT_W-1:0]   hold_output_q;
+  logic                    hold_domain_valid_q;
+  logic [   INPUT_W-1:0]   hold_domain_row_q;
+  logic [  OUTPUT_W-1:0]   hold_domain_output_q;
+  logic [ SUBPORT_W-1:0]   hold_domain_subport_q;
   logic [ NUM_INPUTS-1:0]  hold_row;
   logic [NUM_OUTPUTS-1:0]  hold_output;
   logic [ NUM_INPUTS-1:0]  revoke_row;
@@ -101,6 +108,9 @@ module rdg_icrd_grant
   end
 
   // Domain matrices
+  logic [NUM_INPUTS-1:0][RowDomains-1:0] hold_domain;
+  logic [NUM_INPUTS-1:0][RowDomains-1:0] revoke_domain;
+  logic [NUM_INPUTS-1:0][RowDomains-1:0] mark_domain;
   logic [NUM_INPUTS-1:0][RowDomains-1:0] live;
   logic [NUM_INPUTS-1:0][RowDomains-1:0] held;
   logic [NUM_INPUTS-1:0][RowDomains-1:0] revoked;
@@ -116,11 +126,22 @@ module rdg_icrd_grant
       for (genvar s = 0; s < NUM_SUBPORTS; s++) begin : g_subport
         localparam int unsigned D = o * NUM_SUBPORTS + s;
         assign live[i][D] = input_live_q[i] && output_live_q[o] && (s == 0 || subport_mode_q[o]);
-        assign held[i][D] = hold_row[i] || hold_output[o];
-        assign revoked[i][D] = revoke_row[i] || revoke_output[o];
-        assign marked[i][D] = mark_row[i] || mark_output[o];
+        assign hold_domain[i][D] = hold_domain_valid_q && hold_domain_row_q == INPUT_W'(i) &&
+            hold_domain_output_q == OUTPUT_W'(o) && hold_domain_subport_q == SUBPORT_W'(s);
+        assign revoke_domain[i][D] = revoke_q.valid && revoke_q.scope == SCOPE_DOMAIN &&
+            revoke_q.row == INPUT_W'(i) && revoke_q.output_index == OUTPUT_W'(o) &&
+            revoke_q.subport == SUBPORT_W'(s);
+        assign mark_domain[i][D] = grant_set_q.scope == SCOPE_DOMAIN &&
+            grant_set_q.row == INPUT_W'(i) && grant_set_q.output_index == OUTPUT_W'(o) &&
+            grant_set_q.subport == SUBPORT_W'(s);
+        assign held[i][D] = hold_row[i] || hold_output[o] || hold_domain[i][D];
+        assign revoked[i][D] = revoke_row[i] || revoke_output[o] || revoke_domain[i][D];
+        assign marked[i][D] = mark_row[i] || mark_output[o] || mark_domain[i][D];
       end
     end
+    assign hold_domain[i][McBit] = 1'b0;
+    assign revoke_domain[i][McBit] = 1'b0;
+    assign mark_domain[i][McBit] = 1'b0;
     assign live[i][McBit] = input_live_q[i] && mc_nonzero_q[i];
     assign held[i][McBit] = hold_row[i];
     assign revoked[i][McBit] = revoke_row[i];
@@ -183,6 +204,10 @@ module rdg_icrd_grant
       hold_row_q          <= '0;
       hold_output_valid_q <= 1'b0;
       hold_output_q       <= '0;
+      hold_domain_valid_q   <= 1'b0;
+      hold_domain_row_q     <= '0;
+      hold_domain_output_q  <= '0;
+      hold_domain_subport_q <= '0;
     end else begin
       if (slot_start) begin
         revoke_q    <= revoke_i;
@@ -207,6 +232,17 @@ module rdg_icrd_grant
       end else if (mark && grant_set_q.scope == SCOPE_OUTPUT &&
                    grant_set_q.output_index == hold_output_q) begin
         hold_output_valid_q <= 1'b0;
+      end
+      if (revoke_q.valid && phase_i[3] && revoke_q.scope == SCOPE_DOMAIN) begin
+        hold_domain_valid_q   <= 1'b1;
+        hold_domain_row_q     <= revoke_q.row;
+        hold_domain_output_q  <= revoke_q.output_index;
+        hold_domain_subport_q <= revoke_q.subport;
+      end else if (mark && grant_set_q.scope == SCOPE_DOMAIN &&
+                   grant_set_q.row == hold_domain_row_q &&
+                   grant_set_q.output_index == hold_domain_output_q &&
+                   grant_set_q.subport == hold_domain_subport_q) begin
+        hold_domain_valid_q <= 1'b0;
       end
     end
   end
@@ -300,11 +336,18 @@ module rdg_icrd_grant
     occ_query_o.valid = occ_query_q.valid && phase_i[0];
   end
 
-  // Phase 2: limit of the chosen domain
+  // Phase 2: limit of the chosen domain, or the guarantee at a sharing crosspoint
   logic [CompareW-1:0] area;
   logic [CompareW-1:0] limit_cap;
   logic [CompareW-1:0] limit_cfg;
+  logic                domain_shares;
+  logic [ ALLOC_W-1:0] guarantee;
   logic [ LIMIT_W-1:0] limit_q;
+
+  assign domain_shares = !domain_mc &&
+      shares(port_mode_e'(subport_mode_q[domain_output]), share_cfg_i[domain_output]);
+  assign guarantee = share_guarantee(share_cfg_i[domain_output], mc_area_i[row_q],
+                                     uc_limit_i[domain_output]);
 
   assign area = CompareW'(area_size(port_mode_e'(subport_mode_q[domain_output]),
                                     mc_area_i[row_q]));
@@ -323,7 +366,8 @@ module rdg_icrd_grant
     if (!rst_ni) begin
       limit_q <= '0;
     end else if (phase_i[2]) begin
-      limit_q <= LIMIT_W'((limit_cfg < limit_cap) ? limit_cfg : limit_cap);
+      limit_q <= domain_shares ? LIMIT_W'(guarantee) :
+          LIMIT_W'((limit_cfg < limit_cap) ? limit_cfg : limit_cap);
     end
   end
 
@@ -376,6 +420,7 @@ module rdg_icrd_grant
       ctrl_q.scope        <= revoke_q.scope;
       ctrl_q.row          <= revoke_q.row;
       ctrl_q.output_index <= revoke_q.output_index;
+      ctrl_q.subport      <= (revoke_q.scope == SCOPE_DOMAIN) ? revoke_q.subport : '0;
       grant_lane_q        <= '0;
     end else if (issue) begin
       ctrl_q.kind         <= CTRL_GRANT;
@@ -480,9 +525,9 @@ module rdg_icrd_grant
   `RDG_ASSERT(a_issue_taken_off, issue_q |-> phase_i[PH_DECISION] && $onehot(issue_row_q) &&
               $onehot(issue_domain_q), clk_i, rst_ni)
   `RDG_ASSERT(a_revoke_scope, aligned_i && phase_i[0] && revoke_i.valid |->
-              revoke_i.scope inside {SCOPE_INPUT, SCOPE_OUTPUT}, clk_i, rst_ni)
+              revoke_i.scope inside {SCOPE_INPUT, SCOPE_OUTPUT, SCOPE_DOMAIN}, clk_i, rst_ni)
   `RDG_ASSERT(a_grant_set_scope, aligned_i && phase_i[0] && grant_i.valid |->
-              grant_i.scope inside {SCOPE_INPUT, SCOPE_OUTPUT}, clk_i, rst_ni)
+              grant_i.scope inside {SCOPE_INPUT, SCOPE_OUTPUT, SCOPE_DOMAIN}, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_drain_known, {revoke_i, grant_i}, aligned_i && phase_i[0], clk_i,
                        rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_occupancy_known, {uc_occupancy_i, mc_occupancy_i}, issue, clk_i,

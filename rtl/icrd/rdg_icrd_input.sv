@@ -1,8 +1,9 @@
 // Coalescer of one local input
 //
 // We keep a running total, a frozen flag, revoke repeats and a changed flag for each of the
-// input's domains. All records of a slot land together at the end of phase 7, the credit
-// records first and the control record after them. The totals add the held increments in the
+// input's domains. A unicast record adds one, or two with its loan bit. All records of a slot
+// land together at the end of phase 7, the credit records first and the control record after
+// them. The totals add the held increments in the
 // next phase 0, since only the flags are needed before that. At phase 0 we pick one domain
 // for the egress header of the input's port (refresh turn, revoke repeat, changed domain,
 // plain refresh), and in phase 1 we read its total and consume the pick.
@@ -22,6 +23,7 @@ module rdg_icrd_input
   input  logic                                                 refresh_turn_i,
   input  logic           [NUM_GROUPS-1:0][NUM_OUTPUTS-1:0]     uc_hit_i,
   input  logic           [NUM_GROUPS-1:0][NUM_OUTPUTS-1:0][SUBPORT_W-1:0] uc_subport_i,
+  input  logic           [NUM_GROUPS-1:0][NUM_OUTPUTS-1:0]     uc_loan_i,
   input  logic           [NUM_GROUPS-1:0][MC_COUNT_W-1:0]      mc_count_i,
   input  ctrl_record_t   [NUM_GROUPS-1:0]                      ctrl_i,
   input  logic           [NUM_GROUPS-1:0]                      ctrl_row_hit_i,
@@ -76,7 +78,8 @@ module rdg_icrd_input
       logic domain_match;
       logic output_match;
 
-      assign count = MC_COUNT_W'(uc_hit_i[K][O] && uc_subport_i[K][O] == SUBPORT_W'(S));
+      assign count = (uc_hit_i[K][O] && uc_subport_i[K][O] == SUBPORT_W'(S)) ?
+          (uc_loan_i[K][O] ? MC_COUNT_W'(2) : MC_COUNT_W'(1)) : '0;
 
       assign output_match = !ctrl_i[K].mc && ctrl_i[K].output_index == OUTPUT_W'(O);
       assign domain_match = output_match && ctrl_row_hit_i[K] &&
@@ -123,7 +126,7 @@ module rdg_icrd_input
     // The credit records of a slot see the frozen flag from before its control record, so
     // a departure in the slot of a revoke counts and one in the slot of a grant is absorbed.
     // The increment they make is held, and the total adds it with the grant at the next phase 0.
-    localparam int unsigned IncrementW = (d < MC_DOMAIN_BASE) ? 1 : MC_COUNT_W;
+    localparam int unsigned IncrementW = (d < MC_DOMAIN_BASE) ? 2 : MC_COUNT_W;
 
     logic [   TOTAL_W-1:0] total_q;
     logic                  frozen_q;

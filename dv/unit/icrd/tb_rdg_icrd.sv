@@ -7,6 +7,9 @@
 // domains, and the credit invariant is checked for every settled domain in every slot. A model
 // of the walker predicts each control record of this instance, with the grant amounts from an
 // occupancy model of the lanes. Slot strobes out of phase stretch random slots in both parts.
+// With +share the outputs share by random SHARE_LIVE settings: decisions carry lend and take
+// flags, the interface models follow each domain's allocation, sharing grants are checked
+// against max(G, n) - n, and recalls revoke and grant single domains.
 
 `timescale 1ns / 1ps
 
@@ -49,6 +52,9 @@ module tb_rdg_icrd;
   occ_query_t                                    occ_query;
   logic           [NUM_SUBPORTS-1:0][COUNT_W-1:0] uc_occupancy;
   logic           [COUNT_W-1:0]                  mc_occupancy;
+  share_cfg_t     [NO-1:0]                       share_cfg;
+  logic           [NO-1:0]                       loan;
+  logic           [NO-1:0]                       take;
 
   rdg_icrd dut (
     .clk_i           (clk),
@@ -63,6 +69,7 @@ module tb_rdg_icrd;
     .mc_area_i       (mc_area),
     .uc_limit_i      (uc_limit),
     .mc_limit_i      (mc_limit),
+    .share_cfg_i     (share_cfg),
     .drain_time_i    (drain_time),
     .refresh_period_i(refresh_period),
     .decision_i      (decision),
@@ -77,7 +84,9 @@ module tb_rdg_icrd;
     .records_i       (records_in),
     .credit_update_o (credit_update),
     .granted_o       (granted),
-    .grant_busy_o    (grant_busy)
+    .grant_busy_o    (grant_busy),
+    .loan_o          (loan),
+    .take_o          (take)
   );
 
   initial clk = 1'b0;
@@ -224,14 +233,33 @@ module tb_rdg_icrd;
   int          period_next;
   int          queued [NO][ND];
 
-  task automatic model_count(int unsigned l, int unsigned d, ref int unsigned landed);
+  // Sharing settings and what the sharing cases reached
+  bit          share_on;
+  int unsigned cover_loan_landed;
+  int unsigned cover_loan_records;
+  int unsigned cover_take_departures;
+  int unsigned cover_share_grant;
+  int unsigned cover_share_departed;
+  int unsigned cover_share_zero;
+  int unsigned cover_share_over;
+  int unsigned cover_g_field;
+  int unsigned cover_g_quarter;
+  int unsigned cover_g_limit;
+  int unsigned cover_domain_revoke;
+  int unsigned cover_domain_grant;
+  int unsigned loan_events;
+  int unsigned take_events;
+
+  task automatic model_count(int unsigned l, int unsigned d, int unsigned amount,
+                             ref int unsigned landed);
     if (flow_on) queued[l][d]--;
     if (m_frozen[l][d]) begin
       cover_absorbed++;
       return;
     end
-    if (m_total[l][d] == 255) cover_wrap++;
-    m_total[l][d] = (m_total[l][d] + 1) % 256;
+    if (m_total[l][d] + amount > 255) cover_wrap++;
+    if (amount == 2) cover_loan_landed++;
+    m_total[l][d] = (m_total[l][d] + amount) % 256;
     m_changed[l][d] = 1;
     landed++;
   endtask
@@ -253,16 +281,17 @@ module tb_rdg_icrd;
         landed = 0;
         for (int unsigned o = 0; o < NO; o++) begin
           if (by_instance[k].uc[o].valid && by_instance[k].uc[o].row == row) begin
-            model_count(l, uc_domain_of(k, o, by_instance[k].uc[o].subport), landed);
+            model_count(l, uc_domain_of(k, o, by_instance[k].uc[o].subport),
+                        by_instance[k].uc[o].loan ? 2 : 1, landed);
             source_hit[k] = 1;
           end
           if (by_instance[k].mc[o].valid && by_instance[k].mc[o].row == row) begin
-            model_count(l, mc_domain_of(k), landed);
+            model_count(l, mc_domain_of(k), 1, landed);
             source_hit[k] = 1;
           end
         end
         if (row < NI && by_instance[k].immediate[row]) begin
-          model_count(l, mc_domain_of(k), landed);
+          model_count(l, mc_domain_of(k), 1, landed);
           source_hit[k] = 1;
         end
       end
@@ -486,6 +515,9 @@ module tb_rdg_icrd;
   int unsigned  hold_row;
   bit           hold_output_valid;
   int unsigned  hold_output;
+  bit           hold_domain_valid;
+  int unsigned  hold_domain_row;
+  int unsigned  hold_domain_index;
   drain_scope_t revoke_drive;
   drain_scope_t grant_drive;
   drain_scope_t revoke_now;
@@ -511,12 +543,38 @@ module tb_rdg_icrd;
   function automatic bit in_scope(drain_scope_t sc, int unsigned row, int unsigned d);
     if (sc.scope == SCOPE_INPUT) return row == sc.row;
     if (sc.scope == SCOPE_OUTPUT) return d < NO * NUM_SUBPORTS && d / NUM_SUBPORTS == sc.output_index;
+    if (sc.scope == SCOPE_DOMAIN) return row == sc.row && d == sc.output_index * NUM_SUBPORTS + sc.subport;
     return 0;
   endfunction
 
   function automatic bit own_held(int unsigned row, int unsigned d);
     return (hold_row_valid && row == hold_row) ||
-        (hold_output_valid && d < NO * NUM_SUBPORTS && d / NUM_SUBPORTS == hold_output);
+        (hold_output_valid && d < NO * NUM_SUBPORTS && d / NUM_SUBPORTS == hold_output) ||
+        (hold_domain_valid && row == hold_domain_row && d == hold_domain_index);
+  endfunction
+
+  // Sharing by the rules of Dynamic sharing: the crosspoint's output in sub-port mode with
+  // its enable set, and G the field (0 as 1) clamped to a quarter of the unicast range and
+  // to UC_LIMIT
+  function automatic bit own_shares(int unsigned o);
+    return subport_mode[o] && share_cfg[o].enable;
+  endfunction
+
+  function automatic int unsigned own_guarantee(int unsigned row, int unsigned o, bit count);
+    int unsigned field;
+    int unsigned quarter;
+    int unsigned g;
+    field = (share_cfg[o].guarantee == 0) ? 1 : share_cfg[o].guarantee;
+    quarter = (XP_DEPTH - mc_area[row]) / 4;
+    g = field;
+    if (quarter < g) g = quarter;
+    if (uc_limit[o] < g) g = uc_limit[o];
+    if (count) begin
+      if (g == field) cover_g_field++;
+      else if (g == quarter) cover_g_quarter++;
+      else cover_g_limit++;
+    end
+    return g;
   endfunction
 
   function automatic bit any_regrant();
@@ -571,9 +629,14 @@ module tb_rdg_icrd;
     if (sc.scope == SCOPE_INPUT) begin
       hold_row_valid = 1;
       hold_row = sc.row;
-    end else begin
+    end else if (sc.scope == SCOPE_OUTPUT) begin
       hold_output_valid = 1;
       hold_output = sc.output_index;
+    end else begin
+      hold_domain_valid = 1;
+      hold_domain_row = sc.row;
+      hold_domain_index = sc.output_index * NUM_SUBPORTS + sc.subport;
+      cover_domain_revoke++;
     end
   endtask
 
@@ -589,6 +652,7 @@ module tb_rdg_icrd;
       want.scope = revoke_now.scope;
       want.row = revoke_now.row;
       want.output_index = revoke_now.output_index;
+      if (revoke_now.scope == SCOPE_DOMAIN) want.subport = revoke_now.subport;
       if (c !== want) fail($sformatf("slot %0d: record %p for a revoke, expected %p", slot_index, c, want));
       own_revokes++;
       if (expect_set_grant) cover_revoke_over_grant++;
@@ -632,14 +696,34 @@ module tb_rdg_icrd;
     departed = !c.mc && decision[c.output_index].valid && decision[c.output_index].cell_type == CELL_UNICAST &&
         decision[c.output_index].row == c.row &&
         (subport_mode[c.output_index] ? decision[c.output_index].subport : '0) == c.subport;
-    amount = int'(own_limit(c.row, d)) - int'(c.mc ? occ_mc_now : occ_uc_now[c.subport]) + int'(departed);
-    if (departed) cover_correction++;
-    if (amount < 0) cover_clamp++;
-    if (amount <= 0) begin
-      amount = 0;
-      cover_zero_grant++;
+    if (!c.mc && own_shares(c.output_index)) begin
+      // The allocation becomes max(G, n) for the occupancy n after the departures of the slot
+      int n;
+      int g;
+      int allocation;
+      g = own_guarantee(c.row, c.output_index, 1);
+      n = int'(occ_uc_now[c.subport]) - int'(departed);
+      allocation = (n > g) ? n : g;
+      amount = allocation - n;
+      cover_share_grant++;
+      if (departed) cover_share_departed++;
+      if (amount == 0) cover_share_zero++;
+      if (n > g) cover_share_over++;
+      if (expect_set_grant && grant_now_domain(c.row, d)) cover_domain_grant++;
+      if (flow_on && is_local_row(c.row)) begin
+        limit_of[c.row - group * NO][uc_domain_of(group, c.output_index, c.subport)] = allocation;
+      end
+    end else begin
+      amount = int'(own_limit(c.row, d)) - int'(c.mc ? occ_mc_now : occ_uc_now[c.subport]) + int'(departed);
+      if (departed) cover_correction++;
+      if (amount < 0) cover_clamp++;
+      if (amount <= 0) begin
+        amount = 0;
+        cover_zero_grant++;
+      end
+      if (amount > 255) amount = 255;
+      if (expect_set_grant && grant_now_domain(c.row, d)) cover_domain_grant++;
     end
-    if (amount > 255) amount = 255;
     if (c.amount != amount) begin
       fail($sformatf("slot %0d: walker amount %0d for row %0d index %0d, expected %0d", slot_index,
                      c.amount, c.row, d, amount));
@@ -649,6 +733,15 @@ module tb_rdg_icrd;
     own_frozen[c.row][d] = 0;
     own_grants++;
   endtask
+
+  // The domain of the last grant set of scope domain
+  bit           domain_set_valid;
+  int unsigned  domain_set_row;
+  int unsigned  domain_set_index;
+
+  function automatic bit grant_now_domain(int unsigned row, int unsigned d);
+    return domain_set_valid && row == domain_set_row && d == domain_set_index;
+  endfunction
 
   // Grant sets, holds and liveness at the end of the slot
   task automatic walker_slot_end();
@@ -660,6 +753,14 @@ module tb_rdg_icrd;
       end
       if (grant_now.scope == SCOPE_INPUT && hold_row_valid && grant_now.row == hold_row) hold_row_valid = 0;
       if (grant_now.scope == SCOPE_OUTPUT && hold_output_valid && grant_now.output_index == hold_output) hold_output_valid = 0;
+      if (grant_now.scope == SCOPE_DOMAIN) begin
+        domain_set_valid = 1;
+        domain_set_row = grant_now.row;
+        domain_set_index = grant_now.output_index * NUM_SUBPORTS + grant_now.subport;
+        if (hold_domain_valid && domain_set_row == hold_domain_row && domain_set_index == hold_domain_index) begin
+          hold_domain_valid = 0;
+        end
+      end
     end
     foreach (own_granted[i, d]) begin
       if (!own_live(i, d)) begin
@@ -783,6 +884,38 @@ module tb_rdg_icrd;
     end
   endtask
 
+  // Flags of an own decision of the flow. At a sharing crosspoint of a local row they follow
+  // the allocation: a lend while A < L and the crosspoint has a free location, a take-back
+  // while A > G. Other unicast rows and multicast decisions get any one flag or none.
+  task automatic own_flags(int unsigned o);
+    int unsigned l;
+    int unsigned dom;
+    int unsigned sum;
+    int unsigned pick;
+    decision[o].lend = 1'b0;
+    decision[o].take = 1'b0;
+    if (!share_on || !decision[o].valid || !own_shares(o)) return;
+    pick = $urandom_range(0, 2);
+    if (decision[o].cell_type == CELL_MULTICAST || !is_local_row(decision[o].row)) begin
+      decision[o].lend = pick == 1;
+      decision[o].take = pick == 2;
+      return;
+    end
+    l = decision[o].row - group * NO;
+    dom = uc_domain_of(group, o, decision[o].subport);
+    sum = 0;
+    for (int unsigned sp = 0; sp < NUM_SUBPORTS; sp++) sum += limit_of[l][uc_domain_of(group, o, sp)];
+    if (pick == 1 && limit_of[l][dom] < uc_limit[o] && sum < XP_DEPTH - mc_area[decision[o].row]) begin
+      decision[o].lend = 1'b1;
+      limit_of[l][dom]++;
+    end else if (pick == 2 && limit_of[l][dom] > own_guarantee(decision[o].row, o, 0)) begin
+      decision[o].take = 1'b1;
+      limit_of[l][dom]--;
+      queued[l][dom]--;
+      cover_take_departures++;
+    end
+  endtask
+
   // One slot. The flow part spends credits and moves cells; the random part sends noise.
   task automatic run_slot();
     xch_records_t by_instance [NUM_GROUPS];
@@ -863,6 +996,7 @@ module tb_rdg_icrd;
         decision[o] = $urandom();
         decision[o].valid = $urandom_range(0, 1);
         decision[o].row = random_row();
+        if (share_on && decision[o].lend && decision[o].take) decision[o].take = 1'b0;
         mc_release[o].valid = $urandom_range(0, 1);
         mc_release[o].row = random_row();
       end
@@ -903,6 +1037,7 @@ module tb_rdg_icrd;
             cell_t entry;
             uc_record_t r;
             entry = uc_lane[k][o].pop_front();
+            r = '0;
             r.valid = 1;
             r.row = INPUT_W'(local_input_row(entry.local_index));
             r.subport = SUBPORT_W'(entry.subport);
@@ -924,6 +1059,7 @@ module tb_rdg_icrd;
             end
           end
           if (k == group) begin
+            own_flags(o);
             mc_release[o] = planned_mc[o];
           end else if (mc_lane[k].size() > 0 && $urandom_range(0, 99) < 50) begin
             mc_record_t m;
@@ -936,10 +1072,25 @@ module tb_rdg_icrd;
     end
     #0.2;
     expected.ctrl = records_out.ctrl;
+    // A lend at a sharing crosspoint makes a record of two, a take-back none
     for (int unsigned o = 0; o < NO; o++) begin
-      expected.uc[o].valid = decision[o].valid && decision[o].cell_type == CELL_UNICAST;
+      bit departs;
+      bit lends;
+      bit takes;
+      departs = decision[o].valid && decision[o].cell_type == CELL_UNICAST;
+      lends = own_shares(o) && decision[o].lend;
+      takes = own_shares(o) && decision[o].take;
+      expected.uc[o].valid = departs && !takes;
+      expected.uc[o].loan = lends;
       expected.uc[o].row = decision[o].row;
       expected.uc[o].subport = subport_mode[o] ? decision[o].subport : '0;
+      if (aligned && departs && lends) cover_loan_records++;
+      if (loan[o] !== (aligned && departs && lends) || take[o] !== (aligned && departs && takes)) begin
+        fail($sformatf("slot %0d output %0d: loan %b take %b, expected %b %b", slot_index, o,
+                       loan[o], take[o], aligned && departs && lends, aligned && departs && takes));
+      end
+      if (loan[o] === 1'b1) loan_events++;
+      if (take[o] === 1'b1) take_events++;
     end
     expected.mc = mc_release;
     expected.immediate = immediate_aligned ? immediate_sent : '0;
@@ -965,6 +1116,8 @@ module tb_rdg_icrd;
     end
     decision = {NO{$urandom()}};
     mc_release = {NO{$urandom()}};
+    #0.2;
+    if (loan !== '0 || take !== '0) fail($sformatf("slot %0d: loan %b take %b outside phase 4", slot_index, loan, take));
 
     // Phase 7: every record of the slot lands
     wait_phase(PH_RECORD);
@@ -1069,6 +1222,7 @@ module tb_rdg_icrd;
                        records_out.ctrl));
       end
       if (occ_query.valid !== 1'b0) fail($sformatf("slot %0d: lookup valid in a waiting clock", slot_index));
+      if (loan !== '0 || take !== '0) fail($sformatf("slot %0d: loan or take in a waiting clock", slot_index));
       if (credit_update !== update_held) fail($sformatf("slot %0d: credit update changed in a waiting clock", slot_index));
       immediate = random_rows(50);
       for (int unsigned g = 0; g < NUM_GROUPS; g++) records_in[g] = {($bits(xch_records_t) / 32 + 1){$urandom()}};
@@ -1082,8 +1236,10 @@ module tb_rdg_icrd;
       revoke_drive = '0;
       revoke_drive.valid = 1;
       revoke_drive.scope = $urandom_range(0, 1) ? SCOPE_INPUT : SCOPE_OUTPUT;
+      if (share_on && $urandom_range(0, 2) == 0) revoke_drive.scope = SCOPE_DOMAIN;
       revoke_drive.row = random_row();
       revoke_drive.output_index = OUTPUT_W'($urandom_range(0, NO - 1));
+      if (revoke_drive.scope == SCOPE_DOMAIN) revoke_drive.subport = SUBPORT_W'($urandom_range(0, NUM_SUBPORTS - 1));
     end
     if (flip_drive >= 0) begin
       apply_flip(flip_drive);
@@ -1105,6 +1261,7 @@ module tb_rdg_icrd;
   // A mode change applied at phase 0 of the apply slot, with the new limits of the local inputs
   task automatic apply_flip(int unsigned o);
     subport_mode[o] = !subport_mode[o];
+    if (share_on) share_cfg[o] = random_share();
     for (int unsigned l = 0; l < NO; l++) begin
       for (int unsigned sp = 0; sp < NUM_SUBPORTS; sp++) begin
         int unsigned dom;
@@ -1240,8 +1397,73 @@ module tb_rdg_icrd;
     repeat (20) run_slot();
   endtask
 
+  // A recall: the revoke of one unicast domain, the wait for its repeats and the grant set of
+  // that one domain. With hold 1 the cells of the output wait, and one departs in the slot of
+  // the grant.
+  task automatic own_recall(int unsigned hold);
+    drain_scope_t one;
+    int unsigned  slots;
+    int unsigned  row;
+    int unsigned  o;
+    int unsigned  sp;
+    int unsigned  d;
+    int           found_o;
+    found_o = -1;
+    for (int unsigned n = 0; n < NO; n++) begin
+      if (found_o < 0 && output_enable[n] && own_shares(n) && uc_lane[group][n].size() > 0) found_o = n;
+    end
+    if (found_o >= 0) begin
+      cell_t entry;
+      o = found_o;
+      entry = uc_lane[group][o][$urandom_range(0, uc_lane[group][o].size() - 1)];
+      row = local_input_row(entry.local_index);
+      sp = entry.subport;
+    end else begin
+      o = 0;
+      for (int unsigned n = 0; n < NO; n++) if (output_enable[n] && own_shares(n)) o = n;
+      row = local_input_row($urandom_range(0, NO - 1));
+      sp = subport_mode[o] ? $urandom_range(0, NUM_SUBPORTS - 1) : 0;
+    end
+    d = o * NUM_SUBPORTS + sp;
+    one = '0;
+    one.valid = 1;
+    one.scope = SCOPE_DOMAIN;
+    one.row = INPUT_W'(row);
+    one.output_index = OUTPUT_W'(o);
+    one.subport = SUBPORT_W'(sp);
+    if (hold != 0) lane_hold[o] = 1;
+    revoke_drive = one;
+    run_slot();
+    run_slot();
+    wait_repeats();
+    repeat (3) run_slot();
+    if (own_live(row, d) && !own_frozen[row][d]) fail($sformatf("recalled row %0d index %0d not frozen", row, d));
+    if (hold == 1) force_percent = 100;
+    grant_drive = one;
+    run_slot();
+    run_slot();
+    slots = 0;
+    while (any_regrant() && slots < 2000) begin
+      run_slot();
+      slots++;
+    end
+    if (any_regrant()) fail("the grant of a recall never went out");
+    if (own_live(row, d) && own_frozen[row][d]) fail($sformatf("row %0d index %0d still frozen after its recall", row, d));
+    force_percent = 30;
+    lane_hold[o] = 0;
+    repeat (10) run_slot();
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // Configuration helpers
+
+  function automatic share_cfg_t random_share();
+    share_cfg_t cfg;
+    cfg.enable = $urandom_range(0, 3) != 0;
+    cfg.guarantee = GUARANTEE_W'($urandom_range(0, GUARANTEE_MAX));
+    cfg.shift = SHARE_SHIFT_W'($urandom());
+    return cfg;
+  endfunction
 
   task automatic set_own_config(bit randomize_all);
     for (int unsigned i = 0; i < NI; i++) begin
@@ -1251,6 +1473,20 @@ module tb_rdg_icrd;
     for (int unsigned o = 0; o < NO; o++) begin
       uc_limit[o] = LIMIT_W'($urandom_range(1, 255));
       subport_mode[o] = $urandom_range(0, 1);
+      if (share_on) begin
+        // Small limits too, so that UC_LIMIT clamps G
+        if ($urandom_range(0, 2) == 0) uc_limit[o] = LIMIT_W'($urandom_range(1, 12));
+        subport_mode[o] = $urandom_range(0, 3) != 0;
+        share_cfg[o] = random_share();
+      end
+    end
+    // Output 0 clamps G to a quarter of the unicast range and output 1 to its UC_LIMIT
+    if (share_on && NO > 1) begin
+      subport_mode[0] = 1'b1;
+      share_cfg[0] = '{enable: 1'b1, guarantee: GUARANTEE_W'(GUARANTEE_MAX), shift: SHARE_SHIFT_W'($urandom())};
+      subport_mode[1] = 1'b1;
+      share_cfg[1] = '{enable: 1'b1, guarantee: GUARANTEE_W'(GUARANTEE_MAX), shift: SHARE_SHIFT_W'($urandom())};
+      uc_limit[1] = LIMIT_W'($urandom_range(1, 3));
     end
   endtask
 
@@ -1266,6 +1502,24 @@ module tb_rdg_icrd;
 
     if (!$value$plusargs("group=%d", group_arg)) group_arg = 1;
     group = GROUP_W'(group_arg);
+    share_on = $test$plusargs("share");
+    share_cfg = '0;
+    cover_loan_landed = 0;
+    cover_loan_records = 0;
+    cover_take_departures = 0;
+    cover_share_grant = 0;
+    cover_share_departed = 0;
+    cover_share_zero = 0;
+    cover_share_over = 0;
+    cover_g_field = 0;
+    cover_g_quarter = 0;
+    cover_g_limit = 0;
+    cover_domain_revoke = 0;
+    cover_domain_grant = 0;
+    loan_events = 0;
+    take_events = 0;
+    hold_domain_valid = 0;
+    domain_set_valid = 0;
     rst_n = 1'b0;
     aligned = 1'b0;
     align_next = 0;
@@ -1278,6 +1532,12 @@ module tb_rdg_icrd;
     uc_limit = '1;
     mc_limit = '1;
     drain_time = DRAIN_TIME_W'(20);
+    if (share_on) begin
+      for (int unsigned o = 0; o < NO; o++) begin
+        subport_mode[o] = $urandom_range(0, 3) != 0;
+        share_cfg[o] = random_share();
+      end
+    end
     refresh_period = REFRESH_PERIOD_W'(5);
     decision = '0;
     mc_release = '0;
@@ -1299,6 +1559,8 @@ module tb_rdg_icrd;
     end
     hold_row_valid = 0;
     hold_output_valid = 0;
+    hold_domain_valid = 0;
+    domain_set_valid = 0;
     revoke_drive = '0;
     grant_drive = '0;
     revoke_now = '0;
@@ -1379,6 +1641,8 @@ module tb_rdg_icrd;
     end
     hold_row_valid = 0;
     hold_output_valid = 0;
+    hold_domain_valid = 0;
+    domain_set_valid = 0;
     expect_set_grant = 0;
     revoke_drive = '0;
     grant_drive = '0;
@@ -1399,9 +1663,10 @@ module tb_rdg_icrd;
       end
     end
     // Every local input, some other rows and about three quarters of the outputs
-    input_enable = random_rows(60);
+    input_enable = random_rows(share_on ? 40 : 60);
     for (int unsigned l = 0; l < NO; l++) input_enable[local_input_row(l)] = 1'b1;
     for (int unsigned o = 0; o < NO; o++) output_enable[o] = $urandom_range(0, 3) != 0;
+    if (share_on) output_enable[0] = 1'b1;
     // The sweep outlasts the drain time here, so that a domain taken as live before the
     // sweep ends would be granted inside it.
     repeat (2) run_slot();
@@ -1507,6 +1772,11 @@ module tb_rdg_icrd;
       own_drain(0, 0, 1, o, 1, 0);
     end
 
+    // Recalls of single domains, with and without a departure in the slot of the grant
+    if (share_on) begin
+      for (int unsigned round = 0; round < 8; round++) own_recall(round % 2);
+    end
+
     // An enable wait that runs out while a drain holds the new domains: none is granted until
     // the grant set of the drain
     begin
@@ -1605,9 +1875,24 @@ module tb_rdg_icrd;
              own_revokes, set_grants, cover_correction, cover_zero_grant, cover_clamp,
              cover_held_skip, cover_revoke_over_grant);
     if (invariant_checks == 0) fail("no invariant was checked");
-    if (own_revokes == 0 || set_grants == 0 || cover_correction == 0 || cover_zero_grant == 0 ||
-        cover_clamp == 0 || cover_held_skip == 0 || cover_revoke_over_grant == 0) begin
+    if (own_revokes == 0 || set_grants == 0 || cover_correction + cover_share_departed == 0 ||
+        cover_zero_grant + cover_share_zero == 0 || cover_clamp + cover_share_over == 0 ||
+        cover_held_skip == 0 || cover_revoke_over_grant == 0) begin
       fail("the drain part missed a case");
+    end
+    if (share_on) begin
+      $display("sharing: %0d loan records, %0d landed, %0d take-backs, %0d loan and %0d take events, %0d sharing grants, %0d with a departure, %0d of zero, %0d over G, G from field %0d, quarter %0d, limit %0d, %0d domain revokes, %0d domain grants",
+               cover_loan_records, cover_loan_landed, cover_take_departures, loan_events,
+               take_events, cover_share_grant, cover_share_departed, cover_share_zero,
+               cover_share_over, cover_g_field, cover_g_quarter, cover_g_limit,
+               cover_domain_revoke, cover_domain_grant);
+      if (cover_loan_records == 0 || cover_loan_landed == 0 || cover_take_departures == 0 ||
+          loan_events == 0 || take_events == 0 || cover_share_grant == 0 ||
+          cover_share_departed == 0 || cover_share_zero == 0 || cover_g_field == 0 ||
+          cover_g_quarter == 0 || cover_g_limit == 0 || cover_domain_revoke == 0 ||
+          cover_domain_grant == 0) begin
+        fail("the sharing part missed a case");
+      end
     end
     strobe_permille = 0;
     phase_strobe = 1'b0;
@@ -1626,6 +1911,8 @@ module tb_rdg_icrd;
     output_enable = '0;
     revoke_drive = '0;
     grant_drive = '0;
+    // The noise of a decision never carries both flags at a sharing crosspoint
+    if (share_on) decision = '0;
     repeat (3) @(negedge clk);
     aligned = 1'b1;
     rst_n = 1'b1;
@@ -1650,6 +1937,7 @@ module tb_rdg_icrd;
       int unsigned strobes;
       int unsigned since_edge;
       int unsigned waits;
+      int unsigned clocks;
       int grant_slot;
       bit looked_up;
       @(negedge clk);
@@ -1682,7 +1970,9 @@ module tb_rdg_icrd;
       waits = 0;
       grant_slot = -1;
       looked_up = 0;
-      for (int unsigned cycle = 0; cycle < 6 * SLOT_CYCLES + 6 * strobes; cycle++) begin
+      // The bound is taken before the loop, which counts the strobes down.
+      clocks = 6 * SLOT_CYCLES + 6 * strobes;
+      for (int unsigned cycle = 0; cycle < clocks; cycle++) begin
         @(negedge clk);
         if (phase[0] && cycle > 0) slot_count++;
         if (phase[1] && slot_count == 0) init_done = 1'b1;
