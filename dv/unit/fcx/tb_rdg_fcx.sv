@@ -1,4 +1,6 @@
 // Flow-control exchange testbench
+// With +loan a directed part sets the loan bit of one unicast lane to 0 and to 1 and runs
+// every single and double error of that record's code word.
 
 `timescale 1ns / 1ps
 
@@ -166,6 +168,20 @@ module tb_rdg_fcx;
     return records;
   endfunction
 
+  // Loan bit of one unicast lane, forced on every record of the slot
+  bit           force_loan = 1'b0;
+  logic         loan_value;
+  int unsigned  loan_lane;
+  int unsigned  loan_checks = 0;
+
+  function automatic xch_records_t with_loan(xch_records_t records);
+    if (force_loan) begin
+      records.uc[loan_lane].valid = 1'b1;
+      records.uc[loan_lane].loan = loan_value;
+    end
+    return records;
+  endfunction
+
   // Slot driver
   xch_records_t own_sent;
   xch_records_t peer_sent [XCH_PEERS];
@@ -196,10 +212,10 @@ module tb_rdg_fcx;
 
     // Phase 4: own records in
     wait_phase(PH_XCH_OUT - 1);
-    own_sent = random_records();
+    own_sent = with_loan(random_records());
     records_in = own_sent;
     for (int unsigned p = 0; p < XCH_PEERS; p++) begin
-      peer_sent[p] = random_records();
+      peer_sent[p] = with_loan(random_records());
       peer_expect[p] = as_sent(peer_sent[p]);
       bus[p] = encode_bus(peer_sent[p]);
       for (int unsigned r = 0; r < XCH_RECORDS; r++) flip_count[p][r] = 0;
@@ -245,6 +261,21 @@ module tb_rdg_fcx;
           fail($sformatf("peer %0d records wrong: got %h expected %h", p, records_out[p+1],
                          peer_expect[p]));
         end
+      end
+      // A kept record carries its loan bit, a dropped one is idle
+      if (force_loan) begin
+        for (int unsigned p = 0; p < XCH_PEERS; p++) begin
+          logic want;
+          want = (flip_count[p][loan_lane] >= 2) ? 1'b0 : loan_value;
+          if (records_out[p+1].uc[loan_lane].loan !== want ||
+              records_out[p+1].uc[loan_lane].valid !== (flip_count[p][loan_lane] < 2)) begin
+            fail($sformatf("peer %0d lane %0d: loan %b valid %b after %0d flips, expected loan %b",
+                           p, loan_lane, records_out[p+1].uc[loan_lane].loan,
+                           records_out[p+1].uc[loan_lane].valid, flip_count[p][loan_lane], want));
+          end
+          loan_checks++;
+        end
+        if (records_out[0].uc[loan_lane].loan !== loan_value) fail("own loan bit lost");
       end
     end
     if (check && !aligned) begin
@@ -390,6 +421,43 @@ module tb_rdg_fcx;
           run_slot(flips, 1'b1);
         end
       end
+    end
+
+    // Loan bit under no, single and double errors in every position of the lane's code word
+    if ($test$plusargs("loan")) begin
+      int unsigned loan_slots;
+      loan_slots = 0;
+      force_loan = 1'b1;
+      for (int unsigned lane = 0; lane < NUM_OUTPUTS; lane++) begin
+        for (int unsigned value = 0; value < 2; value++) begin
+          loan_lane = lane;
+          loan_value = value[0];
+          flips.delete();
+          run_slot(flips, 1'b1);
+          for (int unsigned a = 0; a < UC_CODE_W; a++) begin
+            flips.delete();
+            flip.peer = (lane + a) % XCH_PEERS;
+            flip.record = lane;
+            flip.bit_index = a;
+            flips.push_back(flip);
+            run_slot(flips, 1'b1);
+            for (int unsigned b = a + 1; b < UC_CODE_W; b++) begin
+              flips.delete();
+              flip.peer = (lane + a + b) % XCH_PEERS;
+              flip.record = lane;
+              flip.bit_index = a;
+              flips.push_back(flip);
+              flip.bit_index = b;
+              flips.push_back(flip);
+              run_slot(flips, 1'b1);
+              loan_slots++;
+            end
+          end
+        end
+      end
+      force_loan = 1'b0;
+      $display("loan bit: %0d checks over %0d slots with a double error", loan_checks, loan_slots);
+      if (loan_checks == 0 || loan_slots == 0) fail("the loan part checked nothing");
     end
 
     // Random flips on all peers, with unaligned stretches
