@@ -66,8 +66,8 @@ module rdg_icrd
 
   // A cell discarded by a flush frees its location as any departure does. The departures
   // feed the grant's correction, which comes back in ctrl, so they are kept apart from the
-  // record assembly.
-  // The flags count only at a sharing crosspoint, as the arbiter sets them nowhere else.
+  // record assembly. The lend and take flags count only at a sharing crosspoint, since the
+  // arbiter sets them nowhere else.
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_departure
     assign sharing[o] = shares(port_mode_e'(subport_mode_i[o]), share_cfg_i[o]);
     assign lend[o] = sharing[o] && decision_i[o].lend;
