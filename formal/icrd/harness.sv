@@ -126,6 +126,7 @@ module formal_icrd
       .mc_area_i       (mc_area),
       .uc_limit_i      (uc_limit),
       .mc_limit_i      (mc_limit),
+      .share_cfg_i     ('0),
       .drain_time_i    (drain_time),
       .refresh_period_i(refresh_period),
       .decision_i      (decision_i),
@@ -140,7 +141,9 @@ module formal_icrd
       .records_i       (records_in),
       .credit_update_o (credit_update),
       .granted_o       (),
-      .grant_busy_o    ()
+      .grant_busy_o    (),
+      .loan_o          (),
+      .take_o          ()
   );
 
   // Tracked domain: local input 0 (row 0), output port 0, sub-port 0

@@ -114,6 +114,7 @@ module formal_oarb
       .subport_mode_i  (mode),
       .nonempty_i      (nonempty),
       .fence_i         ('0),
+      .share_flags_i   ('0),
       .area_credit_i   ('1),
       .weight_i        (weight),
       .class_mode_i    (class_mode),

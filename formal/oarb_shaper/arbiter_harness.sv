@@ -105,6 +105,7 @@ module formal_oarb_shaped
       .subport_mode_i  (mode_q),
       .nonempty_i      (nonempty),
       .fence_i         ('0),
+      .share_flags_i   ('0),
       .area_credit_i   (area_credit_i),
       .weight_i        (weight),
       .class_mode_i    ('0),
