@@ -102,11 +102,14 @@ class rdg_env;
   endfunction
 
   task run();
+    int cut_phase;
+    int cut_slot;
     forever begin
       @(negedge vif.clk);
       cycle++;
       model.note_clock(cycle);
-      if (cycle == reset_release_cycle) finish_slot();
+      cut_phase = phase;
+      cut_slot = slot;
       phase = tracker.next_clock(cycle == reset_release_cycle);
       if (phase == 0) slot++;
       current_slot = slot;
@@ -128,6 +131,7 @@ class rdg_env;
       vif.hdr_valid = '0;
       vif.hdr = '0;
       vif.egress_field = '0;
+      if (cycle == reset_release_cycle) finish_slot(cut_slot, cut_phase);
       drive_strobe();
       if (phase == PH_HEADER) slot_inputs();
     end
@@ -152,13 +156,20 @@ class rdg_env;
   // The reset release restarts the counter at phase 0. The rest of the slot
   // it cuts is run here at once, with the instance still in reset, because
   // the line cards and the links must see every slot: a line card that
-  // missed a slot would take two cells in one.
-  function void finish_slot();
-    if (phase < 0) return;
-    for (int rest = phase + 1; rest < SLOT_CYCLES; rest++) begin
+  // missed a slot would take two cells in one. It runs after the pins of the
+  // clock are cleared, so a header of the cut slot's header phase is on the
+  // pins in the first clock after the reset.
+  function void finish_slot(int cut_slot, int cut);
+    int kept_slot = slot;
+    if (cut < 0) return;
+    slot = cut_slot;
+    current_slot = slot;
+    for (int rest = cut + 1; rest < SLOT_CYCLES; rest++) begin
       slot_work(rest);
       if (rest == PH_HEADER) slot_inputs();
     end
+    slot = kept_slot;
+    current_slot = slot;
   endfunction
 
   // The strobe of this clock and what its rising edge does to the counter.

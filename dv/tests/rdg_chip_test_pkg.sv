@@ -652,8 +652,8 @@ package rdg_chip_test_pkg;
       // which works on falling edges.
       @(posedge env.vif.clk);
       env.reset_assert_cycle = env.cycle + 1;
-      env.reset_release_cycle = env.cycle + 12;
-      while (env.reset_release_cycle % SLOT_CYCLES != PH_HEADER) env.reset_release_cycle++;
+      env.reset_release_cycle = env.next_cycle_in_phase(PH_HEADER);
+      while (env.reset_release_cycle < env.cycle + 12) env.reset_release_cycle += SLOT_CYCLES;
       env.cfg.header_delay[0] = 0;
       do @(posedge env.vif.clk); while (env.cycle != env.reset_release_cycle - 1);
       // the headers still on the link are lost with the reset anyway
