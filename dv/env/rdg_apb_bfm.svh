@@ -19,6 +19,7 @@ localparam int REG_IRQ_ENABLE = 'h044;
 localparam int REG_IRQ_TEST = 'h048;
 localparam int REG_VIOLATION_CAPTURE = 'h050;
 localparam int REG_RAM_ERROR_CAPTURE = 'h054;
+localparam int REG_RECALL_IDLE = 'h058;
 localparam int REG_COUNTERS = 'h100;
 localparam int REG_CNT_SHAPED = 'h180;
 localparam int REG_CNT_MARKED = 'h1C0;
@@ -30,6 +31,11 @@ localparam int REG_EG_LIMIT = 'h580;
 localparam int REG_CLASS_MODE = 'h600;
 localparam int REG_CLASS_MIN_BW = 'h604;
 localparam int REG_MARK = 'h700;
+localparam int REG_SHARE = 'h740;
+localparam int REG_SHARE_LIVE = 'h780;
+localparam int REG_CNT_LOAN = 'hB00;
+localparam int REG_CNT_TAKE = 'hB40;
+localparam int REG_CNT_RECALL = 'hB80;
 localparam int REG_FENCE = 'h800;
 localparam int REG_SHAPE = 'h900;
 localparam int REG_WRR_WEIGHT = 'h1000;
@@ -107,6 +113,7 @@ endclass
 class rdg_regs;
   rdg_apb apb;
   rdg_cfg cfg;
+  rdg_share_model share;
 
   function new(rdg_apb apb, rdg_cfg cfg);
     this.apb = apb;
@@ -162,6 +169,9 @@ class rdg_regs;
       apb.write(group, REG_IRQ_ENABLE, 32'h1FF);
       apb.write(group, REG_COMMIT, 32'h1);
     end
+    // direct writes of disabled ports are settings changes of their crosspoints
+    if (share != null)
+      for (int port = 0; port < NUM_PORTS; port++) if (!cfg.port_enable[port]) share.apply_reset_column(port);
     for (int group = 0; group < NUM_GROUPS; group++) wait_commit(group);
   endtask
 
@@ -180,6 +190,12 @@ class rdg_regs;
       apb.write(group, REG_PORT_EN_HI, wide[63:32]);
       apb.write(group, REG_PORT_EN_LO, wide[31:0]);
     end
+    if (share != null)
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!mask[port] || cfg.port_enable[port]) continue;
+        share.apply_reset_column(port);
+        for (int group = 0; group < NUM_GROUPS; group++) share.apply_reset_row(group, port);
+      end
     cfg.port_enable = mask;
     for (int group = 0; group < NUM_GROUPS; group++) cfg.group_off[group] = '0;
   endtask

@@ -77,6 +77,24 @@ typedef enum int {
   MARK_CLEAR
 } mark_event_e;
 
+// Dynamic sharing: the outcomes of a departure, resets and grants with
+// loans out, and every path of a recall mark
+typedef enum int {
+  SHARE_LEND,
+  SHARE_TAKE,
+  SHARE_NEITHER,
+  SHARE_APPLY_WITH_LOANS,
+  SHARE_GRANT_WITH_LOANS,
+  SHARE_LOOK_MARKS,
+  SHARE_MARK_ARRIVAL,
+  SHARE_MARK_REVOKE,
+  SHARE_MARK_GRANT,
+  SHARE_MARK_APPLY,
+  SHARE_RECALL_START,
+  SHARE_RECALL_DROPPED,
+  SHARE_RECALL_GRANT
+} share_event_e;
+
 // Rising edges of the slot strobe. An edge out of phase samples its phase
 // (1 to 7), so the other kinds start at 8.
 typedef enum int {
@@ -276,7 +294,26 @@ class rdg_coverage;
     }
   endgroup
 
+  covergroup share_cg with function sample(int kind);
+    kind_cp: coverpoint kind {
+      bins lend = {SHARE_LEND};
+      bins take = {SHARE_TAKE};
+      bins neither = {SHARE_NEITHER};
+      bins apply_with_loans = {SHARE_APPLY_WITH_LOANS};
+      bins grant_with_loans = {SHARE_GRANT_WITH_LOANS};
+      bins look_marks = {SHARE_LOOK_MARKS};
+      bins mark_arrival = {SHARE_MARK_ARRIVAL};
+      bins mark_revoke = {SHARE_MARK_REVOKE};
+      bins mark_grant = {SHARE_MARK_GRANT};
+      bins mark_apply = {SHARE_MARK_APPLY};
+      bins recall_start = {SHARE_RECALL_START};
+      bins recall_dropped = {SHARE_RECALL_DROPPED};
+      bins recall_grant = {SHARE_RECALL_GRANT};
+    }
+  endgroup
+
   function new();
+    share_cg = new();
     strobe_cg = new();
     mark_cg = new();
     grant_cg = new();

@@ -5,8 +5,18 @@ typedef enum int {
   STEP_EMPTY,
   STEP_APPLY,
   STEP_HOLD,
-  STEP_GRANT
+  STEP_GRANT,
+  STEP_RECALL
 } drain_step_e;
+
+// Kinds that take turns at the sequencer
+typedef enum int {
+  KIND_QUEUED,
+  KIND_HARDWARE,
+  KIND_RECALL
+} drain_kind_e;
+
+localparam int DRAIN_RECALL = 5;
 
 typedef struct {
   int op;
@@ -32,7 +42,7 @@ class rdg_drain_model;
   bit hardware_pending[NUM_INPUTS];
   int hardware_slot[NUM_INPUTS];
   int hardware_next;
-  bit last_hardware;
+  drain_kind_e last_kind;
   logic [31:0] last_request;
 
   // the running request
@@ -58,6 +68,13 @@ class rdg_drain_model;
   int affected[$];
   int now;
 
+  // the running recall
+  recall_offer_t recall_item;
+  int recall_revoke_slot;
+  int recall_grant_slot;
+  int recalls_dropped;
+  int recalls_granted;
+
   // history, for the status reads
   int busy_from[$];
   int busy_to[$];
@@ -78,8 +95,10 @@ class rdg_drain_model;
     queue.delete();
     for (int row = 0; row < NUM_INPUTS; row++) hardware_pending[row] = 0;
     hardware_next = 0;
-    last_hardware = 0;
+    last_kind = KIND_QUEUED;
     running = 0;
+    recall_revoke_slot = -1;
+    recall_grant_slot = -1;
     last_request = '0;
     busy_from.delete();
     busy_to.delete();
@@ -146,7 +165,10 @@ class rdg_drain_model;
 
   // Phase 7 of slot u, after the credit records of the slot
   function void slot_end(int u);
-    if (running) begin
+    if (running && step == STEP_RECALL) begin
+      if (u == recall_revoke_slot) freeze(recall_item.row, recall_item.port * NUM_SUBPORTS + recall_item.subport);
+      if (u == recall_grant_slot) grant_recall(u);
+    end else if (running) begin
       if (u == row_revoke_slot) freeze_row();
       if (u == output_revoke_slot) freeze_output();
       if (step == STEP_APPLY && u == apply_slot) begin
@@ -170,29 +192,99 @@ class rdg_drain_model;
     check_reads(u);
   endfunction
 
-  // After a hardware resync the oldest queued request goes first; pending
-  // resyncs take turns from the input after the one served last
+  // Queued requests, hardware resyncs and recalls take turns, starting
+  // after the kind served last. Pending resyncs take turns from the input
+  // after the one served last. A recall whose domain lost its mark is
+  // dropped, and the next kind in turn may start in the same slot.
   function void try_start(int u);
-    int row = -1;
-    bit queued = queue.size() > 0 && queue[0].slot < u;
-    for (int offset = 0; offset < NUM_INPUTS; offset++) begin
-      int index = (hardware_next + offset) % NUM_INPUTS;
-      if (hardware_pending[index] && hardware_slot[index] < u) begin
-        row = index;
-        break;
-      end
+    for (int offset = 1; offset <= 3 && !running; offset++) begin
+      drain_kind_e kind = drain_kind_e'((int'(last_kind) + offset) % 3);
+      case (kind)
+        KIND_QUEUED: begin
+          if (queue.size() == 0 || queue[0].slot >= u) continue;
+          job = queue.pop_front();
+          last_kind = kind;
+          start(u);
+        end
+        KIND_HARDWARE: begin
+          int row = -1;
+          for (int step_index = 0; step_index < NUM_INPUTS; step_index++) begin
+            int index = (hardware_next + step_index) % NUM_INPUTS;
+            if (hardware_pending[index] && hardware_slot[index] < u) begin
+              row = index;
+              break;
+            end
+          end
+          if (row < 0) continue;
+          hardware_pending[row] = 0;
+          hardware_next = (row + 1) % NUM_INPUTS;
+          job = '{DRAIN_RESYNC, row, 0, u, 1};
+          last_kind = kind;
+          start(u);
+        end
+        default: begin
+          recall_offer_t item = model.share.offer(group);
+          if (!item.valid) continue;
+          model.share.take_offer(group, item);
+          last_kind = kind;
+          if (model.share.mark_holds(item)) begin
+            start_recall(u, item);
+          end else begin
+            recalls_dropped++;
+            model.coverage.share_cg.sample(SHARE_RECALL_DROPPED);
+            tb_info($sformatf("instance %0d drops the recall of input %0d port %0d sub-port %0d in slot %0d, its mark is gone",
+                              group, item.row, item.port, item.subport, u));
+          end
+        end
+      endcase
     end
-    if (row >= 0 && !(last_hardware && queued)) begin
-      hardware_pending[row] = 0;
-      hardware_next = (row + 1) % NUM_INPUTS;
-      job = '{DRAIN_RESYNC, row, 0, u, 1};
-    end else if (queued) begin
-      job = queue.pop_front();
+  endfunction
+
+  // A recall revokes one domain in slot S0 and grants it in S0 + DRAIN_TIME + 1
+  function void start_recall(int u, recall_offer_t item);
+    int drain_time = cfg.drain_time[group] == 0 ? 1 : cfg.drain_time[group];
+    running = 1;
+    aborted = 0;
+    direct = 0;
+    start_slot = u;
+    started++;
+    busy_from.push_back(u);
+    busy_to.push_back(-1);
+    recall_item = item;
+    job = '{DRAIN_RECALL, item.row, item.subport, u, 0};
+    owner = 1;
+    output_index = item.port % NUM_OUTPUTS;
+    affected.delete();
+    affected.push_back(item.row * NUM_DOMAINS + item.port * NUM_SUBPORTS + item.subport);
+    hold = 0;
+    row_revoke_slot = -1;
+    output_revoke_slot = -1;
+    recall_revoke_slot = u;
+    recall_grant_slot = u + drain_time + 1;
+    step = STEP_RECALL;
+    model.share.cnt_recall[item.port]++;
+    model.coverage.share_cg.sample(SHARE_RECALL_START);
+    tb_info($sformatf("instance %0d recalls input %0d port %0d sub-port %0d from slot %0d, grant in slot %0d", group,
+                      item.row, item.port, item.subport, u, recall_grant_slot));
+  endfunction
+
+  function void grant_recall(int u);
+    int domain = recall_item.port * NUM_SUBPORTS + recall_item.subport;
+    int xp = model.xp_index(recall_item.port, recall_item.row);
+    if (cfg.domain_live(recall_item.row, domain)) begin
+      model.share.grant(xp, recall_item.subport, model.uc_occ[xp][recall_item.subport]);
+      model.share.grant_placed[xp][recall_item.subport] = 1;
+      model.grant_earliest[recall_item.row][domain] = u;
+      model.grant_due[recall_item.row][domain] = u + 2 * NUM_DOMAINS + 16;
     end else begin
-      return;
+      model.grant_earliest[recall_item.row][domain] = -1;
     end
-    last_hardware = job.hardware;
-    start(u);
+    recalls_granted++;
+    model.coverage.share_cg.sample(SHARE_RECALL_GRANT);
+    running = 0;
+    busy_to[busy_to.size() - 1] = u;
+    recall_revoke_slot = -1;
+    recall_grant_slot = -1;
   endfunction
 
   function void start(int u);
@@ -214,12 +306,14 @@ class rdg_drain_model;
                       job.value, job.hardware ? " from a header CRC error" : ""));
     case (job.op)
       DRAIN_MODE: begin
-        if (!owner || job.value[0] == cfg.subport_mode[port]) begin
+        if (!owner || (job.value[0] == cfg.subport_mode[port] && !cfg.share_pending(port))) begin
           complete_now(u);
           return;
         end
         if (!cfg.enabled_in(group, port)) begin
           cfg.subport_mode[port] = job.value[0];
+          cfg.share_to_live(port);
+          model.share.apply_reset_column(port);
           requeue();
           complete_now(u);
           return;
@@ -235,6 +329,7 @@ class rdg_drain_model;
           cfg.mc_area[group][port] = job.value;
           for (int output_number = 0; output_number < NUM_OUTPUTS; output_number++)
             model.fresh[model.xp_index(port_of(output_number), port)] = -1;
+          model.share.apply_reset_row(group, port);
           requeue();
           complete_now(u);
           return;
@@ -291,6 +386,8 @@ class rdg_drain_model;
   function void enable_now();
     int port = job.port;
     cfg.set_enable_in(group, port, 1);
+    model.share.apply_reset_row(group, port);
+    if (owner) model.share.apply_reset_column(port);
     if (owner) begin
       model.eg_waiting[port] = 1;
       model.eg_reload[port] = 0;
@@ -323,6 +420,7 @@ class rdg_drain_model;
     end
     model.grant_earliest[row][domain] = GRANT_HOLD;
     model.dirty_since[row][domain] = -1;
+    if (domain < MC_DOMAIN_BASE) model.share.revoke(model.xp_index(domain / NUM_SUBPORTS, row), domain % NUM_SUBPORTS);
     model.share_wait[row][domain].delete();
   endfunction
 
@@ -413,6 +511,7 @@ class rdg_drain_model;
   // Grants of the set in slot u: 1 of the row alone, -1 of a row unknown
   // here (the order of the grants is free), 0 none
   function int looks_up(int row, int u);
+    if (running && step == STEP_RECALL) return u == recall_grant_slot && row == recall_item.row;
     if (!running || step != STEP_GRANT || u <= grant_base || u > done_slot) return 0;
     if (output_revoke_slot < 0) return row == job.port;
     return -1;
@@ -425,6 +524,7 @@ class rdg_drain_model;
     case (job.op)
       DRAIN_MODE: begin
         cfg.subport_mode[port] = job.value[0];
+        cfg.share_to_live(port);
         model.eg_reload[port] = 1;
         for (int area = 0; area < NUM_SUBPORTS; area++) model.eg_empty_seen[port][area] = 1'b0;
       end
@@ -432,6 +532,7 @@ class rdg_drain_model;
       DRAIN_ENABLE: begin
         if (owner) model.flush_on[port] = 0;
         cfg.set_enable_in(group, port, 0);
+        if (owner) cfg.share_to_live(port);
       end
       default: ;
     endcase
@@ -447,6 +548,11 @@ class rdg_drain_model;
   function void reinit_covered(int u);
     bit every = job.op == DRAIN_RESIZE || job.op == DRAIN_ENABLE;
     int port = job.port;
+    // the settings of the covered crosspoints changed, except in a resync
+    if (job.op != DRAIN_RESYNC) begin
+      if (row_revoke_slot >= 0) model.share.apply_reset_row(group, port);
+      if (output_revoke_slot >= 0) model.share.apply_reset_column(port);
+    end
     if (row_revoke_slot >= 0)
       for (int output_number = 0; output_number < NUM_OUTPUTS; output_number++)
         if (every || model.fenced[model.xp_index(port_of(output_number), port)]) reinit(output_number, port, u);
@@ -495,6 +601,7 @@ class rdg_drain_model;
     end
     model.slices.clear_crosspoint(group, row, output_number);
     for (int subport = 0; subport < NUM_SUBPORTS; subport++) model.uc_occ[xp][subport] = 0;
+    model.share.apply_reset(xp);
     model.fresh[xp] = -1;
     for (int addr = 0; addr < XP_DEPTH; addr++) model.addr_free[xp][addr] = 0;
     for (int addr = 0; addr < XP_DEPTH; addr++) begin
@@ -571,10 +678,7 @@ class rdg_drain_model;
         model.mc_release(group, item.input_port, item.addr, core_slot);
       end
     end else begin
-      int xp = model.xp_index(port, item.input_port);
-      model.uc_occ[xp][item.subport]--;
-      model.addr_free[xp][item.addr] = 1;
-      model.credit_record(item.input_port, item.domain, 1);
+      void'(model.unicast_departure(port, item, core_slot));
     end
     tb_info($sformatf("port %0d flushes %s", port, item.describe()));
     model.slices.discard(group, item.input_port, output_number, item.addr);

@@ -67,6 +67,7 @@ class rdg_env;
     end
     apb = new(vif, seed * 1000 + 999);
     regs = new(apb, cfg);
+    regs.share = model.share;
     mark_regs = new(apb, model);
     shape_regs = new(apb, model, mark_regs);
     if ($test$plusargs("no_exact_schedule")) model.check_scheduling = 0;
@@ -409,6 +410,123 @@ class rdg_env;
                            model.drains[group].last_request));
     end
   endtask
+
+  // Dynamic sharing
+  // SHARE[o] of one output port: the enable, the guarantee field and the
+  // shift. A G of 0 stores 1 and one above XP_DEPTH / 4 stores XP_DEPTH / 4.
+  // While the output is disabled SHARE_LIVE follows at once, and the
+  // allocations of its column are reset.
+  task set_share(int port, bit enable, int guarantee, int shift);
+    int group = port / NUM_OUTPUTS;
+    int output_index = port % NUM_OUTPUTS;
+    int stored = guarantee & 'h3F;
+    logic [31:0] data;
+    bit error;
+    int written;
+    if (stored == 0) stored = 1;
+    if (stored > XP_DEPTH / 4) stored = XP_DEPTH / 4;
+    timed_access(1, group, REG_SHARE + 4 * output_index, cfg.share_word(enable, guarantee & 'h3F, shift & 3), data, error,
+                 written);
+    if (error) tb_error($sformatf("instance %0d SHARE[%0d] write gave pslverr", group, output_index));
+    cfg.share_enable[port] = enable;
+    cfg.share_g[port] = stored;
+    cfg.share_k[port] = shift & 3;
+    if (!cfg.enabled_in(group, port)) begin
+      cfg.share_to_live(port);
+      model.share.apply_reset_column(port);
+    end
+  endtask
+
+  // RECALL_IDLE of one instance, or of all four with group -1
+  task set_recall_idle(int value, int group = -1);
+    logic [31:0] data;
+    bit error;
+    int written;
+    for (int index = 0; index < NUM_GROUPS; index++) begin
+      if (group >= 0 && index != group) continue;
+      timed_access(1, index, REG_RECALL_IDLE, 32'(value & 'hFFFF), data, error, written);
+      if (error) tb_error($sformatf("instance %0d RECALL_IDLE write gave pslverr", index));
+      model.share.note_idle_write(index, written, value);
+    end
+  endtask
+
+  // Expected allocation of unicast domain (input, output port, sub-port)
+  function int get_alloc(int row, int port, int subport);
+    return model.share.alloc[model.xp_index(port, row)][subport];
+  endfunction
+
+  function int get_guarantee(int row, int port);
+    return cfg.guarantee(port, row);
+  endfunction
+
+  // Every granted domain of a sharing crosspoint at or above its guarantee
+  function bit allocations_hold_guarantee();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!cfg.shares(port)) continue;
+      for (int row = 0; row < NUM_INPUTS; row++)
+        for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
+          int xp = model.xp_index(port, row);
+          if (model.share.granted[xp][subport] && model.share.alloc[xp][subport] < cfg.guarantee(port, row)) return 0;
+        end
+    end
+    return 1;
+  endfunction
+
+  // Departures of a domain since reset, for shares of traffic
+  function int departures_of(int row, int port, int subport);
+    return model.domain_departures[row][port * NUM_SUBPORTS + subport];
+  endfunction
+
+  // CNT_LOAN, CNT_TAKE and CNT_RECALL of every output, SHARE, SHARE_LIVE and
+  // RECALL_IDLE against the model. A count may differ from ours by the
+  // departures whose flags were in doubt.
+  task check_share_counters();
+    logic [31:0] data;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++) begin
+        int port = group * NUM_OUTPUTS + output_index;
+        int slack = model.share.cnt_slack[port];
+        apb.read(group, REG_CNT_LOAN + 4 * output_index, data);
+        if (int'(data) < model.share.cnt_loan[port] - slack || int'(data) > model.share.cnt_loan[port] + slack)
+          tb_error($sformatf("instance %0d CNT_LOAN[%0d] reads %0d, expected %0d%s", group, output_index, data,
+                             model.share.cnt_loan[port], slack != 0 ? $sformatf(" within %0d", slack) : ""));
+        apb.read(group, REG_CNT_TAKE + 4 * output_index, data);
+        if (int'(data) < model.share.cnt_take[port] - slack || int'(data) > model.share.cnt_take[port] + slack)
+          tb_error($sformatf("instance %0d CNT_TAKE[%0d] reads %0d, expected %0d%s", group, output_index, data,
+                             model.share.cnt_take[port], slack != 0 ? $sformatf(" within %0d", slack) : ""));
+        apb.read(group, REG_CNT_RECALL + 4 * output_index, data);
+        if (data !== 32'(model.share.cnt_recall[port]))
+          tb_error($sformatf("instance %0d CNT_RECALL[%0d] reads %0d, expected %0d", group, output_index, data,
+                             model.share.cnt_recall[port]));
+        apb.read(group, REG_SHARE + 4 * output_index, data);
+        if (data !== cfg.share_word(cfg.share_enable[port], cfg.share_g[port], cfg.share_k[port]))
+          tb_error($sformatf("instance %0d SHARE[%0d] reads %h, expected %h", group, output_index, data,
+                             cfg.share_word(cfg.share_enable[port], cfg.share_g[port], cfg.share_k[port])));
+        apb.read(group, REG_SHARE_LIVE + 4 * output_index, data);
+        if (data !== cfg.share_word(cfg.live_enable[port], cfg.live_g[port], cfg.live_k[port]))
+          tb_error($sformatf("instance %0d SHARE_LIVE[%0d] reads %h, expected %h", group, output_index, data,
+                             cfg.share_word(cfg.live_enable[port], cfg.live_g[port], cfg.live_k[port])));
+      end
+      apb.read(group, REG_RECALL_IDLE, data);
+      if (data !== 32'(cfg.recall_idle[group]))
+        tb_error($sformatf("instance %0d RECALL_IDLE reads %0d, expected %0d", group, data, cfg.recall_idle[group]));
+    end
+    tb_info($sformatf("sharing: %0d loans, %0d take-backs, %0d looks, %0d recalls dropped, %0d granted, %0d departures in doubt",
+                      model.share.loans, model.share.takes, model.share.looks, recalls_dropped(), recalls_granted(),
+                      model.share.unsure_departures));
+  endtask
+
+  function int recalls_dropped();
+    int count = 0;
+    for (int group = 0; group < NUM_GROUPS; group++) count += model.drains[group].recalls_dropped;
+    return count;
+  endfunction
+
+  function int recalls_granted();
+    int count = 0;
+    for (int group = 0; group < NUM_GROUPS; group++) count += model.drains[group].recalls_granted;
+    return count;
+  endfunction
 
   function void report();
     int total_busy = 0;

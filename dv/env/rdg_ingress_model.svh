@@ -306,6 +306,11 @@ class rdg_ingress_model;
         if (header_line[position].domain == domain) header_line[position].counted = 0;
     end else begin
       credit[domain] += mod256(total - last_total[domain]);
+      // with sharing a domain may hold up to UC_LIMIT credits, loans included
+      if (domain < MC_DOMAIN_BASE && cfg.shares(domain / NUM_SUBPORTS) && lost_updates == 0 &&
+          credit[domain] > cfg.credit_bound(index, domain))
+        tb_error($sformatf("input %0d holds %0d credits of domain %0d, above UC_LIMIT %0d", index, credit[domain], domain,
+                           cfg.credit_bound(index, domain)));
     end
     last_total[domain] = total;
   endfunction

@@ -70,6 +70,7 @@ localparam int NUM_XP = NUM_PORTS * NUM_INPUTS;
 localparam int RING = 4;
 
 `include "rdg_class_model.svh"
+`include "rdg_share_model.svh"
 
 class rdg_ref_model;
   rdg_cfg cfg;
@@ -119,6 +120,7 @@ class rdg_ref_model;
   rdg_shape_model shape;
   rdg_mark_model marks;
   mark_measure_t mark_measure[NUM_PORTS];
+  rdg_share_model share;
 
   // coalescer, per input and domain
   int total[NUM_INPUTS][NUM_DOMAINS];
@@ -155,6 +157,8 @@ class rdg_ref_model;
   bit sched_loose[NUM_PORTS];
   bit eg_reload[NUM_PORTS];
   int revokes_seen[NUM_INPUTS][NUM_DOMAINS];
+  int revoke_seen_slot[NUM_INPUTS][NUM_DOMAINS];
+  int domain_departures[NUM_INPUTS][NUM_DOMAINS];
   int grant_earliest[NUM_INPUTS][NUM_DOMAINS];
   int grant_due[NUM_INPUTS][NUM_DOMAINS];
   int loose_until[NUM_INPUTS][NUM_DOMAINS];
@@ -210,6 +214,7 @@ class rdg_ref_model;
     coverage = new();
     shape = new(coverage);
     marks = new(coverage);
+    share = new(cfg, coverage);
     for (int group = 0; group < NUM_GROUPS; group++) drains[group] = new(group, this);
     classes = new();
     dirty_limit = 2 * NUM_DOMAINS + 8;
@@ -256,6 +261,7 @@ class rdg_ref_model;
     classes.reset();
     shape.reset();
     marks.reset();
+    if (share != null) share.reset();
     for (int xp = 0; xp < NUM_XP; xp++) begin
       fresh[xp] = -1;
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) uc_occ[xp][subport] = 0;
@@ -306,6 +312,8 @@ class rdg_ref_model;
     for (int row = 0; row < NUM_INPUTS; row++)
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
         revokes_seen[row][domain] = 0;
+        revoke_seen_slot[row][domain] = -1;
+        domain_departures[row][domain] = 0;
         grant_earliest[row][domain] = -1;
         grant_due[row][domain] = -1;
         loose_until[row][domain] = -1;
@@ -607,7 +615,8 @@ class rdg_ref_model;
         fanout = '0;
         return FATE_DROP;
       end
-      if (uc_occ[xp][subport] >= cfg.uc_area(port, row)) begin
+      if (cfg.shares(port) ? uc_occ[xp][subport] >= share.alloc[xp][subport]
+                           : uc_occ[xp][subport] >= cfg.uc_area(port, row)) begin
         note_violation(group, row, output_index, subport);
         return FATE_VIOLATION;
       end
@@ -690,7 +699,10 @@ class rdg_ref_model;
       dest_count[port][dest][item.cls]++;
       port_queued[port]++;
       item.pending[port] = 1'b1;
-      if (!item.multicast) uc_occ[xp_index(port, item.input_port)][item.subport]++;
+      if (!item.multicast) begin
+        uc_occ[xp_index(port, item.input_port)][item.subport]++;
+        share.arrival(xp_index(port, item.input_port), item.subport);
+      end
     end
     item.accepted = 1;
     cell_by_id[item.id] = item;
@@ -699,7 +711,7 @@ class rdg_ref_model;
 
   // Coalescer records
   function void credit_record(int row, int domain, int count);
-    if (frozen[row][domain]) return;
+    if (frozen[row][domain] || count == 0) return;
     total[row][domain] = mod256(total[row][domain] + count);
     if (dirty_since[row][domain] < 0) dirty_since[row][domain] = current_slot;
   endfunction
@@ -709,6 +721,22 @@ class rdg_ref_model;
     int count = release_from[domain - MC_DOMAIN_BASE][row].size();
     foreach (mc_records[position])
       if (mc_records[position].row == row && mc_records[position].domain == domain) count++;
+    return count;
+  endfunction
+
+  // The limit of a domain, or its allocation where its crosspoint shares
+  function int domain_bound(int row, int domain);
+    if (share.domain_shares(domain)) return share.alloc[xp_index(domain / NUM_SUBPORTS, row)][domain % NUM_SUBPORTS];
+    return cfg.domain_limit(row, domain);
+  endfunction
+
+  // A unicast departure or discard: its record counts by the flags
+  function int unicast_departure(int port, rdg_cell item, int core_slot);
+    int xp = xp_index(port, item.input_port);
+    int count = share.depart(xp, item.subport, core_slot);
+    uc_occ[xp][item.subport]--;
+    addr_free[xp][item.addr] = 1;
+    credit_record(item.input_port, item.domain, count);
     return count;
   endfunction
 
@@ -877,11 +905,9 @@ class rdg_ref_model;
           mc_release(group, item.input_port, item.addr, core_slot, core_slot == item.core_slot + 1 ? item.core_slot : -1);
         end
       end else begin
-        int xp = xp_index(port, item.input_port);
-        uc_occ[xp][item.subport]--;
-        addr_free[xp][item.addr] = 1;
-        credit_record(item.input_port, item.domain, 1);
-        if (item.immediate) share_wait[item.input_port][item.domain].push_back('{total[item.input_port][item.domain], item.core_slot});
+        int count = unicast_departure(port, item, core_slot);
+        domain_departures[item.input_port][item.domain]++;
+        if (item.immediate && count > 0) share_wait[item.input_port][item.domain].push_back('{total[item.input_port][item.domain], item.core_slot});
       end
       deliver(port, item, core_slot);
     end
@@ -950,6 +976,10 @@ class rdg_ref_model;
     // Ingress credit updates of slot u + 1
     if (aligned_before(slot))
       for (int row = 0; row < NUM_INPUTS; row++) check_update(slot, row, egress_words[row]);
+
+    // Looks see the state at the end of slot u, grants of u included
+    share.slot_end(core_slot, aligned_before(core_slot + 1), uc_occ);
+    share.check_bounds(slot, uc_occ);
     check_invariant(slot);
   endfunction
 
@@ -1171,9 +1201,12 @@ class rdg_ref_model;
         end
         if (revokes_seen[row][domain] == 0) coverage.event_cg.sample(3);
         revokes_seen[row][domain]++;
+        revoke_seen_slot[row][domain] = slot;
       end else begin
         int pending = domain >= MC_DOMAIN_BASE ? releases_pending(row, domain) : 0;
-        int expected = mod256(frozen_total[row][domain] + limit - domain_occupancy(row, domain) - pending);
+        int expected;
+        if (share.domain_shares(domain)) limit = share_grant_seen(row, domain, slot, value);
+        expected = mod256(frozen_total[row][domain] + limit - domain_occupancy(row, domain) - pending);
         if (grant_earliest[row][domain] == GRANT_HOLD) begin
           tb_error($sformatf("input %0d domain %0d: update without revoke (total %0d) while a drain holds it, %0d revokes seen",
                              row, domain, value, revokes_seen[row][domain]));
@@ -1206,7 +1239,11 @@ class rdg_ref_model;
         frozen_total[row][domain] = value;
         share_wait[row][domain].delete();
       end else if (value != total[row][domain]) begin
-        if (loose_until[row][domain] < slot)
+        int xp = xp_index(domain / NUM_SUBPORTS, row);
+        if (share.domain_shares(domain) && share.unsure(xp, slot)) begin
+          int difference = mod256(value - total[row][domain]);
+          share.follow_total(xp, domain % NUM_SUBPORTS, difference >= 128 ? difference - 256 : difference);
+        end else if (loose_until[row][domain] < slot)
           tb_error($sformatf("input %0d domain %0d: update total %0d, expected %0d", row, domain, value, total[row][domain]));
         total[row][domain] = value;
       end
@@ -1231,13 +1268,53 @@ class rdg_ref_model;
     end
   endfunction
 
+  // Grant of a sharing domain seen in the update of slot s: A = max(G, n).
+  // A grant that may have gone out before slot s - 1, with departures of
+  // its crosspoint since, leaves the flags of those departures in doubt.
+  // The total it brings then gives its allocation, because every record
+  // counts one plus the change of A: T = frozen total + A - n.
+  function int share_grant_seen(int row, int domain, int slot, int value);
+    int port = domain / NUM_SUBPORTS;
+    int subport = domain % NUM_SUBPORTS;
+    int xp = xp_index(port, row);
+    int occupancy = uc_occ[xp][subport];
+    int earliest = revoke_seen_slot[row][domain];
+    bit doubt = 0;
+    bit own = 0;
+    if (share.grant_placed[xp][subport]) begin
+      share.grant_placed[xp][subport] = 0;
+      return share.alloc[xp][subport];
+    end
+    if (grant_earliest[row][domain] >= 0 && grant_earliest[row][domain] != GRANT_HOLD &&
+        grant_earliest[row][domain] > earliest)
+      earliest = grant_earliest[row][domain];
+    for (int other = 0; other < NUM_SUBPORTS; other++)
+      if (share.last_departure[xp][other] > earliest) begin
+        doubt = 1;
+        if (other == subport) own = 1;
+      end
+    share.grant(xp, subport, occupancy);
+    if (own) begin
+      int derived = mod256(value - frozen_total[row][domain] + occupancy);
+      tb_info($sformatf("input %0d domain %0d: grant between slots %0d and %0d with departures since, allocation %0d from its total",
+                        row, domain, earliest, slot - 1, derived));
+      if (derived < share.guarantee(xp) || derived > cfg.uc_limit[port])
+        tb_error($sformatf("input %0d domain %0d: grant brings total %0d, so allocation %0d, outside G %0d to UC_LIMIT %0d",
+                           row, domain, value, derived, share.guarantee(xp), cfg.uc_limit[port]));
+      share.alloc[xp][subport] = derived;
+    end
+    if (doubt) share.unsure_until[xp] = slot + dirty_limit;
+    return share.alloc[xp][subport];
+  endfunction
+
   // Credits held, in flight and occupied add up to the limit
   function void check_invariant(int slot);
     for (int row = 0; row < NUM_INPUTS; row++) begin
       rdg_ingress_model link = ingress[row];
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
         int sum, limit;
-        if (dirty_since[row][domain] >= 0 && !frozen[row][domain] &&
+        bit unsure = share.domain_shares(domain) && share.unsure(xp_index(domain / NUM_SUBPORTS, row), slot);
+        if (dirty_since[row][domain] >= 0 && !frozen[row][domain] && !unsure &&
             slot - dirty_since[row][domain] > dirty_limit && loose_until[row][domain] < slot) begin
           tb_error($sformatf("input %0d domain %0d: total %0d not reported for %0d slots", row, domain,
                              total[row][domain], slot - dirty_since[row][domain]));
@@ -1248,9 +1325,9 @@ class rdg_ref_model;
           grant_due[row][domain] = -1;
         end
         if (!granted[row][domain] || frozen[row][domain]) continue;
-        if (loose_until[row][domain] >= slot) continue;
+        if (loose_until[row][domain] >= slot || unsure) continue;
         if (cfg.domain_unused(domain) || !cfg.domain_live(row, domain)) continue;
-        limit = cfg.domain_limit(row, domain);
+        limit = domain_bound(row, domain);
         sum = link.credit_snap[domain] + link.inflight_snap[domain] + domain_occupancy(row, domain) +
               mod256(total[row][domain] - link.last_snap[domain]);
         if (domain >= MC_DOMAIN_BASE) sum += releases_pending(row, domain);
@@ -1276,7 +1353,7 @@ class rdg_ref_model;
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
         int limit;
         if (!cfg.domain_live(row, domain) || cfg.domain_unused(domain)) continue;
-        limit = cfg.domain_limit(row, domain);
+        limit = domain_bound(row, domain);
         if (!granted[row][domain]) begin
           tb_error($sformatf("input %0d domain %0d was never granted", row, domain));
           continue;
@@ -1313,7 +1390,7 @@ class rdg_ref_model;
       if (!ingress[row].idle()) return 0;
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
         if (!cfg.domain_live(row, domain) || cfg.domain_unused(domain)) continue;
-        if (ingress[row].credit[domain] != cfg.domain_limit(row, domain) + ingress[row].excess[domain]) return 0;
+        if (ingress[row].credit[domain] != domain_bound(row, domain) + ingress[row].excess[domain]) return 0;
       end
     end
     for (int port = 0; port < NUM_PORTS; port++) if (egress[port].held() != 0) return 0;

@@ -9,6 +9,7 @@ package rdg_tb_pkg;
   `include "rdg_egress_model.svh"
   `include "rdg_data_slice_model.svh"
   `include "rdg_coverage.svh"
+  typedef class rdg_share_model;
   `include "rdg_apb_bfm.svh"
   `include "rdg_shape_model.svh"
   `include "rdg_mark_model.svh"

@@ -145,6 +145,14 @@ class rdg_cfg;
   int refresh_period[NUM_GROUPS];
   int drain_time[NUM_GROUPS];
   int drain_timeout[NUM_GROUPS];
+  // SHARE as written and SHARE_LIVE in use: enable, guarantee field, shift
+  bit share_enable[NUM_PORTS];
+  int share_g[NUM_PORTS];
+  int share_k[NUM_PORTS];
+  bit live_enable[NUM_PORTS];
+  int live_g[NUM_PORTS];
+  int live_k[NUM_PORTS];
+  int recall_idle[NUM_GROUPS];
 
   // outside models
   int header_delay[NUM_INPUTS];
@@ -164,6 +172,12 @@ class rdg_cfg;
     for (int port = 0; port < NUM_PORTS; port++) begin
       subport_mode[port] = 0;
       uc_limit[port] = 1;
+      share_enable[port] = 0;
+      share_g[port] = 1;
+      share_k[port] = 0;
+      live_enable[port] = 0;
+      live_g[port] = 1;
+      live_k[port] = 0;
       for (int area = 0; area < NUM_AREAS; area++) eg_limit[port][area] = 1;
       for (int row = 0; row < NUM_INPUTS; row++) weight[port][row] = 1;
     end
@@ -171,6 +185,7 @@ class rdg_cfg;
       refresh_period[group] = 1024;
       drain_time[group] = 1024;
       drain_timeout[group] = 'h10000;
+      recall_idle[group] = 0;
       for (int row = 0; row < NUM_INPUTS; row++) begin
         mc_area[group][row] = 0;
         mc_limit[group][row] = 1;
@@ -213,6 +228,45 @@ class rdg_cfg;
       int area = uc_area(port, row);
       return (uc_limit[port] < area) ? uc_limit[port] : area;
     end
+  endfunction
+
+  // Dynamic sharing: the crosspoints of an output share in sub-port mode
+  // with the live enable set
+  function bit shares(int port);
+    return subport_mode[port] && live_enable[port];
+  endfunction
+
+  function int unicast_range(int port, int row);
+    return XP_DEPTH - mc_area[port / NUM_OUTPUTS][row];
+  endfunction
+
+  function int guarantee(int port, int row);
+    int value = live_g[port] == 0 ? 1 : live_g[port];
+    if (unicast_range(port, row) / 4 < value) value = unicast_range(port, row) / 4;
+    if (uc_limit[port] < value) value = uc_limit[port];
+    return value;
+  endfunction
+
+  function bit share_pending(int port);
+    return share_enable[port] != live_enable[port] || share_g[port] != live_g[port] || share_k[port] != live_k[port];
+  endfunction
+
+  // SHARE_LIVE takes SHARE at a mode change apply, and while the output is
+  // disabled
+  function void share_to_live(int port);
+    live_enable[port] = share_enable[port];
+    live_g[port] = share_g[port];
+    live_k[port] = share_k[port];
+  endfunction
+
+  function logic [31:0] share_word(bit enable, int g, int k);
+    return {14'd0, 2'(k), 2'd0, 6'(g), 7'd0, enable};
+  endfunction
+
+  // Most credits an interface may hold of a domain
+  function int credit_bound(int row, int domain);
+    if (domain < MC_DOMAIN_BASE && shares(domain / NUM_SUBPORTS)) return uc_limit[domain / NUM_SUBPORTS];
+    return domain_limit(row, domain);
   endfunction
 
   // Live domains get a grant; sub-ports 1 to 3 of a port-mode output are

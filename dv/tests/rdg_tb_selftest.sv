@@ -337,6 +337,106 @@ module rdg_tb_selftest;
       expect_int("edge in phase 5, clocks to phase 0", timer.clocks_to(0), 8);
     end
 
+    // Dynamic sharing, by hand: output port 1 in sub-port mode, row 2, U = 32
+    begin
+      rdg_share_model share = model.share;
+      int xp = model.xp_index(1, 2);
+      recall_offer_t item;
+      int occupancy[NUM_XP][NUM_SUBPORTS];
+      cfg.subport_mode[1] = 1;
+      cfg.uc_limit[1] = 20;
+      cfg.mc_area[0][2] = 0;
+      cfg.live_enable[1] = 1;
+      cfg.live_g[1] = 2;
+      cfg.live_k[1] = 1;
+      expect_int("G from the field", share.guarantee(xp), 2);
+      share.apply_reset(xp);
+      // F = 32 - 8 = 24, T = 2 + 24 * 2 = 50: lend
+      expect_int("lend counts 2", share.depart(xp, 0, 10), 2);
+      expect_int("loan raises A", share.alloc[xp][0], 3);
+      expect_int("CNT_LOAN", share.cnt_loan[1], 1);
+      // A_0 = 20, others 2: F = 6, T = 2 + 12 = 14, so take
+      share.alloc[xp][0] = 20;
+      expect_int("take counts 0", share.depart(xp, 0, 11), 0);
+      expect_int("take-back lowers A", share.alloc[xp][0], 19);
+      expect_int("CNT_TAKE", share.cnt_take[1], 1);
+      // UC_LIMIT 10 with A_0 = 10: F = 16, T = 34, at the limit so neither
+      cfg.uc_limit[1] = 10;
+      share.alloc[xp][0] = 10;
+      expect_int("neither counts 1", share.depart(xp, 0, 12), 1);
+      expect_int("neither keeps A", share.alloc[xp][0], 10);
+      // the guarantee is clamped by U / 4 and by UC_LIMIT
+      cfg.live_g[1] = 8;
+      cfg.mc_area[0][2] = 16;
+      expect_int("G clamped to U / 4", share.guarantee(xp), 4);
+      cfg.uc_limit[1] = 3;
+      expect_int("G clamped to UC_LIMIT", share.guarantee(xp), 3);
+      cfg.uc_limit[1] = 20;
+      cfg.mc_area[0][2] = 0;
+      cfg.live_g[1] = 2;
+      // grant to max(G, n), then the apply reset
+      share.alloc[xp][1] = 9;
+      share.grant(xp, 1, 5);
+      expect_int("grant to the occupancy", share.alloc[xp][1], 5);
+      share.grant(xp, 1, 0);
+      expect_int("grant to G", share.alloc[xp][1], 2);
+      share.alloc[xp][3] = 7;
+      share.apply_reset(xp);
+      expect_int("apply reset", share.alloc[xp][3], 2);
+      // a sharing crosspoint is full at its allocation
+      model.granted[2][1 * NUM_SUBPORTS + 3] = 1;
+      cfg.port_enable[1] = 1;
+      cfg.port_enable[2] = 1;
+      header = '0;
+      header.cell_type = CELL_UNICAST;
+      header.group = 0;
+      header.bitmap = '0;
+      header.bitmap[1] = 1'b1;
+      header.subport = 3;
+      header = seal_header(header);
+      model.uc_occ[xp][3] = 2;
+      expect_int("full at the allocation", model.evaluate(0, 2, header, fanout), FATE_VIOLATION);
+      model.uc_occ[xp][3] = 1;
+      expect_int("room below the allocation", model.evaluate(0, 2, header, fanout), FATE_ACCEPT);
+      model.uc_occ[xp][3] = 0;
+      // a look marks a granted, idle domain above G; an arrival clears it
+      share.alloc[xp][3] = 5;
+      share.granted[xp][3] = 1;
+      cfg.recall_idle[0] = 2;
+      share.slot_end(20, 1, occupancy);
+      expect_int("no look after one slot", share.mark[xp][3], 0);
+      share.slot_end(21, 1, occupancy);
+      expect_int("look marks", share.mark[xp][3], 1);
+      share.slot_end(22, 1, occupancy);
+      item = share.offer(0);
+      expect_int("offer by the marks of two slots before", item.valid, 1);
+      expect_int("offered sub-port", item.subport, 3);
+      share.arrival(xp, 3);
+      share.slot_end(23, 1, occupancy);
+      expect_int("arrival clears the mark", share.mark_holds(item), 0);
+      share.alloc[xp][2] = 4;
+      share.granted[xp][2] = 1;
+      share.slot_end(24, 1, occupancy);
+      share.slot_end(25, 1, occupancy);
+      expect_int("the look after the arrival's marks again", share.mark[xp][3], 1);
+      expect_int("look marks sub-port 2", share.mark[xp][2], 1);
+      share.take_offer(0, '{1, 1, 2, 2});
+      expect_int("pointer past the domain", share.recall_pointer[0], (1 * NUM_INPUTS + 2) * NUM_SUBPORTS + 3);
+      share.revoke(xp, 2);
+      expect_int("revoke clears the mark", share.mark[xp][2], 0);
+      // a lone backlogged domain with G 2, k 1, U 32: T = 54 - 2A, so it
+      // lends up to A = 18 = T and then departs with neither flag
+      share.apply_reset(xp);
+      begin
+        int loans_before = share.cnt_loan[1];
+        int counts = 0;
+        for (int departure = 0; departure < 20; departure++) counts += share.depart(xp, 0, 30 + departure);
+        expect_int("settled allocation", share.alloc[xp][0], 18);
+        expect_int("loans to settle", share.cnt_loan[1] - loans_before, 16);
+        expect_int("credits returned", counts, 20 + 16);
+      end
+    end
+
     if (error_count == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", error_count);
     $finish;
