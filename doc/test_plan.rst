@@ -382,6 +382,112 @@ The exchange records travel only between the instances, inside the chip, so
 no pin can corrupt one. ``IRQ_STATUS.XCH_DOUBLE`` is reached at the chip
 level only through ``IRQ_TEST``.
 
+Dynamic sharing
+---------------
+
+The sharing tests run at the chip-test size, where XP_DEPTH is 32, so a
+crosspoint without a multicast area has U = 32 and floor(U / 4) = 8. The
+reference model predicts the allocation of every unicast domain of a sharing
+crosspoint, the count of every record and every grant, and the scoreboard
+checks the credit invariant against the allocation, as it checks it against
+the limit elsewhere. On top of that the tests take their figures from the
+pins and from rules of the specification alone:
+
+* A small allocation follower in the test package replays the lend and
+  take-back rule over the unicast departures seen at the retrieve command
+  and egress header pins, from a slot in which every allocation of the
+  crosspoint is G. It gives the expected ``CNT_LOAN`` and ``CNT_TAKE`` and
+  the allocation of each domain.
+* Once the traffic has stopped and every credit is back, an interface holds
+  exactly the allocation of each domain. Every test ends with this rest
+  check: G to ``UC_LIMIT`` per domain, at most U per crosspoint, and the
+  follower's allocation where it runs.
+* Where a lone or a few backlogged domains settle, the test runs the lend
+  rule over many departures to find the range they settle in (a lone domain
+  at U = 32, G = 1 and k = 3 moves between 25 and 26), and the busy share
+  of an output is the settled allocation over the round trip, at most 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 50 22
+
+   * - test
+     - stimulus and check
+     - figures printed
+   * - ``chip_share_lone_flow_off``, ``chip_share_lone_flow``
+     - one backlogged flow to one sub-port at round trip 24: busy in 8 of
+       24 slots with sharing off (area 8), and in every slot with G = 1 and
+       k = 3 once A has grown, each within 1% of a 2,000-slot window; the
+       rest credits at 8, then at the settled 25 or 26
+     - busy share, credits, counters
+   * - ``chip_share_four_subports``
+     - four backlogged sub-ports of one input behind one output: the output
+       busy, each sub-port within two cells of a quarter of the decisions,
+       no allocation below G, counters equal to the follower's
+     - decisions per sub-port
+   * - ``chip_share_two_inputs``
+     - two inputs to one sub-port, each crosspoint sharing on its own: the
+       output busy and split in halves (2/3 busy without sharing)
+     - decisions per input
+   * - ``chip_share_regrowth``
+     - traffic moves from sub-port 0 to sub-port 1 with ``RECALL_IDLE`` 64
+       and ``DRAIN_TIME`` 220: sub-port 1 busy for a whole round trip
+       within B = 520 slots of the last departure of sub-port 0, exactly one
+       recall, sub-port 0 back at G
+     - time to full rate against B
+   * - ``chip_share_resize_mode_loans``
+     - design review row 45: a resize of the row to U = 16 and mode changes
+       of ``SHARE`` alone that raise G from 2 to 4 and lower it from 3 to 1,
+       each with loans out; every domain holds the new G after its grant
+     - credits after each apply
+   * - ``chip_share_resync_loans``
+     - row 46: a header CRC error resyncs a row whose domain is at its
+       settled allocation, with the sub-port's egress held so that its cells
+       leave through the grant slots; the domain settles again afterwards
+     - departures around the grants
+   * - ``chip_share_recall_drains``
+     - row 47: a disable, an enable and two mode changes with
+       ``RECALL_IDLE`` 16 below ``DRAIN_TIME``: no recall, no credit on the
+       disabled output, then one recall of a flow that stops
+     - counters
+   * - ``chip_share_limit_max``
+     - row 48 at the largest limit the area allows: ``UC_LIMIT`` 128 on an
+       output in port mode gives limit 32 and a busy output at round trip
+       32, and a sharing output at ``UC_LIMIT`` 128 settles as predicted
+     - busy share, credits
+   * - ``chip_share_case1`` to ``chip_share_case5``
+     - the sharing model's cases share_1 to share_5 (model/README.rst) at
+       chip scale: resize apply with loans, a direct resize of a disabled
+       port, a resync grant with a queued cell, a resize back from a
+       multicast area, and a recall look during a disable, which must leave
+       two loans, no recall and no credit on the disabled output
+     - credits after each step
+   * - ``chip_share_limit1_rtt64``
+     - ``UC_LIMIT`` 1 at round trip 64 on every sharing output: no loan or
+       take-back, and no input with cells waits more than R + 2 slots for a
+       credit (the round trip, one refresh turn and one turn of its changed
+       domains)
+     - longest wait
+   * - ``chip_share_mc_shape_mark``
+     - random unicast and multicast traffic with multicast areas of 8,
+       shaping buckets and marking on, every output sharing
+     - none
+   * - ``chip_share_fence_reinit``
+     - a double error fences a sharing crosspoint with loans out, and a
+       resync of its output reinitializes it: every domain back at G, then
+       settled again
+     - cells lost
+   * - ``chip_share_reset_mid``
+     - a reset in mid-traffic with loans out; ``SHARE_LIVE`` read and
+       ``SHARE`` written in the first clocks after it, the sharing counters
+       at zero
+     - none
+   * - ``chip_share_mode_only``
+     - a mode change that changes only ``SHARE`` drains the column and
+       grants G, and one that changes nothing keeps the domain's allocation
+       (no revoke)
+     - credits
+
 Cover points
 ------------
 
