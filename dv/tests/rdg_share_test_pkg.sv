@@ -115,6 +115,7 @@ package rdg_share_test_pkg;
     int loans[NUM_PORTS];
     int takes[NUM_PORTS];
     int lowest_seen = 1 << 30;
+    int guarantee_breaks;
 
     // Departures at the pins, by decision slot
     int window_start = -1;
@@ -225,6 +226,7 @@ package rdg_share_test_pkg;
     task watch_pins();
       forever begin
         @(posedge env.vif.clk);
+        if (env.phase == SLOT_CYCLES - 1 && !env.model.in_reset && !env.allocations_hold_guarantee()) guarantee_breaks++;
         if (env.phase != PH_EGRESS || !env.model.aligned_before(env.slot)) continue;
         for (int port = 0; port < NUM_PORTS; port++) begin
           egress_header_t header;
@@ -341,6 +343,9 @@ package rdg_share_test_pkg;
             if (held < guarantee || held > env.cfg.uc_limit[port])
               tb_error($sformatf("input %0d holds %0d credits of port %0d sub-port %0d %s, G %0d, UC_LIMIT %0d", row, held,
                                  port, subport, when, guarantee, env.cfg.uc_limit[port]));
+            if (held != env.get_alloc(row, port, subport))
+              tb_error($sformatf("input %0d holds %0d credits of port %0d sub-port %0d %s, the reference model's allocation is %0d",
+                                 row, held, port, subport, when, env.get_alloc(row, port, subport)));
             if (tracked[port][row] && held != alloc[port][row][subport])
               tb_error($sformatf("input %0d holds %0d credits of port %0d sub-port %0d %s, the departures give an allocation of %0d",
                                  row, held, port, subport, when, alloc[port][row][subport]));
@@ -367,7 +372,7 @@ package rdg_share_test_pkg;
       int group = port / NUM_OUTPUTS;
       int offset = SHARE_BASE + 4 * (port % NUM_OUTPUTS);
       logic [31:0] word = share_word(enable, g, k);
-      env.apb.write(group, offset, {14'd0, 2'(k), 2'd0, 6'(g), 7'd0, enable});
+      env.set_share(port, enable, g, k);
       env.apb.read(group, offset, data);
       if (data !== word) tb_error($sformatf("instance %0d SHARE[%0d] reads %h after a write of G %0d, expected %h", group,
                                             port % NUM_OUTPUTS, data, g, word));
@@ -386,8 +391,8 @@ package rdg_share_test_pkg;
 
     task write_recall_idle(int slots);
       logic [31:0] data;
+      env.set_recall_idle(slots);
       for (int group = 0; group < NUM_GROUPS; group++) begin
-        env.apb.write(group, RECALL_IDLE_OFFSET, 32'(slots));
         env.apb.read(group, RECALL_IDLE_OFFSET, data);
         if (data !== 32'(slots & 16'hFFFF))
           tb_error($sformatf("instance %0d RECALL_IDLE reads %h after a write of %0d", group, data, slots));
@@ -506,6 +511,9 @@ package rdg_share_test_pkg;
     task end_test();
       wait_quiet(3000);
       check_rest("at the end");
+      env.check_share_counters();
+      if (guarantee_breaks > 0)
+        tb_error($sformatf("the reference model had an allocation below G at %0d slot ends", guarantee_breaks));
       finish();
     endtask
 
@@ -958,6 +966,7 @@ package rdg_share_test_pkg;
       settle_drains();
       env.apb.write(group, REG_MC_AREA + 4 * row, 32'd12);
       env.cfg.mc_area[group][row] = 12;
+      env.model.share.apply_reset_row(group, row);
       request_all(DRAIN_ENABLE, port, 1);
       settle_drains();
       env.wait_granted(plan.drain_time[0] + grant_slots);
@@ -1229,6 +1238,10 @@ package rdg_share_test_pkg;
         tb_error($sformatf("SHARE_LIVE read in the first clock after reset gave %h, error %0d", data, error));
       env.apb.access(1, 2, SHARE_BASE + 8, {14'd0, 2'd2, 2'd0, 6'd3, 7'd0, 1'b1}, 4'hF, data, error);
       if (error) tb_error("SHARE write just after reset gave pslverr");
+      env.cfg.share_enable[10] = 1;
+      env.cfg.share_g[10] = 3;
+      env.cfg.share_k[10] = 2;
+      env.cfg.share_to_live(10);
       env.apb.read(2, SHARE_BASE + 8, data);
       if (data !== share_word(1, 3, 2)) tb_error($sformatf("SHARE written just after reset reads %h", data));
       env.apb.read(2, RECALL_IDLE_OFFSET, data);
