@@ -527,6 +527,13 @@ package rdg_share_test_pkg;
                        seen, what, expected));
     endfunction
 
+    // A settled domain moves between two allocations, and its credits go
+    // round the loop at their mean
+    function real settled_share(int low, int high, int round_trip);
+      real mean = (low + high) / 2.0;
+      return mean >= round_trip ? 1.0 : mean / round_trip;
+    endfunction
+
     // Slots with departures in a row from the given one
     function int busy_run(int port, int first);
       int count = 0;
@@ -576,7 +583,7 @@ package rdg_share_test_pkg;
       int port = 6;
       int subport = 2;
       int round_trip = 24;
-      int window = 2000;
+      int window = 1500;
       int low[NUM_SUBPORTS], high[NUM_SUBPORTS];
       bit active[NUM_SUBPORTS] = '{0, 0, 1, 0};
       int warm;
@@ -606,8 +613,7 @@ package rdg_share_test_pkg;
       warm = round_trip * (ceil_log2((round_trip + 0) / 1) + 2) + 50;
       add_flow(row, port, subport);
       run_window(warm, window);
-      expect_busy(port, window, low[subport] >= round_trip ? 1.0 : real'(low[subport]) / round_trip, 0.01,
-                  "with sharing on");
+      expect_busy(port, window, settled_share(low[subport], high[subport], round_trip), 0.01, "with sharing on");
       stop_flows();
       wait_quiet(2000);
       expect_credits(row, port, subport, low[subport], high[subport], "with sharing on");
@@ -717,7 +723,9 @@ package rdg_share_test_pkg;
                            bound, stopped, full_from));
       figure($sformatf("sub-port 1 at full rate %0d slots after the last departure of sub-port 0, bound B = %0d",
                        full_from - stopped, bound));
+      // recall off before sub-port 1 stops, so that it keeps its loans
       env.wait_slots(300);
+      write_recall_idle(0);
       stop_flows();
       wait_quiet(2000);
       expect_credits(row, port, 0, 1, 1, "after its recall");
@@ -789,15 +797,19 @@ package rdg_share_test_pkg;
     // Review row 46: a resync of a row whose domain holds loans, with
     // departures in its grant slot and the slot after. The egress of the
     // sub-port is held, so that the crosspoint fills to its allocation, and
-    // let go just before the grants, so that cells leave through them.
+    // let go just before slot A, so that the domain departs in every slot
+    // of the row's grants, A + 1 to A + 16, and the slot after them.
     task test_resync_loans();
       int row = 2;
       int port = 14;
+      int group = port / NUM_OUTPUTS;
       int subport = 1;
       int low[NUM_SUBPORTS], high[NUM_SUBPORTS];
       bit active[NUM_SUBPORTS] = '{0, 1, 0, 0};
-      int departed_before;
       int drain_time = 60;
+      int started_before;
+      int first_slot, apply_slot;
+      int grants = NUM_OUTPUTS * NUM_SUBPORTS;
       base_plan(4);
       plan.eg_limit[port][subport] = 8;
       bring_up_shared(16'(1) << port, 1, 3);
@@ -808,15 +820,25 @@ package rdg_share_test_pkg;
       untrack(port, row);
       env.cfg.drain_ppm[port][subport] = 0;
       env.wait_slots(200);
-      departed_before = departures[port][row][subport];
+      started_before = env.model.drains[group].started;
       env.ingress[row].inject("bad_crc", port, subport);
-      env.wait_slots(drain_time - 16);
+      for (int waited = 0; waited < 20 && env.model.drains[group].started == started_before; waited++) env.wait_slots(1);
+      if (env.model.drains[group].started == started_before) begin
+        tb_error("the resync after the header CRC error did not start");
+        end_test();
+        return;
+      end
+      first_slot = env.model.drains[group].busy_from[env.model.drains[group].busy_from.size() - 1];
+      apply_slot = first_slot + drain_time;
+      while (env.slot < apply_slot - 8) env.wait_slots(1);
       env.cfg.drain_ppm[port][subport] = 1000000;
-      env.wait_slots(60);
-      figure($sformatf("%0d cells of the domain departed around the resync", departures[port][row][subport] - departed_before));
-      if (departures[port][row][subport] - departed_before < 20)
-        tb_error($sformatf("only %0d cells departed around the grants of the resync",
-                           departures[port][row][subport] - departed_before));
+      while (env.slot < apply_slot + grants + 6) env.wait_slots(1);
+      for (int slot = apply_slot + 1; slot <= apply_slot + grants + 1; slot++)
+        if (!busy_at[port].exists(slot))
+          tb_error($sformatf("no departure of the resynced domain in slot %0d, within the grants of slots %0d to %0d",
+                             slot, apply_slot + 1, apply_slot + grants));
+      figure($sformatf("resync from slot %0d, apply in slot %0d, departures in every slot from %0d to %0d", first_slot,
+                       apply_slot, apply_slot + 1, apply_slot + grants + 1));
       settle_drains();
       env.wait_slots(600);
       stop_flows();
@@ -913,8 +935,7 @@ package rdg_share_test_pkg;
       add_flow(row_share, port_share, 0);
       run_window(400, window);
       expect_busy(port_mode, window, 1.0, 0.01, "in port mode at UC_LIMIT 128");
-      expect_busy(port_share, window, low[0] >= round_trip ? 1.0 : real'(low[0]) / round_trip, 0.02,
-                  "sharing at UC_LIMIT 128");
+      expect_busy(port_share, window, settled_share(low[0], high[0], round_trip), 0.01, "sharing at UC_LIMIT 128");
       stop_flows();
       wait_quiet(2000);
       expect_credits(row_port, port_mode, 0, XP_DEPTH, XP_DEPTH, "in port mode at UC_LIMIT 128");
