@@ -49,6 +49,8 @@ class rdg_apb;
   // slot and phase of the last access phase
   int end_slot;
   int end_phase;
+  // writes that the sharing model follows, whoever makes them
+  rdg_share_model share;
 
   function new(virtual rdg_chip_if vif, longint unsigned seed);
     this.vif = vif;
@@ -88,6 +90,7 @@ class rdg_apb;
       tb_error($sformatf("APB: pready is %b in the access phase of offset %h", vif.pready, offset));
     read_data = vif.prdata;
     error = vif.pslverr === 1'b1;
+    if (write && !error && share != null) share.note_write(group, offset, write_data, strobe, end_slot, end_phase);
     @(negedge vif.clk);
     idle();
     accesses++;
@@ -169,9 +172,6 @@ class rdg_regs;
       apb.write(group, REG_IRQ_ENABLE, 32'h1FF);
       apb.write(group, REG_COMMIT, 32'h1);
     end
-    // direct writes of disabled ports are settings changes of their crosspoints
-    if (share != null)
-      for (int port = 0; port < NUM_PORTS; port++) if (!cfg.port_enable[port]) share.apply_reset_column(port);
     for (int group = 0; group < NUM_GROUPS; group++) wait_commit(group);
   endtask
 

@@ -197,8 +197,9 @@ class rdg_drain_model;
   // after the one served last. A recall whose domain lost its mark is
   // dropped, and the next kind in turn may start in the same slot.
   function void try_start(int u);
+    drain_kind_e first = last_kind;
     for (int offset = 1; offset <= 3 && !running; offset++) begin
-      drain_kind_e kind = drain_kind_e'((int'(last_kind) + offset) % 3);
+      drain_kind_e kind = drain_kind_e'((int'(first) + offset) % 3);
       case (kind)
         KIND_QUEUED: begin
           if (queue.size() == 0 || queue[0].slot >= u) continue;

@@ -66,6 +66,7 @@ class rdg_env;
       model.egress[port] = egress[port];
     end
     apb = new(vif, seed * 1000 + 999);
+    apb.share = model.share;
     regs = new(apb, cfg);
     regs.share = model.share;
     mark_regs = new(apb, model);
@@ -418,23 +419,13 @@ class rdg_env;
   // allocations of its column are reset.
   task set_share(int port, bit enable, int guarantee, int shift);
     int group = port / NUM_OUTPUTS;
-    int output_index = port % NUM_OUTPUTS;
-    int stored = guarantee & 'h3F;
+    logic [31:0] word = cfg.share_word(enable, guarantee & 'h3F, shift & 3);
     logic [31:0] data;
     bit error;
     int written;
-    if (stored == 0) stored = 1;
-    if (stored > XP_DEPTH / 4) stored = XP_DEPTH / 4;
-    timed_access(1, group, REG_SHARE + 4 * output_index, cfg.share_word(enable, guarantee & 'h3F, shift & 3), data, error,
-                 written);
-    if (error) tb_error($sformatf("instance %0d SHARE[%0d] write gave pslverr", group, output_index));
-    cfg.share_enable[port] = enable;
-    cfg.share_g[port] = stored;
-    cfg.share_k[port] = shift & 3;
-    if (!cfg.enabled_in(group, port)) begin
-      cfg.share_to_live(port);
-      model.share.apply_reset_column(port);
-    end
+    timed_access(1, group, REG_SHARE + 4 * (port % NUM_OUTPUTS), word, data, error, written);
+    if (error) tb_error($sformatf("instance %0d SHARE[%0d] write gave pslverr", group, port % NUM_OUTPUTS));
+    else model.share.note_write(group, REG_SHARE + 4 * (port % NUM_OUTPUTS), word, 4'hF, written, 2);
   endtask
 
   // RECALL_IDLE of one instance, or of all four with group -1
@@ -446,7 +437,7 @@ class rdg_env;
       if (group >= 0 && index != group) continue;
       timed_access(1, index, REG_RECALL_IDLE, 32'(value & 'hFFFF), data, error, written);
       if (error) tb_error($sformatf("instance %0d RECALL_IDLE write gave pslverr", index));
-      model.share.note_idle_write(index, written, value);
+      else model.share.note_write(index, REG_RECALL_IDLE, 32'(value & 'hFFFF), 4'hF, written, 2);
     end
   endtask
 

@@ -80,6 +80,45 @@ class rdg_share_model;
     end
   endfunction
 
+  // A register write seen on the APB: SHARE and RECALL_IDLE, and the
+  // settings of a disabled port, which reset the allocations it touches
+  function void note_write(int group, int offset, logic [31:0] data, logic [3:0] strobe, int slot, int phase);
+    logic [31:0] merged;
+    if (offset >= REG_SHARE && offset < REG_SHARE + 4 * NUM_OUTPUTS && offset % 4 == 0) begin
+      int port = group * NUM_OUTPUTS + (offset - REG_SHARE) / 4;
+      int stored;
+      merged = cfg.share_word(cfg.share_enable[port], cfg.share_g[port], cfg.share_k[port]);
+      for (int lane = 0; lane < 4; lane++) if (strobe[lane]) merged[8*lane +: 8] = data[8*lane +: 8];
+      stored = merged[13:8];
+      if (stored == 0) stored = 1;
+      if (stored > XP_DEPTH / 4) stored = XP_DEPTH / 4;
+      cfg.share_enable[port] = merged[0];
+      cfg.share_g[port] = stored;
+      cfg.share_k[port] = merged[17:16];
+      if (!cfg.enabled_in(group, port)) begin
+        cfg.share_to_live(port);
+        apply_reset_column(port);
+      end
+    end else if (offset == REG_RECALL_IDLE) begin
+      merged = 32'(cfg.recall_idle[group]);
+      if (idle_write_value[group].size() > 0) merged = 32'(idle_write_value[group][$]);
+      for (int lane = 0; lane < 2; lane++) if (strobe[lane]) merged[8*lane +: 8] = data[8*lane +: 8];
+      // a write in phase 7 or in a waiting clock lands at the slot boundary
+      note_idle_write(group, phase >= 0 && phase < SLOT_CYCLES - 1 ? slot : slot + 1, merged[15:0]);
+    end else if (offset == REG_SUBPORT_MODE) begin
+      for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++) begin
+        int port = group * NUM_OUTPUTS + output_index;
+        if (!cfg.enabled_in(group, port) && strobe[output_index / 8]) apply_reset_column(port);
+      end
+    end else if (offset >= REG_UC_LIMIT && offset < REG_UC_LIMIT + 4 * NUM_OUTPUTS && strobe[0]) begin
+      int port = group * NUM_OUTPUTS + (offset - REG_UC_LIMIT) / 4;
+      if (!cfg.enabled_in(group, port)) apply_reset_column(port);
+    end else if (offset >= REG_MC_AREA && offset < REG_MC_AREA + 4 * NUM_INPUTS && strobe[0]) begin
+      int row = (offset - REG_MC_AREA) / 4;
+      if (!cfg.enabled_in(group, row)) apply_reset_row(group, row);
+    end
+  endfunction
+
   function void note_idle_write(int group, int slot, int value);
     idle_write_slot[group].push_back(slot);
     idle_write_value[group].push_back(value & 'hFFFF);

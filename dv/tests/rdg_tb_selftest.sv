@@ -435,6 +435,46 @@ module rdg_tb_selftest;
         expect_int("loans to settle", share.cnt_loan[1] - loans_before, 16);
         expect_int("credits returned", counts, 20 + 16);
       end
+      // recall turns of instance 0 with DRAIN_TIME 3: the look of slot L
+      // offers the domain to the recall of slot L + 2, whose check uses the
+      // marks of L + 1; its revoke goes in L + 2 and its grant in L + 6
+      begin
+        rdg_drain_model drain = model.drains[0];
+        int domain = 1 * NUM_SUBPORTS + 3;
+        int look_slot = -1;
+        int start_slot = -1;
+        int grant_slot = -1;
+        cfg.drain_time[0] = 3;
+        model.uc_occ[xp][3] = 0;
+        model.frozen[2][domain] = 0;
+        model.granted[2][domain] = 1;
+        share.apply_reset(xp);
+        share.slot_end(38, 1, model.uc_occ);
+        share.slot_end(39, 1, model.uc_occ);
+        share.alloc[xp][3] = 5;
+        share.granted[xp][3] = 1;
+        // an arrival in the slot after the look drops the first recall
+        for (int slot = 40; slot < 60; slot++) begin
+          drain.slot_start(slot);
+          if (drain.running && start_slot < 0) start_slot = slot;
+          if (slot == look_slot + 1 && drain.recalls_dropped == 0) share.arrival(xp, 3);
+          drain.slot_end(slot);
+          if (start_slot >= 0 && !drain.running && grant_slot < 0) grant_slot = slot;
+          begin
+            bit marked_before = share.mark[xp][3];
+            share.slot_end(slot, 1, model.uc_occ);
+            if (share.mark[xp][3] && !marked_before && start_slot < 0) look_slot = slot;
+          end
+        end
+        expect_int("recall dropped by its check", drain.recalls_dropped, 1);
+        expect_int("recall started two slots after the look", start_slot - look_slot, 2);
+        expect_int("recall grant slot", grant_slot - start_slot, 3 + 1);
+        expect_int("CNT_RECALL", share.cnt_recall[1], 1);
+        expect_int("recall froze the domain", model.frozen[2][domain], 1);
+        expect_int("recall grant to G", share.alloc[xp][3], 2);
+        expect_int("recall grant in place before its update", share.grant_placed[xp][3], 1);
+        expect_int("sequencer busy from the start slot", drain.busy_from[drain.busy_from.size() - 1], start_slot);
+      end
     end
 
     if (error_count == 0) $display("TEST PASSED");
