@@ -830,7 +830,7 @@ package rdg_share_test_pkg;
       end
       first_slot = env.model.drains[group].busy_from[env.model.drains[group].busy_from.size() - 1];
       apply_slot = first_slot + drain_time;
-      while (env.slot < apply_slot - 8) env.wait_slots(1);
+      while (env.slot < apply_slot - 4) env.wait_slots(1);
       env.cfg.drain_ppm[port][subport] = 1000000;
       while (env.slot < apply_slot + grants + 6) env.wait_slots(1);
       for (int slot = apply_slot + 1; slot <= apply_slot + grants + 1; slot++)
