@@ -84,6 +84,10 @@ Features and tests
        model's; rates, depths, turn order and class shares of shaped
        outputs
      - ``shape_*``
+   * - Dynamic sharing
+     - allocations, loans and take-backs, grants and apply resets, recall,
+       ``SHARE``, ``SHARE_LIVE``, ``RECALL_IDLE`` and the sharing counters
+     - ``chip_share_*`` (Dynamic sharing, below)
    * - Congestion marking
      - the mark and CRC of every egress header against the reference model
        (contention, unicast and multicast backlog, the last-cell rule and
@@ -433,7 +437,8 @@ pins and from rules of the specification alone:
      - traffic moves from sub-port 0 to sub-port 1 with ``RECALL_IDLE`` 64
        and ``DRAIN_TIME`` 220: sub-port 1 busy for a whole round trip
        within B = 520 slots of the last departure of sub-port 0, exactly one
-       recall, sub-port 0 back at G
+       recall, sub-port 0 back at G, and loans less take-backs equal to the
+       growth of both domains
      - time to full rate against B
    * - ``chip_share_resize_mode_loans``
      - design review row 45: a resize of the row to U = 16 and mode changes
@@ -442,9 +447,10 @@ pins and from rules of the specification alone:
      - credits after each apply
    * - ``chip_share_resync_loans``
      - row 46: a header CRC error resyncs a row whose domain is at its
-       settled allocation, with the sub-port's egress held so that its cells
-       leave through the grant slots; the domain settles again afterwards
-     - departures around the grants
+       settled allocation, with the sub-port's egress held until four slots
+       before slot A, so that the domain departs in every slot of the row's
+       16 grants and the slot after; the domain settles again afterwards
+     - slots of the resync
    * - ``chip_share_recall_drains``
      - row 47: a disable, an enable and two mode changes with
        ``RECALL_IDLE`` 16 below ``DRAIN_TIME``: no recall, no credit on the
