@@ -773,6 +773,7 @@ class rdg_ref_model;
     shape.start_slot(core_slot, classes.commit_slot);
     classes.start_slot(core_slot);
 
+    share.now = core_slot;
     for (int group = 0; group < NUM_GROUPS; group++) drains[group].slot_start(core_slot);
     for (int port = 0; port < NUM_PORTS; port++)
       classes.output_settings(port, cfg.subport_mode[port], cfg.enabled_in(port / NUM_OUTPUTS, port));
@@ -1288,6 +1289,7 @@ class rdg_ref_model;
     if (grant_earliest[row][domain] >= 0 && grant_earliest[row][domain] != GRANT_HOLD &&
         grant_earliest[row][domain] > earliest)
       earliest = grant_earliest[row][domain];
+    if (share.last_reset[xp] > earliest) earliest = share.last_reset[xp];
     for (int other = 0; other < NUM_SUBPORTS; other++)
       if (share.last_departure[xp][other] > earliest) begin
         doubt = 1;

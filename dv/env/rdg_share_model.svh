@@ -25,6 +25,8 @@ class rdg_share_model;
   // shows it, the flags of its departures are not known for sure; its
   // allocations then follow the totals the core reports.
   int unsure_until[NUM_XP];
+  int last_reset[NUM_XP];
+  int now;
   // the mark history is copied while any mark stands
   bit marks_seen;
 
@@ -55,6 +57,7 @@ class rdg_share_model;
     marks_seen = 0;
     for (int xp = 0; xp < NUM_XP; xp++) begin
       unsure_until[xp] = -1;
+      last_reset[xp] = -1;
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
         alloc[xp][subport] = 1;
         granted[xp][subport] = 0;
@@ -223,6 +226,7 @@ class rdg_share_model;
   // Reinit or settings change: every allocation to G under the new settings
   function void apply_reset(int xp);
     if (xp_shares(xp) && loans_out(xp)) coverage.share_cg.sample(SHARE_APPLY_WITH_LOANS);
+    last_reset[xp] = now;
     for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
       alloc[xp][subport] = guarantee(xp);
       if (mark[xp][subport]) coverage.share_cg.sample(SHARE_MARK_APPLY);
