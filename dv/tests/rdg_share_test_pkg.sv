@@ -508,7 +508,13 @@ package rdg_share_test_pkg;
       for (int row = 0; row < NUM_INPUTS; row++) env.ingress[row].requeue_dead();
     endtask
 
+    // Recall goes off first and the recalls under way finish, because a
+    // domain between its recall's revoke and grant holds no credit
     task end_test();
+      if (recall_idle != 0) begin
+        write_recall_idle(0);
+        env.wait_drains_idle(8000);
+      end
       wait_quiet(3000);
       check_rest("at the end");
       env.check_share_counters();
