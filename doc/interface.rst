@@ -486,7 +486,8 @@ term      meaning
 U         unicast range, ``XP_DEPTH - MC_AREA[i]``
 L         ``UC_LIMIT[o]``
 G         guarantee, the smallest of the G field of ``SHARE_LIVE[o]``,
-          floor(U / 4) and L
+          floor(U / 4) and L, at least 1 because U is at least
+          ``XP_DEPTH - MC_AREA_MAX``
 k         shift of ``SHARE_LIVE[o]``, 0 to 3
 A_s       allocation of unicast domain (i, o, s), 8 bits
 F         free pool, U - (A_0 + A_1 + A_2 + A_3)

@@ -237,6 +237,12 @@ module formal_qm_share
     for (int row = 0; row < BANK_ROWS; row++) begin
       assume (arrival_i[row].cls < CLASS_W'(2));
       assume (COUNT_W'(mc_area[row]) <= COUNT_W'(MC_AREA_MAX));
+`ifdef RDG_SIZE_FORMAL
+      // A unicast range below four locations has no guarantee of one per sub-port. The
+      // shipped sizes never have one (MC_AREA_MAX is half of XP_DEPTH), so the formal
+      // size keeps the whole crosspoint unicast.
+      assume (mc_area[row] == '0);
+`endif
     end
     assume (mc_ok == '1);
     assume (decision_ok);

@@ -23,7 +23,12 @@ module rdg_find_first #(
     end
   end
 
-  assign below = prefix << 1;
+  // A single bit has nothing below it
+  if (N > 1) begin : g_below
+    assign below = {prefix[N-2:0], 1'b0};
+  end else begin : g_below_none
+    assign below = '0;
+  end
   assign onehot_o = in_i & ~below;
   assign valid_o = |in_i;
 
