@@ -514,11 +514,11 @@ Review of dynamic sharing and the slot stretch
 The plan's section on slot timing was changed so that a slot strobe out of
 phase stretches the running slot instead of cutting it, and the change was
 reviewed with the plan's section on dynamic sharing of crosspoint locations.
-Rows 45 to 48 are the findings on sharing. Sharing is not built yet, so their
-fixes are checked so far by the sharing model of the credit protocol
-(``model/README.rst``), whose runs with one fix removed find each fault, and
-the tests named in the last column come with the feature's RTL. Row 49 is the
-finding on the strobe itself.
+Rows 45 to 48 are the findings on sharing. Their fixes were first checked by
+the sharing model of the credit protocol (``model/README.rst``), whose runs
+with one fix removed find each fault, and then by the unit and chip tests in
+the last column on the RTL of sharing. Row 49 is the finding on the strobe
+itself.
 
 Release 1.0 restarted the phase counter at the strobe, so a strobe in phase 7
 skipped phase 0 and lost the store commands of the cut slot's arrivals and
@@ -548,8 +548,10 @@ so the arbiter no longer checks that its phases came in a row.
        the new settings, and so does a direct write to a disabled port. F is
        never negative, and a take-back needs A > G.
      - model share_resize_* and share_unfixed_apply, share_unfixed_write
-       (cases share_1, share_2); resize and mode change with loans out come
-       with the RTL
+       (cases share_1, share_2); ``chip_share_resize_mode_loans``,
+       ``chip_share_case1``, ``chip_share_case2``, ``qm_bank_share_case_1``
+       and the bank assertions of ΣA <= U and A >= G, proven by the
+       ``qm_share`` tasks of ``make formal``
    * - 46
      - G = 1, k = 3, a lone flow at A = 112. A header CRC error resyncs its
        row, and the last departure before the grant is a loan, so the
@@ -561,7 +563,9 @@ so the arbiter no longer checks that its phases came in a row.
        each bank evaluates the departing and the granted crosspoint in every
        slot, and an apply sets the flags of the covered crosspoints.
      - model share_errors_* and share_unfixed_flags (cases share_3,
-       share_4); a resync with loans out comes with the RTL
+       share_4); ``chip_share_resync_loans``, ``chip_share_case3``,
+       ``chip_share_case4``, ``qm_bank_share_case_3``, ``qm_bank_share_case_4``
+       and the bank's assertion that the flags equal a fresh evaluation
    * - 47
      - RECALL_IDLE 256, DRAIN_TIME 1,024. A domain at A = 40 sits on an output
        being disabled. The look during the drain marks it, the disable grants
@@ -574,8 +578,10 @@ so the arbiter no longer checks that its phases came in a row.
        or waiting for their enable grant. A revoke, grant or apply clears the
        mark, a recall checks its conditions again when it starts, and the
        apply of a disable resets A.
-     - model share_recall_* and share_unfixed_recall (case share_5); disable,
-       enable and mode change with recall on come with the RTL
+     - model share_recall_* and share_unfixed_recall (case share_5);
+       ``chip_share_recall_drains``, ``chip_share_case5``, the recall rows of
+       the drain unit test (``drain_unit_recall_*``) and the picker's
+       (``qm_recall_*``)
    * - 48
      - Port mode, M = 0, UC_LIMIT 128: a limit of 128 stored in a 7-bit
        allocation reads 0 and every arrival is refused. The flop budget also
@@ -583,8 +589,10 @@ so the arbiter no longer checks that its phases came in a row.
      - minor
      - Allocations are 8 bits, or derived from the limit with sharing off,
        and the budget is about 49,000 flops at full size.
-     - not yet run: port mode at limit 128 and the bank's synthesis figure
-       come with the RTL
+     - ``chip_share_limit_max`` (port mode at the largest limit of the
+       chip-test area, 32), the bank test rows at full size
+       (``qm_bank_share_full_*``, U = 128) and the bank's synthesis figure
+       (README)
    * - 49
      - Strobes every clock, a strobe stuck high, or pulses closer than eight
        clocks keep moving phase 0, so no slot runs. If every unit holds
