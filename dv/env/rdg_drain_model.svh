@@ -226,9 +226,11 @@ class rdg_drain_model;
         default: begin
           recall_offer_t item = model.share.offer(group);
           if (!item.valid) continue;
-          model.share.take_offer(group, item);
-          last_kind = kind;
+          // A dropped recall is never offered, so it neither moves the recall
+          // pointer nor takes the turn
           if (model.share.mark_holds(item)) begin
+            model.share.take_offer(group, item);
+            last_kind = kind;
             start_recall(u, item);
           end else begin
             recalls_dropped++;
