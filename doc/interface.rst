@@ -551,7 +551,11 @@ interface, and only a revoke takes them back. ``RECALL_IDLE`` sets the
 period of the look, in aligned slots, and 0 turns recall off. A look counter
 counts aligned slots, and at the end of every slot in which it reaches
 ``RECALL_IDLE`` the instance looks and the counter restarts at 0. A write of
-``RECALL_IDLE`` restarts the counter at 0. Each unicast domain of a sharing
+``RECALL_IDLE`` restarts the counter at 0 at the end of its access phase, so
+the slot of the write is the first one counted, and a look comes at the end
+of slot w + ``RECALL_IDLE`` - 1 for a write in slot w. A write in a phase 7
+clock leaves that boundary to the old value and count, and the next slot is
+the first one counted. Each unicast domain of a sharing
 crosspoint has three more bits:
 
 * granted, set by a grant to the domain and cleared by a revoke that covers
@@ -576,8 +580,9 @@ slot S0 takes the first marked domain in round-robin order of the index
 (o * NUM_INPUTS + i) * NUM_SUBPORTS + s, starting after the domain recalled
 last (index 0 after reset), by the marks at the end of slot S0 - 2. At its
 start it checks the mark again by the marks at the end of slot S0 - 1, and a
-recall whose domain has lost its mark is dropped: nothing is sent, and the
-sequencer starts the next kind in turn in the same slot. A recall that
+recall whose domain has lost its mark is dropped: nothing is sent, the
+recall pointer and the turn stay where they were, and the sequencer starts
+the next kind in turn in the same slot. A recall that
 passes its check counts in ``CNT_RECALL[o]``, revokes the one domain with
 the control record of slot S0, waits ``DRAIN_TIME`` slots and grants the
 domain in slot S0 + ``DRAIN_TIME`` + 1, as a resync of one domain with no
