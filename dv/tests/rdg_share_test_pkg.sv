@@ -198,6 +198,12 @@ package rdg_share_test_pkg;
       tracked[port][row] = 0;
     endfunction
 
+    // An apply sets every allocation of the output's crosspoints to G, so
+    // the followed crosspoints start again from there
+    function void track_again(int port);
+      for (int row = 0; row < NUM_INPUTS; row++) if (tracked[port][row]) track(port, row);
+    endfunction
+
     function void tracked_departure(int port, int row, int subport, int slot);
       int range = range_of(port, row);
       int guarantee = live_guarantee(port, row);
@@ -773,6 +779,7 @@ package rdg_share_test_pkg;
       stop_flows();
       settle_drains();
       share_live[port] = share_shadow[port];
+      track_again(port);
       check_share_live(port, "after the mode change that raised G");
       wait_quiet(1000);
       guarantees[1] = guarantee_of(4, 16, XP_DEPTH);
@@ -785,6 +792,7 @@ package rdg_share_test_pkg;
       env.drain_request(group, DRAIN_MODE, port, 1);
       settle_drains();
       share_live[port] = share_shadow[port];
+      track_again(port);
       start_flows();
       env.wait_slots(300);
       write_share(port, 1, 1, 0);
@@ -792,6 +800,7 @@ package rdg_share_test_pkg;
       stop_flows();
       settle_drains();
       share_live[port] = share_shadow[port];
+      track_again(port);
       check_share_live(port, "after the mode change that lowered G");
       wait_quiet(1000);
       guarantees[2] = guarantee_of(1, 16, XP_DEPTH);
