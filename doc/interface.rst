@@ -548,7 +548,9 @@ leave old loans beside new guarantees, and the sum could pass U
 
 Recall. A domain that stops sending keeps its loans as credits at its
 interface, and only a revoke takes them back. ``RECALL_IDLE`` sets the
-period of the look, in aligned slots, and 0 turns recall off. A look counter
+period of the look, in aligned slots, and 0 turns recall off: no look is
+taken and no recall starts in a slot whose boundary before saw
+``RECALL_IDLE`` at 0, while marks already set keep standing. A look counter
 counts aligned slots, and at the end of every slot in which it reaches
 ``RECALL_IDLE`` the instance looks and the counter restarts at 0. A write of
 ``RECALL_IDLE`` restarts the counter at 0 at the end of its access phase, so

@@ -225,7 +225,8 @@ class rdg_drain_model;
         end
         default: begin
           recall_offer_t item = model.share.offer(group);
-          if (!item.valid) continue;
+          // RECALL_IDLE 0 starts no recall, by its value at the boundary before
+          if (!item.valid || cfg.recall_idle[group] == 0) continue;
           // A dropped recall is never offered, so it neither moves the recall
           // pointer nor takes the turn
           if (model.share.mark_holds(item)) begin

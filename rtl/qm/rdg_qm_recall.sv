@@ -321,7 +321,7 @@ module rdg_qm_recall
     end else if (phase_i[LastPhase]) begin
       recall_q <= '0;
       recall_index_q <= candidate_q;
-      if (aligned_i && candidate_valid_q && !cleared) begin
+      if (aligned_i && candidate_valid_q && !cleared && recall_idle_i != '0) begin
         recall_q.valid        <= 1'b1;
         recall_q.subport      <= candidate_q[SUBPORT_W-1:0];
         recall_q.row          <= candidate_q[SUBPORT_W+:INPUT_W];

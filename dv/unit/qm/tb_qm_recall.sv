@@ -228,7 +228,7 @@ module tb_qm_recall;
       if (phase_now == SLOT_CYCLES - 1) begin
         bit look_now;
         look_now = aligned_now && idle_value != 0 && look_count + 1 >= idle_value;
-        offer_valid = aligned_now && candidate >= 0 && !gone[candidate];
+        offer_valid = aligned_now && candidate >= 0 && !gone[candidate] && idle_value != 0;
         offer_index = (candidate >= 0) ? candidate : 0;
         if (offer_valid) offers++;
         else if (candidate >= 0) dropped++;
