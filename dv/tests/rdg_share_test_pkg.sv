@@ -581,6 +581,7 @@ package rdg_share_test_pkg;
         "chip_share_fence_reinit": test_fence_reinit();
         "chip_share_reset_mid": test_reset_mid();
         "chip_share_mode_only": test_mode_only();
+        "chip_share_recall_sparse": test_recall_sparse();
         default: $fatal(1, "unknown test %s", name);
       endcase
     endtask
@@ -1248,6 +1249,28 @@ package rdg_share_test_pkg;
       stop_flows();
       wait_quiet(2000);
       expect_credits(row, port, 0, low[0], high[0], "after the reinit and new traffic");
+      end_test();
+    endtask
+
+    // Recalls under sparse traffic on every sharing domain. Departures lend,
+    // the domains go idle between their cells and the looks mark them, so
+    // the sequencers recall one domain after another. Now and then a cell of
+    // the offered domain arrives in the slot before its recall would start,
+    // and that recall is dropped by its check. Every recall, drop and count
+    // is the reference model's.
+    task test_recall_sparse();
+      base_plan(4);
+      bring_up_shared('1, 1, 3, 6);
+      set_drain_time(16);
+      for (int port = 0; port < NUM_PORTS; port++) for (int row = 0; row < NUM_INPUTS; row++) untrack(port, row);
+      set_sources(SOURCE_UNIFORM, 500000, 0, 1);
+      env.sources_on = 1;
+      env.wait_slots(5000);
+      env.sources_on = 0;
+      if (env.recalls_granted() == 0) tb_error("no recall granted under sparse traffic");
+      if (env.recalls_dropped() == 0) tb_error("no recall dropped by its check under sparse traffic");
+      figure($sformatf("%0d recalls granted and %0d dropped by their check", env.recalls_granted(),
+                       env.recalls_dropped()));
       end_test();
     endtask
 
