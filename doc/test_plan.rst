@@ -493,6 +493,13 @@ pins and from rules of the specification alone:
        grants G, and one that changes nothing keeps the domain's allocation
        (no revoke)
      - credits
+   * - ``chip_share_recall_sparse``
+     - sparse uniform traffic on every sharing domain with ``RECALL_IDLE``
+       6 and ``DRAIN_TIME`` 16: departures lend, idle domains are marked
+       and recalled one after another, and a cell that arrives in the slot
+       before its domain's recall drops it by its check; at least one
+       recall granted and one dropped, every count the model's
+     - recalls granted and dropped
 
 Cover points
 ------------
@@ -581,6 +588,15 @@ no crosses: combinations that can happen are named bins of one value.
        waiting clock and the edges closer than eight clocks),
        ``strobe_stuck_high`` (held), ``review_first_strobe`` (first edges),
        most chip tests (first edge in phase 0)
+   * - ``share_cg``
+     - a departure that lends, one that takes back and one with neither; an
+       apply reset and a grant with loans out; a look that marks; a mark
+       cleared by an arrival, a revoke, a grant and an apply; a recall
+       started, dropped by its check and granted
+     - ``chip_share_lone_flow``, ``chip_share_resize_mode_loans``,
+       ``chip_share_resync_loans``, ``chip_share_recall_drains``,
+       ``chip_share_regrowth``, ``chip_share_recall_sparse`` (the dropped
+       recall)
    * - ``arrival_cg``, ``departure_cg``
      - every arrival outcome for unicast and multicast; departures of every
        destination, class and latency range in both modes
