@@ -593,10 +593,8 @@ no crosses: combinations that can happen are named bins of one value.
        apply reset and a grant with loans out; a look that marks; a mark
        cleared by an arrival, a revoke, a grant and an apply; a recall
        started, dropped by its check and granted
-     - ``chip_share_lone_flow``, ``chip_share_resize_mode_loans``,
-       ``chip_share_resync_loans``, ``chip_share_recall_drains``,
-       ``chip_share_regrowth``, ``chip_share_recall_sparse`` (the dropped
-       recall)
+     - the ``chip_share_*`` tests of ``scripts/coverage.mk`` together;
+       ``chip_share_recall_sparse`` is the one that drops recalls
    * - ``arrival_cg``, ``departure_cg``
      - every arrival outcome for unicast and multicast; departures of every
        destination, class and latency range in both modes
