@@ -9,17 +9,15 @@ reason, in ``dv/known_failures.txt``, which the test runner reads.
 Features not yet built
 ----------------------
 
-Three features of the requirements' later work are not built: hitless
-switch-over between redundant fabric planes, splitting one instance across
-two chips, and dynamic sharing of unused crosspoint locations. The credit
-protocol of sharing is model-checked (``model/README.rst``, ``make model``),
-and nothing of it is in the RTL, the registers or the tests yet.
+Two features of the requirements' later work are not built: hitless
+switch-over between redundant fabric planes and splitting one instance
+across two chips.
 
 Checks not run or limited
 -------------------------
 
-Every feature of release 1.0 and the two later features built so far run at
-the top level. These checks were run in part or not at all:
+Every feature of release 1.0 and the three later features built so far run
+at the top level. These checks were run in part or not at all:
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +57,14 @@ the top level. These checks were run in part or not at all:
        clocks after two of their slots, and the credit manager's and the
        arbiter's follow a fixed pattern of waits, with no task of either
        taking free waits. The prove, count and cover tasks of the queue bank,
-       the multicast address manager and the drain take free waits.
+       the multicast address manager and the drain take free waits. The
+       sharing allocations of the queue bank (``qm_share``) are proven for
+       every depth at the formal size, where the four domains of a
+       4-location crosspoint all sit at G = 1 and no loan can happen, so the
+       bounds with loans and take-backs are proven only to 32 clocks (4
+       slots) at the chip-test size (``qm_share/chiptest_bmc``), and a loan
+       is reached in the cover task at step 22. The prove task took 21
+       minutes on a loaded machine.
    * - Coverage of the unit testbenches
      - ``make coverage`` measures the chip tests only. The unit testbenches
        are not built for coverage, because each would be a Verilator build
@@ -166,6 +171,27 @@ Design limits found
        (every cell of that output is multicast class 1 in that test). The
        model learns ``MARK`` only from the test layer's own writes, so a test
        must write it after bring-up.
+   * - Sharing at chip level
+     - The scoreboard learns a sharing domain's allocation after a drain or
+       resync grant with cells still queued only from the next credit update
+       of its interface, which can come a few slots late. If the crosspoint
+       departs in between, the model takes the allocation from the reported
+       total, leaves that crosspoint's invariant unchecked for 144 slots and
+       allows the loan and take-back counters the counted difference (the
+       tests print it as departures in doubt: 142 and 144 in two tests, 0 in
+       the others). The chip-test crosspoint holds 32 locations, so port
+       mode at ``UC_LIMIT`` 128 (design review row 48) runs with a limit of
+       32, and the bank's full-size rows (U = 128) are unit tests.
+   * - Sharing registers in the queue bank
+     - The bank stores each allocation less one in 7 bits (1 to 128), so a
+       domain holds 12 bits of sharing state, 49,152 at full size, and each
+       bank 38 more (settings copies and evaluator stages), about 58,900 in
+       all against the plan's estimate of about 49,000.
+   * - Size of the ingress credit manager
+     - Its unit synthesis at full size grew from 392,332 to 515,258 cells
+       with sharing (``make synth_unit UNIT=icrd``, +20.0 ps), while the
+       logic added is a second increment bit per unicast domain and the
+       sharing grant. The growth was not broken down by module.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
        are tested in the exchange's own testbench. An injected context parity
