@@ -195,8 +195,8 @@ which failed under release 1.0's rule, pass with the slot stretch and left
 Mutants that survive
 --------------------
 
-Eighty-four mutants (deliberate one-line test bugs in copies of the RTL,
-listed in ``dv/mutants.tsv``) run in CI. Seven were drawn from the lines
+A hundred and four mutants (deliberate one-line test bugs in copies of the
+RTL, listed in ``dv/mutants.tsv``) run in CI. Seven were drawn from the lines
 that output rate shaping added to the arbiter and the register block, and
 eleven (m063 to m073) from the lines of congestion marking, each against the
 shaping or marking test of its unit. Seventeen (m074 to m090) were drawn from
@@ -204,21 +204,56 @@ the lines that the slot stretch changed in the slot timer, the queue
 manager, the arbiter, the ingress credit manager, the register block and the
 drain sequencer (``make mutant-draw`` with ``SINCE``), each against the unit
 test of its unit that runs waiting clocks, and fifteen of them are killed.
-Six rows left the table because their lines or files were rewritten (m006,
-m011, m012, m034, m009 of the old slot timer's error line and m073 of the
-drain's reinit mask). Six survive and are listed in
-``dv/known_failures.txt``. Five are proven equivalent by
-``make mutant-proofs`` on the RTL with the stretch: m007, m023 and m030, and
-the two new survivors m077 and m087, which change only checker logic under
-``ifndef SYNTHESIS`` (the draw no longer takes such lines). m030's proof now
-covers every partition, where it used to stop after the one that holds
-``ram_single_o``. m023 and m030 took some 18 and 17 minutes of their 20 on
-a loaded machine. One is waived:
+Twenty (m091 to m110) were drawn from the lines that dynamic sharing added,
+in proportion to their number: ten in the queue manager, four in the drain
+sequencer, three in the register block, two in the ingress credit manager
+and one in the arbiter. Each runs the sharing test of its unit, except that
+the recall sequencer's rows run ``qm_recall_chiptest`` and the row of the
+queue manager's bank wiring runs ``qm_random``. Seventeen of them are
+killed. Six rows left the table because their lines or files were rewritten
+(m006, m011, m012, m034, m009 of the old slot timer's error line and m073 of
+the drain's reinit mask).
+
+Nine survive and are listed in ``dv/known_failures.txt``. Seven are proven
+equivalent by ``make mutant-proofs``. m007, m023, m030, m077 and m087 were
+proven on the RTL with the stretch, and m077 and m087 change only checker
+logic under ``ifndef SYNTHESIS`` (the draw no longer takes such lines). m023
+and m030 took some 18 and 17 minutes of their 20 on a loaded machine. Two of
+the sharing rows are proven on the one module they change:
+
+* m096 turns the compare of a grant's allocation, max(G, n), from ``>`` into
+  ``>=``. Both pick G when n equals G, because the compare's width holds G
+  whole.
+* m109 sets the multicast bit of the grant walker's hold matrix of domain
+  scope. Nothing reads that bit, because the multicast domain is held by its
+  row only.
+
+Sharing changed the queue bank and the register block, and m030's harness
+now connects the bank's sharing ports. The proofs of m030 and m087 have not
+been run again on the sharing RTL.
+
+One is waived:
 
 * m039 changes the occupancy query of the multicast address manager to all
   ones while the instance is unaligned. After a reset that lasts until the
   first slot strobe, when every pool is empty and no decision comes, so the
   lookup answers zero either way. It was not proven.
+
+One is a gap of the queue bank's testbench:
+
+* m100 makes the phase 1 clear of the bank's apply evaluator set every row.
+  Since every active phase 7 reloads the evaluator, the fault shows only in
+  a second phase 1 with no active phase 7 since the first, which happens
+  only before the bank is first active (the init sweep, or slots before the
+  first strobe). That phase 1 then writes the closed-form lend flags of
+  every sharing crosspoint, where the design keeps them clear until the
+  phase 1 after the first apply. No decision reads them in that window, so
+  the chip is not affected, but the bank's flags break their rule. The bank
+  test turns sharing on only after the init sweep, and it skips the flags of
+  a crosspoint whose settings are pending. A test that enables sharing in
+  sub-port mode during the init sweep, with a guarantee below a quarter of
+  the unicast area and below the limit, and checks that every flag stays
+  clear until the phase 1 after the first active phase 7, kills it.
 
 m024, the reset value of the grant walker's domain valid flag, used to be
 waived. Its reset value shows only when the init sweep ends before any
