@@ -228,9 +228,11 @@ the sharing rows are proven on the one module they change:
   scope. Nothing reads that bit, because the multicast domain is held by its
   row only.
 
-Sharing changed the queue bank and the register block, and m030's harness
-now connects the bank's sharing ports. The proofs of m030 and m087 have not
-been run again on the sharing RTL.
+Sharing changed the queue bank and the register block. m087's proof passes
+again on the sharing RTL, where its line has moved, and the proof script now
+finds a moved line as the mutant runner does. m030's harness now connects
+the bank's sharing ports, but its proof has not been run again on the
+sharing RTL.
 
 One is waived:
 

@@ -11,7 +11,14 @@ rm -rf $dir; mkdir -p $dir/gate
 row=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' dv/mutants.tsv)
 IFS=$'\t' read -r _ unit file line kind old new test <<<"$row"
 export MUTANT_LINE=$line MUTANT_OLD=$old MUTANT_NEW=$new
-awk 'NR==ENVIRON["MUTANT_LINE"] { t=$0; sub(/^[ \t]+/,"",t); sub(/[ \t]+$/,"",t); if (t!=ENVIRON["MUTANT_OLD"]) { print "line mismatch" > "/dev/stderr"; exit 3 } match($0,/^[ \t]*/); $0=substr($0,1,RLENGTH) ENVIRON["MUTANT_NEW"] } {print}' $file > $dir/gate/$(basename $file)
+# The row's line, or else the one line that holds the old text, as the mutant runner takes it
+awk '
+  function stripped(text) { sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); return text }
+  NR == FNR { if (stripped($0) == ENVIRON["MUTANT_OLD"]) { hits++; last = FNR; if (FNR == ENVIRON["MUTANT_LINE"]) exact = 1 } next }
+  FNR == 1 { target = exact ? ENVIRON["MUTANT_LINE"] : (hits == 1 ? last : 0); if (!target) { print "line mismatch" > "/dev/stderr"; exit 3 } }
+  FNR == target { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["MUTANT_NEW"] }
+  { print }
+' $file $file > $dir/gate/$(basename $file)
 diff $file $dir/gate/$(basename $file) || true
 if [ -f dv/mutants/eqy/$id.gate.py ]; then python3 dv/mutants/eqy/$id.gate.py $dir/gate/$(basename $file); diff $file $dir/gate/$(basename $file) || true; fi
 gold_files=""; gate_files=""
