@@ -16,7 +16,7 @@ IFS=$'\t' read -r _ unit file line kind old new test <<<"$row"
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+  tar -C "$root" --exclude=./build --exclude="./${build#./}" --exclude=./.git -cf - . | tar -C "$1" -xf -
 }
 
 # Runs the test in a tree and prints its result category, or "passed".
