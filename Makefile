@@ -93,7 +93,7 @@ endef
 LINT_CHECKS = $(foreach build,$(BUILDS),--check lint/$(build) '$(call lint_cmd,$(build))')
 ELAB_CHECKS = $(foreach build,$(BUILDS),--check elab/$(build) '$(call elab_cmd,$(build))')
 
-.PHONY: ci lint test elab model perf mutants mutant-draw mutant-proofs check-tools clean
+.PHONY: ci lint test elab model perf perf-share mutants mutant-draw mutant-proofs check-tools clean
 
 # Coverage goes first, because it is the longest check, and runs half as many
 # jobs as the runner, beside it. Once the runner has started its last job,
@@ -120,10 +120,13 @@ model:
 	@test -f model/run.sh || { echo "error: model/run.sh is missing"; exit 1; }
 	@MODEL_BUILD=$(abspath $(BUILD_DIR))/model sh model/run.sh
 
-# Full-size performance run, outside CI
+# Full-size performance runs, outside CI
 # The load points of dv/perf/perf.list run four at a time. A run passes only
-# when its log ends in TEST PASSED and holds its figures.
+# when its log ends in TEST PASSED and holds its figures. make perf-share runs
+# the points of dynamic sharing in dv/perf/perf_share.list the same way, into
+# a folder of its own.
 PERF_LIST ?= dv/perf/perf.list
+PERF_SHARE_LIST ?= dv/perf/perf_share.list
 PERF_JOBS ?= 4
 PERF_TIMEOUT ?= 7200
 # PERF_WARM and PERF_WINDOW, in slots, replace the list's warm-up and window
@@ -132,16 +135,24 @@ PERF_WARM ?=
 PERF_WINDOW ?=
 PERF_PLUSARGS = $(if $(PERF_WARM),+warm=$(PERF_WARM)) $(if $(PERF_WINDOW),+window=$(PERF_WINDOW))
 
+# $(1) is the list and $(2) the folder of the run
+define perf_run
+status=0; start=$$(date +%s); \
+$(PYTHON) scripts/run_tests.py --build $(2) -j $(PERF_JOBS) --known $(KNOWN_FAILURES) \
+  --timeout $(PERF_TIMEOUT) --log-limit-mb $(LOG_LIMIT_MB) --list $(1) \
+  $(if $(TESTS),--tests '$(TESTS)') $(if $(strip $(PERF_PLUSARGS)),--plusargs '$(strip $(PERF_PLUSARGS))') \
+  --results $(2)/results.json || status=1; \
+$(PYTHON) scripts/perf_figures.py --list $(1) --logs $(2)/test \
+  $(if $(TESTS),--tests '$(TESTS)') || status=1; \
+echo "make $@ took $$(( $$(date +%s) - start )) s"; \
+exit $$status
+endef
+
 perf:
-	@status=0; start=$$(date +%s); \
-	$(PYTHON) scripts/run_tests.py --build $(BUILD_DIR)/perf -j $(PERF_JOBS) --known $(KNOWN_FAILURES) \
-	  --timeout $(PERF_TIMEOUT) --log-limit-mb $(LOG_LIMIT_MB) --list $(PERF_LIST) \
-	  $(if $(TESTS),--tests '$(TESTS)') $(if $(strip $(PERF_PLUSARGS)),--plusargs '$(strip $(PERF_PLUSARGS))') \
-	  --results $(BUILD_DIR)/perf/results.json || status=1; \
-	$(PYTHON) scripts/perf_figures.py --list $(PERF_LIST) --logs $(BUILD_DIR)/perf/test \
-	  $(if $(TESTS),--tests '$(TESTS)') || status=1; \
-	echo "make perf took $$(( $$(date +%s) - start )) s"; \
-	exit $$status
+	@$(call perf_run,$(PERF_LIST),$(BUILD_DIR)/perf)
+
+perf-share:
+	@$(call perf_run,$(PERF_SHARE_LIST),$(BUILD_DIR)/perf-share)
 
 # Mutants
 # A unit joins CI_MUTANT_UNITS once its own tests pass.
@@ -189,4 +200,4 @@ check-tools:
 	exit $$status
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,ci test lint elab model perf mutant mutants formal coverage)
+	rm -rf $(addprefix $(BUILD_DIR)/,ci test lint elab model perf perf-share mutant mutants formal coverage)

@@ -7,6 +7,187 @@ package rdg_perf_test_pkg;
 
   localparam int IDEAL_RING = 128;
 
+  // Registers of Dynamic sharing (Registers)
+  localparam int REG_RECALL_IDLE = 'h058;
+  localparam int REG_SHARE = 'h740;
+  localparam int REG_SHARE_LIVE = 'h780;
+  localparam int REG_CNT_LOAN = 'hB00;
+  localparam int REG_CNT_TAKE = 'hB40;
+  localparam int REG_CNT_RECALL = 'hB80;
+
+  // Unicast allocations of one crosspoint by the rules of Dynamic sharing.
+  // The tests feed it the departures and credit updates seen at the pins, and
+  // it checks every total that the core sends for the crosspoint's domains.
+  class rdg_perf_xp_model;
+    int row;
+    int port;
+    bit sharing;
+    int unicast;
+    int limit;
+    int guarantee;
+    int shift;
+    int drain_time;
+    int alloc[NUM_SUBPORTS];
+    int total[NUM_SUBPORTS];
+    bit frozen[NUM_SUBPORTS];
+    bit granted[NUM_SUBPORTS];
+    int recall_grant_slot[NUM_SUBPORTS];
+    int recall_revoke_slot[NUM_SUBPORTS];
+    int recall_granted_slot[NUM_SUBPORTS];
+    int loans;
+    int takes;
+    int recalls;
+    int updates_checked;
+    int alloc_low[NUM_SUBPORTS];
+    int alloc_high[NUM_SUBPORTS];
+    int lowest_alloc = 1 << 30;
+
+    function new(int row, int port, bit sharing, int mc_area, int uc_limit, int guarantee_field, int shift,
+                 int drain_time);
+      this.row = row;
+      this.port = port;
+      this.sharing = sharing;
+      this.shift = shift;
+      this.drain_time = drain_time < 1 ? 1 : drain_time;
+      unicast = XP_DEPTH - mc_area;
+      limit = uc_limit;
+      guarantee = guarantee_field < 1 ? 1 : guarantee_field;
+      if (guarantee > unicast / NUM_SUBPORTS) guarantee = unicast / NUM_SUBPORTS;
+      if (guarantee > limit) guarantee = limit;
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
+        alloc[subport] = sharing ? guarantee : fixed_limit();
+        total[subport] = 0;
+        frozen[subport] = 1;
+        recall_grant_slot[subport] = -1;
+        recall_revoke_slot[subport] = -1;
+        recall_granted_slot[subport] = -1;
+      end
+      restart_range();
+    endfunction
+
+    function int fixed_limit();
+      return limit < unicast / NUM_SUBPORTS ? limit : unicast / NUM_SUBPORTS;
+    endfunction
+
+    function void restart_range();
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
+        alloc_low[subport] = alloc[subport];
+        alloc_high[subport] = alloc[subport];
+      end
+    endfunction
+
+    function int free_pool();
+      int used = 0;
+      foreach (alloc[subport]) used += alloc[subport];
+      return unicast - used;
+    endfunction
+
+    function int threshold();
+      return guarantee + (free_pool() << shift);
+    endfunction
+
+    function bit lend(int subport);
+      return sharing && alloc[subport] < threshold() && alloc[subport] < limit && free_pool() >= 1;
+    endfunction
+
+    function bit take(int subport);
+      return sharing && alloc[subport] > threshold() && alloc[subport] > guarantee;
+    endfunction
+
+    function int settled_alloc(int backlogged);
+      int value = guarantee;
+      // grow one loan at a time while the lone lend flag holds
+      forever begin
+        int pool = unicast - backlogged * value - (NUM_SUBPORTS - backlogged) * guarantee;
+        if (!(value < guarantee + (pool << shift) && value < limit && pool >= 1)) return value;
+        value++;
+      end
+    endfunction
+
+    // A unicast departure decided in slot u, with the flags of the end of u - 1
+    function void depart(int subport, int slot);
+      int count = 1;
+      if (lend(subport)) begin
+        count = 2;
+        alloc[subport]++;
+        loans++;
+      end else if (take(subport)) begin
+        count = 0;
+        alloc[subport]--;
+        takes++;
+      end
+      if (!frozen[subport]) total[subport] = mod256(total[subport] + count);
+    endfunction
+
+    // End of slot u: a recall grant predicted for this slot, then the bounds
+    function void end_slot(int slot);
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
+        if (recall_grant_slot[subport] == slot) alloc[subport] = guarantee;
+      check_bounds(slot);
+    endfunction
+
+    function void check_bounds(int slot);
+      if (sharing && free_pool() < 0)
+        tb_error($sformatf("model of crosspoint (%0d, %0d): allocations add up to %0d, above U = %0d in slot %0d",
+                           row, port, unicast - free_pool(), unicast, slot));
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
+        if (alloc[subport] < alloc_low[subport]) alloc_low[subport] = alloc[subport];
+        if (alloc[subport] > alloc_high[subport]) alloc_high[subport] = alloc[subport];
+        if (alloc[subport] < lowest_alloc) lowest_alloc = alloc[subport];
+        if (sharing && (alloc[subport] < guarantee || alloc[subport] > limit))
+          tb_error($sformatf("model of crosspoint (%0d, %0d) sub-port %0d: allocation %0d outside G = %0d to L = %0d in slot %0d",
+                             row, port, subport, alloc[subport], guarantee, limit, slot));
+      end
+    endfunction
+
+    // Credit update for one of the crosspoint's domains, in the egress header
+    // of slot s, from the state at the end of s - 1. The first revoke of a
+    // recall comes in the slot after its control record, so the grant is
+    // expected DRAIN_TIME + 1 slots after that record.
+    function void update(int slot, int subport, bit revoke, int value, int occupancy);
+      updates_checked++;
+      if (revoke) begin
+        if (!frozen[subport]) begin
+          frozen[subport] = 1;
+          if (granted[subport]) begin
+            recalls++;
+            recall_revoke_slot[subport] = slot - 1;
+            recall_grant_slot[subport] = slot - 1 + drain_time + 1;
+          end
+        end
+        if (value != total[subport])
+          tb_error($sformatf("crosspoint (%0d, %0d) sub-port %0d: revoke in slot %0d carries total %0d, model %0d",
+                             row, port, subport, slot, value, total[subport]));
+        return;
+      end
+      if (frozen[subport]) begin
+        int expected = sharing ? guarantee : fixed_limit();
+        if (occupancy != 0)
+          tb_error($sformatf("crosspoint (%0d, %0d) sub-port %0d: grant with %0d cells queued, which this model does not cover",
+                             row, port, subport, occupancy));
+        if (mod256(value - total[subport]) != expected)
+          tb_error($sformatf("crosspoint (%0d, %0d) sub-port %0d: grant in slot %0d brings %0d credits, model %0d",
+                             row, port, subport, slot, mod256(value - total[subport]), expected));
+        if (recall_grant_slot[subport] >= 0) begin
+          if (slot <= recall_grant_slot[subport])
+            tb_error($sformatf("crosspoint (%0d, %0d) sub-port %0d: recall grant seen in slot %0d, due in slot %0d",
+                               row, port, subport, slot, recall_grant_slot[subport]));
+          recall_granted_slot[subport] = slot;
+          recall_grant_slot[subport] = -1;
+        end else begin
+          alloc[subport] = expected;
+        end
+        frozen[subport] = 0;
+        granted[subport] = 1;
+        total[subport] = value;
+      end else if (value != total[subport]) begin
+        tb_error($sformatf("crosspoint (%0d, %0d) sub-port %0d: update in slot %0d carries total %0d, model %0d (allocation %0d)",
+                           row, port, subport, slot, value, total[subport], alloc[subport]));
+        total[subport] = value;
+      end
+    endfunction
+  endclass
+
   class rdg_perf_test extends rdg_chip_test;
     string figures[$];
     int warm_slots = 2000;
@@ -35,12 +216,27 @@ package rdg_perf_test_pkg;
     int mc_group[NUM_INPUTS];
     logic [BITMAP_W-1:0] mc_bitmap[NUM_INPUTS];
 
+    // Sharing points: one input row behind one sub-port output
+    localparam int SHARE_ROW = 9;
+    localparam int SHARE_PORT = 5;
+    localparam int SHARE_CLASS = 1;
+    bit share_on = 1;
+    int share_guarantee_field = 8;
+    int share_shift = 3;
+    int recall_idle = 0;
+    rdg_perf_xp_model xp;
+    bit [NUM_SUBPORTS-1:0] flow_mask;
+    bit busy_at[int];
+    int subport_at[int];
+    int last_departure[NUM_SUBPORTS] = '{default: -1};
+
     function new(virtual rdg_chip_if vif, longint unsigned seed);
       super.new(vif, seed);
       void'($value$plusargs("warm=%d", warm_slots));
       void'($value$plusargs("window=%d", window_slots));
       void'($value$plusargs("load_ppm=%d", load_ppm));
       void'($value$plusargs("round_trip=%d", round_trip));
+      void'($value$plusargs("share=%d", share_on));
       // DRAIN_TIME by the rule W + R - 3 for all 260 domains of an input
       // after a reset, which asks for 582 slots at a round trip of 64
       for (int group = 0; group < NUM_GROUPS; group++) plan.drain_time[group] = 600;
@@ -74,6 +270,9 @@ package rdg_perf_test_pkg;
         "perf_latency": test_latency();
         "perf_shares": test_weighted_shares();
         "perf_mc_permutation": test_mc_work_conservation();
+        "perf_share_lone": test_share_lone();
+        "perf_share_four": test_share_four();
+        "perf_share_move": test_share_move();
         default: $fatal(1, "unknown test %s", name);
       endcase
       finish();
@@ -128,6 +327,9 @@ package rdg_perf_test_pkg;
           for (int row = 0; row < NUM_INPUTS; row++)
             if (env.ingress[row].queued < 4)
               env.ingress[row].enqueue(env.ingress[row].make_multicast(mc_group[row], mc_bitmap[row], 1));
+        for (int subport = 0; subport < NUM_SUBPORTS; subport++)
+          if (flow_mask[subport] && share_voq(subport) < 8)
+            env.ingress[SHARE_ROW].enqueue_unicast(SHARE_PORT, subport, SHARE_CLASS);
         ideal_slot(env.slot);
       end
     endtask
@@ -268,6 +470,269 @@ package rdg_perf_test_pkg;
       test_shares();
       figure($sformatf("four saturated crosspoints per output, weights 10, 20, 40 and 80: largest deviation %.2f%% of the programmed share over %0d slots (target 2%%)",
                        100.0 * worst_share, window_slots));
+    endtask
+
+    // Sharing points
+    function int share_voq(int subport);
+      return env.ingress[SHARE_ROW].voq[(SHARE_PORT * NUM_SUBPORTS + subport) * NUM_CLASSES + SHARE_CLASS].size();
+    endfunction
+
+    // The pins of the clock of phase PH_EGRESS, read at its closing edge: the
+    // departure that output SHARE_PORT decided in the slot before, and the
+    // credit update for SHARE_ROW
+    task watch_share();
+      forever begin
+        @(posedge env.vif.clk);
+        if (env.phase == PH_EGRESS && env.vif.rst_n === 1'b1 && env.model.aligned_before(env.slot))
+          watch_slot(env.slot);
+      end
+    endtask
+
+    function void watch_slot(int slot);
+      retrieve_cmd_t command = env.vif.retrieve_cmd[SHARE_PORT];
+      egress_header_t header = env.vif.egress_hdr[SHARE_PORT];
+      logic [32:0] word = env.vif.egress_hdr[SHARE_ROW];
+      egress_header_t update = word;
+      int decided = slot - 1;
+      busy_at[decided] = command.valid === 1'b1;
+      if (command.valid === 1'b1 && command.cell_type == CELL_UNICAST && int'(command.row) == SHARE_ROW) begin
+        int subport = header.subport;
+        subport_at[decided] = subport;
+        last_departure[subport] = decided;
+        xp.depart(subport, decided);
+      end else if (command.valid === 1'b1) begin
+        tb_error($sformatf("output %0d: a departure of row %0d type %0d, where only row %0d sends unicast",
+                           SHARE_PORT, command.row, command.cell_type, SHARE_ROW));
+      end
+      xp.end_slot(decided);
+      if (egress_crc_good(word) && int'(update.update.domain) / NUM_SUBPORTS == SHARE_PORT) begin
+        int subport = int'(update.update.domain) % NUM_SUBPORTS;
+        xp.update(slot, subport, update.update.revoke, update.update.total,
+                  env.model.domain_occupancy(SHARE_ROW, int'(update.update.domain)));
+      end
+    endfunction
+
+    function int busy_in(int first, int count);
+      int busy = 0;
+      for (int slot = first; slot < first + count; slot++) if (busy_at.exists(slot) && busy_at[slot]) busy++;
+      return busy;
+    endfunction
+
+    function int departures_in(int subport, int first, int count);
+      int departures = 0;
+      for (int slot = first; slot < first + count; slot++)
+        if (subport_at.exists(slot) && subport_at[slot] == subport) departures++;
+      return departures;
+    endfunction
+
+    // Round trip 64 on every link, output SHARE_PORT alone in sub-port mode
+    // with UC_LIMIT 128, so the bring-up grants some 1,200 domains per
+    // instance instead of 4,160
+    task share_bring_up(int drain_time);
+      set_modes("port");
+      plan.subport_mode[SHARE_PORT] = 1;
+      set_delays(64, 64);
+      plan.uc_limit[SHARE_PORT] = XP_DEPTH;
+      for (int area = 0; area < NUM_AREAS; area++) plan.eg_limit[SHARE_PORT][area] = 255;
+      for (int group = 0; group < NUM_GROUPS; group++) plan.drain_time[group] = drain_time;
+      xp = new(SHARE_ROW, SHARE_PORT, share_on, plan.mc_area[SHARE_PORT / NUM_OUTPUTS][SHARE_ROW],
+               plan.uc_limit[SHARE_PORT], share_guarantee_field, share_shift, drain_time);
+      round_trip = env.cfg.round_trip(SHARE_ROW);
+      fork
+        watch_share();
+      join_none
+
+      env.reset_chip();
+      env.regs.wait_init_done();
+      env.regs.program_plan(plan);
+      // SHARE_LIVE follows SHARE while the output is disabled
+      if (share_on) begin
+        logic [31:0] data;
+        logic [31:0] setting = {14'd0, 2'(share_shift), 2'd0, 6'(share_guarantee_field), 7'd0, 1'b1};
+        int group = SHARE_PORT / NUM_OUTPUTS;
+        env.apb.write(group, REG_SHARE + 4 * (SHARE_PORT % NUM_OUTPUTS), setting);
+        env.apb.write(group, REG_RECALL_IDLE, 32'(recall_idle));
+        env.wait_slots(2);
+        env.apb.read(group, REG_SHARE_LIVE + 4 * (SHARE_PORT % NUM_OUTPUTS), data);
+        if (data !== setting) tb_error($sformatf("SHARE_LIVE[%0d] reads %h before the enable, SHARE written %h",
+                                                 SHARE_PORT % NUM_OUTPUTS, data, setting));
+      end
+      env.regs.set_port_enable(enables);
+      env.wait_granted(plan.drain_time[0] + grant_slots);
+    endtask
+
+    // CNT_LOAN, CNT_TAKE and CNT_RECALL of the output against the model; the
+    // registers exist only in the RTL with sharing
+    task check_share_counters();
+      logic [31:0] data;
+      int group = SHARE_PORT / NUM_OUTPUTS;
+      int output_index = SHARE_PORT % NUM_OUTPUTS;
+      if (!share_on) return;
+      env.apb.read(group, REG_CNT_LOAN + 4 * output_index, data);
+      if (data !== 32'(xp.loans)) tb_error($sformatf("CNT_LOAN[%0d] reads %0d, model %0d", output_index, data, xp.loans));
+      env.apb.read(group, REG_CNT_TAKE + 4 * output_index, data);
+      if (data !== 32'(xp.takes)) tb_error($sformatf("CNT_TAKE[%0d] reads %0d, model %0d", output_index, data, xp.takes));
+      env.apb.read(group, REG_CNT_RECALL + 4 * output_index, data);
+      if (data !== 32'(xp.recalls)) tb_error($sformatf("CNT_RECALL[%0d] reads %0d, model %0d", output_index, data, xp.recalls));
+    endtask
+
+    // Once the traffic has drained, every credit of the crosspoint is back
+    // at the interface, so each domain holds its allocation
+    task share_finish();
+      flow_mask = '0;
+      env.wait_drained(drain_timeout);
+      env.wait_slots(2 * round_trip);
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
+        int held = env.ingress[SHARE_ROW].credit[SHARE_PORT * NUM_SUBPORTS + subport];
+        if (held != xp.alloc[subport])
+          tb_error($sformatf("input %0d holds %0d credits of sub-port %0d after the drain, model allocation %0d",
+                             SHARE_ROW, held, subport, xp.alloc[subport]));
+      end
+      check_share_counters();
+      figure($sformatf("model: %0d credit updates of the crosspoint checked, %0d loans, %0d take-backs, %0d recalls, lowest allocation %0d (G = %0d)",
+                       xp.updates_checked, xp.loans, xp.takes, xp.recalls, xp.lowest_alloc, xp.guarantee));
+    endtask
+
+    function string share_name();
+      return share_on ? $sformatf("sharing on (G %0d, k %0d)", xp.guarantee, share_shift) : "sharing off";
+    endfunction
+
+    // Busy slots of a lone flow whose domain holds a fixed limit L below the
+    // round trip R: L cells per R slots, give or take one burst at each end
+    // of the window and a slot at each refresh turn
+    function bit near_fixed_rate(int busy, int window);
+      int limit = xp.fixed_limit();
+      int slack = limit + window / plan.refresh_period[0] + 1;
+      return busy >= window * limit / round_trip - slack && busy <= window * limit / round_trip + slack;
+    endfunction
+
+    // A lone backlogged flow to sub-port 0
+    task test_share_lone();
+      int start;
+      int busy;
+      drain_timeout = 4000;
+      share_bring_up(600);
+      flow_mask = 4'b0001;
+      env.wait_slots(warm_slots);
+      start = env.slot;
+      xp.restart_range();
+      env.wait_slots(window_slots + 2);
+      busy = busy_in(start, window_slots);
+      if (share_on) begin
+        figure($sformatf("lone backlogged flow, round trip %0d, UC_LIMIT %0d, %s: output busy in %.2f%% of %0d slots after a warm-up of %0d (target 99.5%%)",
+                         round_trip, xp.limit, share_name(), 100.0 * busy / window_slots, window_slots, warm_slots));
+        figure($sformatf("allocation of the flow %0d to %0d in the window, model settles at %0d with U %0d",
+                         xp.alloc_low[0], xp.alloc_high[0], xp.settled_alloc(1), xp.unicast));
+        if (longint'(busy) * 1000 < longint'(window_slots) * 995)
+          tb_error($sformatf("output busy in %0d of %0d slots, below 99.5%%", busy, window_slots));
+      end else begin
+        figure($sformatf("lone backlogged flow, round trip %0d, UC_LIMIT %0d, %s: output busy in %.2f%% of %0d slots after a warm-up of %0d (target the limit's rate %0d / %0d = %.2f%%)",
+                         round_trip, xp.limit, share_name(), 100.0 * busy / window_slots, window_slots, warm_slots,
+                         xp.fixed_limit(), round_trip, 100.0 * xp.fixed_limit() / round_trip));
+        if (!near_fixed_rate(busy, window_slots))
+          tb_error($sformatf("output busy in %0d of %0d slots, the fixed limit %0d gives %0d", busy, window_slots,
+                             xp.fixed_limit(), window_slots * xp.fixed_limit() / round_trip));
+      end
+      share_finish();
+    endtask
+
+    // Four backlogged sub-ports of the input behind the output
+    task test_share_four();
+      int start;
+      int busy;
+      int served = 0;
+      real worst = 0.0;
+      int counts[NUM_SUBPORTS];
+      drain_timeout = 4000;
+      share_bring_up(600);
+      flow_mask = '1;
+      env.wait_slots(warm_slots);
+      start = env.slot;
+      xp.restart_range();
+      env.wait_slots(window_slots + 2);
+      busy = busy_in(start, window_slots);
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
+        counts[subport] = departures_in(subport, start, window_slots);
+        served += counts[subport];
+      end
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
+        real share = served > 0 ? real'(counts[subport]) / served : 0.0;
+        real deviation = (share - 0.25) / 0.25;
+        if (deviation < 0) deviation = -deviation;
+        if (deviation > worst) worst = deviation;
+        if (deviation > 0.02)
+          tb_error($sformatf("sub-port %0d got %0d of %0d departures, %.2f%% of its quarter off", subport,
+                             counts[subport], served, 100.0 * deviation));
+      end
+      figure($sformatf("four backlogged sub-ports, round trip %0d, UC_LIMIT %0d, %s: output busy in %.2f%% of %0d slots after a warm-up of %0d (target 99.5%%)",
+                       round_trip, xp.limit, share_name(), 100.0 * busy / window_slots, window_slots, warm_slots));
+      figure($sformatf("departures per sub-port %0d, %0d, %0d, %0d: largest deviation %.2f%% of the quarter that the turns give (target 2%%)",
+                       counts[0], counts[1], counts[2], counts[3], 100.0 * worst));
+      figure($sformatf("allocations in the window %0d-%0d, %0d-%0d, %0d-%0d, %0d-%0d, model settles at %0d; lowest over the run %0d (target at least G = %0d)",
+                       xp.alloc_low[0], xp.alloc_high[0], xp.alloc_low[1], xp.alloc_high[1], xp.alloc_low[2],
+                       xp.alloc_high[2], xp.alloc_low[3], xp.alloc_high[3], xp.settled_alloc(NUM_SUBPORTS),
+                       xp.lowest_alloc, xp.guarantee));
+      if (longint'(busy) * 1000 < longint'(window_slots) * 995)
+        tb_error($sformatf("output busy in %0d of %0d slots, below 99.5%%", busy, window_slots));
+      share_finish();
+    endtask
+
+    // Traffic moves from sub-port 0 to sub-port 1. The new flow is at full
+    // rate from the first slot after which every run of 200 slots up to the
+    // end has at most one idle slot (99.5%).
+    task test_share_move();
+      localparam int RUN = 200;
+      int drain_time = 1024;
+      int bound;
+      int moved;
+      int last;
+      int finish_slot;
+      int full = -1;
+      int growth = 0;
+      recall_idle = 256;
+      drain_timeout = 4000;
+      share_bring_up(drain_time);
+      while (round_trip > (xp.guarantee << growth)) growth++;
+      // B = 2 RECALL_IDLE + DRAIN_TIME + 4 + R (ceil(log2(R / G)) + 2)
+      bound = 2 * recall_idle + drain_time + 4 + round_trip * (growth + 2);
+      flow_mask = 4'b0001;
+      env.wait_slots(warm_slots);
+      moved = env.slot;
+      flow_mask = 4'b0010;
+      while (share_voq(0) > 0) env.wait_slots(1);
+      env.wait_slots(2 * round_trip);
+      last = last_departure[0];
+      finish_slot = last + bound + 5 * RUN;
+      while (env.slot < finish_slot + 2) env.wait_slots(1);
+      for (int first = finish_slot - RUN; first >= last; first--)
+        if (busy_in(first, RUN) < RUN - 1) begin
+          full = first + 1;
+          break;
+        end
+      if (full < 0) full = last;
+      if (share_on) begin
+        figure($sformatf("traffic moved from sub-port 0 to 1 in slot %0d, last departure of sub-port 0 in slot %0d; recall revoke in slot %0d, grant seen in slot %0d",
+                         moved, last, xp.recall_revoke_slot[0], xp.recall_granted_slot[0]));
+        figure($sformatf("regrowth, round trip %0d, RECALL_IDLE %0d, DRAIN_TIME %0d, %s: sub-port 1 at 99.5%% busy %0d slots after the last departure of sub-port 0 (target at most B = %0d)",
+                         round_trip, recall_idle, drain_time, share_name(), full - last, bound));
+        figure($sformatf("sub-port 1 busy in %.2f%% of the %0d slots after B",
+                         100.0 * busy_in(last + bound, finish_slot - last - bound) / (finish_slot - last - bound),
+                         finish_slot - last - bound));
+        if (full - last > bound)
+          tb_error($sformatf("sub-port 1 at full rate %0d slots after the last departure of sub-port 0, bound %0d",
+                             full - last, bound));
+        if (xp.recalls != 1) tb_error($sformatf("%0d recalls of the crosspoint, one expected", xp.recalls));
+      end else begin
+        int tail = finish_slot - last - bound;
+        int busy = busy_in(last + bound, tail);
+        figure($sformatf("traffic moved from sub-port 0 to 1, round trip %0d, %s: sub-port 1 busy in %.2f%% of the %0d slots after B = %0d (target the limit's rate %0d / %0d = %.2f%%)",
+                         round_trip, share_name(), 100.0 * busy / tail, tail, bound, xp.fixed_limit(), round_trip,
+                         100.0 * xp.fixed_limit() / round_trip));
+        if (!near_fixed_rate(busy, tail))
+          tb_error($sformatf("sub-port 1 busy in %0d of %0d slots, the fixed limit %0d gives %0d", busy, tail,
+                             xp.fixed_limit(), tail * xp.fixed_limit() / round_trip));
+      end
+      share_finish();
     endtask
   endclass
 endpackage
