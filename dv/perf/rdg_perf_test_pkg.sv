@@ -525,10 +525,13 @@ package rdg_perf_test_pkg;
       return departures;
     endfunction
 
-    // Round trip 64 on every link, output SHARE_PORT alone in sub-port mode
-    // with UC_LIMIT 128, so the bring-up grants some 1,200 domains per
-    // instance instead of 4,160
+    // Round trip 64 on every link and output SHARE_PORT in sub-port mode with
+    // UC_LIMIT 128. Only the two ports of the flow are enabled, so the
+    // bring-up grants a handful of domains instead of 4,160 per instance.
     task share_bring_up(int drain_time);
+      enables = '0;
+      enables[SHARE_ROW] = 1'b1;
+      enables[SHARE_PORT] = 1'b1;
       set_modes("port");
       plan.subport_mode[SHARE_PORT] = 1;
       set_delays(64, 64);
