@@ -96,6 +96,7 @@ package rdg_perf_test_pkg;
 
     function int settled_alloc(int backlogged);
       int value = guarantee;
+      if (!sharing) return fixed_limit();
       // grow one loan at a time while the lone lend flag holds
       forever begin
         int pool = unicast - backlogged * value - (NUM_SUBPORTS - backlogged) * guarantee;
