@@ -625,7 +625,7 @@ package rdg_perf_test_pkg;
       if (share_on) begin
         figure($sformatf("lone backlogged flow, round trip %0d, UC_LIMIT %0d, %s: output busy in %.2f%% of %0d slots after a warm-up of %0d (target 99.5%%)",
                          round_trip, xp.limit, share_name(), 100.0 * busy / window_slots, window_slots, warm_slots));
-        figure($sformatf("allocation of the flow %0d to %0d in the window, model settles at %0d with U %0d",
+        figure($sformatf("allocation of the flow %0d to %0d in the window, the model's lend flag falls at %0d with U %0d",
                          xp.alloc_low[0], xp.alloc_high[0], xp.settled_alloc(1), xp.unicast));
         if (longint'(busy) * 1000 < longint'(window_slots) * 995)
           tb_error($sformatf("output busy in %0d of %0d slots, below 99.5%%", busy, window_slots));
@@ -672,7 +672,7 @@ package rdg_perf_test_pkg;
                        round_trip, xp.limit, share_name(), 100.0 * busy / window_slots, window_slots, warm_slots));
       figure($sformatf("departures per sub-port %0d, %0d, %0d, %0d: largest deviation %.2f%% of the quarter that the turns give (target 2%%)",
                        counts[0], counts[1], counts[2], counts[3], 100.0 * worst));
-      figure($sformatf("allocations in the window %0d-%0d, %0d-%0d, %0d-%0d, %0d-%0d, model settles at %0d; lowest over the run %0d (target at least G = %0d)",
+      figure($sformatf("allocations in the window %0d-%0d, %0d-%0d, %0d-%0d, %0d-%0d, the model's lend flags fall at %0d; lowest over the run %0d (target at least G = %0d)",
                        xp.alloc_low[0], xp.alloc_high[0], xp.alloc_low[1], xp.alloc_high[1], xp.alloc_low[2],
                        xp.alloc_high[2], xp.alloc_low[3], xp.alloc_high[3], xp.settled_alloc(NUM_SUBPORTS),
                        xp.lowest_alloc, xp.guarantee));
