@@ -581,13 +581,16 @@ package rdg_perf_test_pkg;
     endtask
 
     // Once the traffic has drained, every credit of the crosspoint is back
-    // at the interface, so each domain holds its allocation
+    // at the interface, so each domain holds its allocation. A flow that
+    // stopped with loans out can be recalled meanwhile, and its revoke takes
+    // the credits back, so a revoked domain is left out.
     task share_finish();
       flow_mask = '0;
       env.wait_drained(drain_timeout);
       env.wait_slots(2 * round_trip);
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
         int held = env.ingress[SHARE_ROW].credit[SHARE_PORT * NUM_SUBPORTS + subport];
+        if (xp.frozen[subport]) continue;
         if (held != xp.alloc[subport])
           tb_error($sformatf("input %0d holds %0d credits of sub-port %0d after the drain, model allocation %0d",
                              SHARE_ROW, held, subport, xp.alloc[subport]));
