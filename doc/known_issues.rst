@@ -38,7 +38,13 @@ at the top level. These checks were run in part or not at all:
        netlists, from unknown state rather than the random state of the
        test list, whose trial mode took 50 minutes to reach the first slot.
    * - Full-size performance points
-     - Every point of ``make perf`` ran on the RTL with output rate shaping,
+     - On the RTL with sharing (every enable clear) only ``perf_throughput_50``
+       and ``perf_work_rtt64`` of ``make perf`` were run again, and both
+       gave their earlier figures. ``perf_latency`` was started and stopped
+       after the simulator reported internal faults and restarted itself, so
+       it has no result on that RTL. The sharing points of ``make
+       perf-share`` ran before the picker's rule for ``RECALL_IDLE`` 0
+       (README). Every point of ``make perf`` ran on the RTL with output rate shaping,
        with every bucket disabled, and was not run again with congestion
        marking or with the slot stretch. With strobes in phase, as in every
        perf point, the stretch adds no waiting clock and changes no
