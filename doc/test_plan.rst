@@ -591,8 +591,12 @@ no crosses: combinations that can happen are named bins of one value.
    * - ``share_cg``
      - a departure that lends, one that takes back and one with neither; an
        apply reset and a grant with loans out; a look that marks; a mark
-       cleared by an arrival, a revoke, a grant and an apply; a recall
-       started, dropped by its check and granted
+       cleared by an arrival and by a revoke; a recall started, dropped by
+       its check and granted. At chip level every grant and apply follows a
+       revoke of the same domains, which clears the mark first, so a mark
+       cleared by a grant or an apply has no bin. The queue bank's unit test
+       sends grants and applies at random, without revokes before them, and
+       checks every mark against its model.
      - the ``chip_share_*`` tests of ``scripts/coverage.mk`` together;
        ``chip_share_recall_sparse`` is the one that drops recalls
    * - ``arrival_cg``, ``departure_cg``

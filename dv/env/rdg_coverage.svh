@@ -304,8 +304,9 @@ class rdg_coverage;
       bins look_marks = {SHARE_LOOK_MARKS};
       bins mark_arrival = {SHARE_MARK_ARRIVAL};
       bins mark_revoke = {SHARE_MARK_REVOKE};
-      bins mark_grant = {SHARE_MARK_GRANT};
-      bins mark_apply = {SHARE_MARK_APPLY};
+      // No bins for a mark cleared by a grant or an apply: every grant and
+      // apply at chip level follows a revoke of the same domains, which has
+      // cleared the mark already
       bins recall_start = {SHARE_RECALL_START};
       bins recall_dropped = {SHARE_RECALL_DROPPED};
       bins recall_grant = {SHARE_RECALL_GRANT};
