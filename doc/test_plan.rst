@@ -594,9 +594,9 @@ no crosses: combinations that can happen are named bins of one value.
        cleared by an arrival and by a revoke; a recall started, dropped by
        its check and granted. At chip level every grant and apply follows a
        revoke of the same domains, which clears the mark first, so a mark
-       cleared by a grant or an apply has no bin. The queue bank's unit test
-       sends grants and applies at random, without revokes before them, and
-       checks every mark against its model.
+       cleared by a grant or an apply has no bin. The bank clears a mark on
+       both, as the specification asks, but no test makes a grant or an
+       apply meet a standing mark (known issues).
      - the ``chip_share_*`` tests of ``scripts/coverage.mk`` together;
        ``chip_share_recall_sparse`` is the one that drops recalls
    * - ``arrival_cg``, ``departure_cg``
