@@ -233,7 +233,7 @@ which failed under release 1.0's rule, pass with the slot stretch and left
 Mutants that survive
 --------------------
 
-A hundred and four mutants (deliberate one-line test bugs in copies of the
+A hundred and three mutants (deliberate one-line test bugs in copies of the
 RTL, listed in ``dv/mutants.tsv``) run in CI. Seven were drawn from the lines
 that output rate shaping added to the arbiter and the register block, and
 eleven (m063 to m073) from the lines of congestion marking, each against the
@@ -248,9 +248,10 @@ sequencer, three in the register block, two in the ingress credit manager
 and one in the arbiter. Each runs the sharing test of its unit, except that
 the recall sequencer's rows run ``qm_recall_chiptest`` and the row of the
 queue manager's bank wiring runs ``qm_random``. Seventeen of them are
-killed. Six rows left the table because their lines or files were rewritten
-(m006, m011, m012, m034, m009 of the old slot timer's error line and m073 of
-the drain's reinit mask).
+killed. Seven rows left the table because their lines or files were
+rewritten (m006, m011, m012, m034, m009 of the old slot timer's error line,
+m073 of the drain's reinit mask and m031 of the drain's request decode, which
+now reads the request that a recall hands back).
 
 Nine survive and are listed in ``dv/known_failures.txt``. Seven are proven
 equivalent by ``make mutant-proofs``. m007, m023, m030, m077 and m087 were
