@@ -33,6 +33,15 @@ at the top level. These checks were run in part or not at all:
        (``make pnr_units``) and met every target, and so the queue manager's
        output register stage and the wiring between the units were not laid
        out. No KLayout DRC or LVS was run.
+   * - Synthesis and layout with sharing
+     - The units that sharing changed were synthesized alone at full size
+       (``make synth_unit``) and all meet 533 MHz. ``make synth`` was not
+       run on the RTL with sharing, and the one run of ``make synth_layout``
+       on it was stopped by the out-of-memory killer after 14.5 minutes
+       beside other simulations, so both instance figures of the README are
+       from the RTL before sharing. The layout of the changed units
+       (``make pnr_unit``) is reported in ``pnr/README.rst`` for the runs
+       that finished.
    * - Gate-level runs
      - ``make gate`` runs one chip test (``chip_uc_perm_rtt2``) on the
        netlists, from unknown state rather than the random state of the
