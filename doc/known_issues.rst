@@ -39,11 +39,16 @@ at the top level. These checks were run in part or not at all:
        run on the RTL with sharing, and the one run of ``make synth_layout``
        on it was stopped by the out-of-memory killer after 14.5 minutes
        beside other simulations, so both instance figures of the README are
-       from the RTL before sharing. The layout of the changed units
-       (``make pnr_unit``) is reported in ``pnr/README.rst`` for the runs
-       that finished.
+       from the RTL before sharing. The six units that sharing changed and
+       that are laid out alone were laid out again (``make pnr_unit``, the
+       ingress credit manager finished by ``make pnr_finish``) and met every
+       target with their equivalence checks (``pnr/README.rst``). The recall
+       picker sits between the banks and the instance and is laid out with
+       no unit.
    * - Gate-level runs
-     - ``make gate`` runs one chip test (``chip_uc_perm_rtt2``) on the
+     - On the RTL with sharing ``make gate`` ran ``chip_uc_perm_rtt2`` and,
+       by ``GATE_TEST``, ``chip_share_recall_drains`` on the netlists, and
+       both passed (``pnr/README.rst``). ``make gate`` runs one chip test (``chip_uc_perm_rtt2``) on the
        netlists, from unknown state rather than the random state of the
        test list, whose trial mode took 50 minutes to reach the first slot.
    * - Full-size performance points
