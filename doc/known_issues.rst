@@ -42,7 +42,9 @@ at the top level. These checks were run in part or not at all:
        from the RTL before sharing. The six units that sharing changed and
        that are laid out alone were laid out again (``make pnr_unit``, the
        ingress credit manager finished by ``make pnr_finish``) and met every
-       target with their equivalence checks (``pnr/README.rst``). The recall
+       timing and routing target. The equivalence checks of the five smaller
+       routed netlists passed, and that of the ingress credit manager was
+       still running at hand-in, so it has no result (``pnr/README.rst``). The recall
        picker sits between the banks and the instance and is laid out with
        no unit.
    * - Gate-level runs
