@@ -94,16 +94,16 @@ at the top level. These checks were run in part or not at all:
    * - Time of a CI run
      - The requirements aim ``make ci`` at half an hour. Before congestion
        marking a run of ``.ci/run`` from a clean clone on the idle 8-core
-       machine took about 27 minutes for 317 checks. With marking (375
-       checks, some 255 minutes of processor time) two runs from clean
-       clones took 31.4 minutes, with a few other simulations beside it for
-       part of the run, and 35.7 minutes on the otherwise idle machine, so
-       the aim is missed by 1.4 minutes at best. Coverage sets the time
-       (35.6 minutes of the second run), because it waits for the
+       machine took about 27 minutes for 317 checks, and with marking 35.7
+       minutes for 375, so the aim was missed by 5.7 minutes then. With the
+       slot stretch and dynamic sharing (523 checks) no run was made on the
+       idle machine. A run beside other builds and simulations took 65
+       minutes for the 434 checks before sharing, and a second, with
+       sharing, was stopped after 56 minutes with coverage still running
+       (477 checks passed). Coverage sets the time, because it waits for the
        Verilator build of the instance library and the chip testbench while
-       the other checks hold most cores. No check was shortened or dropped
-       to meet the aim: the full-size arbiter tests check every decision of
-       their windows, and the marking tests are each under two minutes.
+       the other checks hold most cores, and sharing added 14 chip tests to
+       it. No check was shortened or dropped to meet the aim.
    * - Proofs of the shaping buckets
      - The count bound, the update arithmetic and the conformance of the
        shaper are proven for every depth by induction at the formal size,
