@@ -58,6 +58,9 @@ syn.qm.timeout := $(SYNTH_TOP_TIMEOUT)
 syn.cicq.top := rdg_cicq
 syn.cicq.files := -f rtl/rdg_cicq.f
 syn.cicq.timeout := $(SYNTH_TOP_TIMEOUT)
+# Flat, the full instance with sharing outgrew 23 GB, so its 256 queue banks
+# are one kept module, built once.
+syn.cicq.options := keep=rdg_qm_bank
 syn.cicq_layout.top := rdg_cicq
 syn.cicq_layout.files := -f rtl/rdg_cicq.f
 syn.cicq_layout.defines := RDG_SIZE_LAYOUT

@@ -6,7 +6,7 @@ proc fail {text} {
 }
 
 # Arguments
-array set option {defines {} macro_libs {} dont_use {} resets {} threads 1 stages {} same_polarity 0}
+array set option {defines {} macro_libs {} dont_use {} resets {} threads 1 stages {} same_polarity 0 keep {}}
 foreach word $argv {
     if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
         fail "expected key=value, got '$word'"
@@ -95,6 +95,13 @@ foreach folder $includes {
     lappend read_options -include $folder
 }
 read_rtl {*}$read_options {*}$sources
+
+# Modules built once
+# A kept module is built alone for the worst of its places and stays a
+# module of the netlist, which keeps a block of many copies within memory.
+if {[llength $option(keep)] > 0} {
+    set_keep_hierarchy -ports {*}[split $option(keep) ,]
+}
 if {[llength $option(resets)] > 0} {
     set_reset_inputs {*}$option(resets)
 }
