@@ -604,3 +604,80 @@ so the arbiter no longer checks that its phases came in a row.
        and the interrupt run in every clock.
      - strobe_stuck_high, strobe_train, slot_timer, proof slot_timer,
        csr_commit_strobe_chiptest
+
+Review of plane switch-over
+---------------------------
+
+Plane switch-over was reviewed before its specification and RTL were
+written. One reviewer had the requirements and the plan with its section on
+plane switch-over, and worked switch-overs of idle inputs, fenced
+crosspoints, silent inputs and the marking and sharing rules of the earlier
+features through it. Rows 50 to 54 are the review's rows 32 to 36. The rule
+in the specification (Plane switch-over) was written from the fixed plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 50
+     - Input 3 has no traffic through a switch from X to Y and sends idle
+       slots on Y, while its left bit in Y is still set from the standby
+       markers. At the switch back, Y's column 9 empties once the other
+       inputs have moved, Y shows drained for output 9 and egress 9 reads
+       X. Input 3 then sends cell A on Y and cell B on X: B is read first,
+       and A waits in the Y buffer, reordered or lost.
+     - serious
+     - The left bit says that the input's latest slot brought a marker. A
+       marker sets it, an idle slot or a good cell header clears it, and a
+       CRC error leaves it.
+     - two-plane test of an input idle through one switch-over that sends
+       during the switch back; left bits equal the model's in every slot
+   * - 51
+     - A double error fences crosspoint (3, 9) with two cells queued. Every
+       input leaves X and the rest of column 9 empties, but an OR of the
+       flags taken before the fence mask sees the two cells forever, so X
+       never shows drained for output 9 and output 9 stalls in Y.
+     - serious
+     - Each row's unicast and multicast flags are masked by its fence bit
+       before the OR, so a fenced crosspoint counts as empty. The OR is
+       still taken before the credit and shaping masks.
+     - two-plane and single-plane tests of a fenced crosspoint holding cells
+       in the old plane; the arbiter's unit test with fenced rows
+   * - 52
+     - A silent input is disabled in the middle of a switch back while 20 of
+       its cells wait in X behind an output whose egress interface still
+       reads Y. Read as applying the disable to the row while those cells
+       are queued, it would reset live free pools.
+     - rejected
+     - The empty check of a disable covers the row as well as the column,
+       so the disable applies only when the row's queues are empty, or
+       aborts at its time-out with the port still enabled. The
+       specification says that a silent input is disabled on the old plane,
+       where its row drains.
+     - two-plane tests of a silent input disabled on the old plane, and of
+       a disable on the other plane that aborts at its time-out
+   * - 53
+     - "After the last marker" names no slot, because markers repeat every
+       slot, and the slot in which a column empties carries the last cell's
+       header, so the drained bit cannot ride it.
+     - minor
+     - The target names t, the first slot in which every enabled input's
+       latest header is a marker and column o holds no cell at the
+       arbiter's sample, and asks for the drained bit in the idle header of
+       slot t + 1.
+     - ``make perf`` switch-over point at full size
+   * - 54
+     - The marking section says that every idle header is bit for bit the
+       header of release 1.0, and the sharing section that the reset state
+       behaves as before, but a drained idle header sets bit 31 and a
+       unicast header with no bitmap bit is now a marker, not malformed.
+     - minor
+     - Both sentences are qualified, and the switch-over section states the
+       two changes. Earlier tests that relied on them follow the new rule,
+       with their names kept.
+     - earlier malformed and idle-header tests, changed to the new rule

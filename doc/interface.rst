@@ -181,7 +181,8 @@ bits  field    meaning
 The CRC-8 uses the polynomial x^8 + x^2 + x + 1 (0x07), initial value 0xFF,
 no reflection and no final XOR, over the 24 bits 31:8 from bit 31 down. The
 definition and an example are in the CRC document (doc/crc.rst). A unicast
-header has exactly one bitmap bit set. Bitmap bits at or above
+header of a cell has exactly one bitmap bit set. A unicast header with no
+bitmap bit set is a plane marker (Plane switch-over). Bitmap bits at or above
 ``NUM_OUTPUTS`` must be zero. For an output in port mode the sub-port field
 is ignored and taken as 0. A multicast header carries sub-port 0.
 
@@ -218,15 +219,17 @@ Egress header (egress header ports)
 An egress header port has a 33-bit header and a cell valid bit, both valid
 during phase 3 of every slot from the first slot after the one in which the
 instance aligned. The header always
-carries an ingress credit update. With cell valid low it is an idle header
-and its mark, type, class and sub-port are zero.
+carries an ingress credit update. With cell valid low it is an idle header.
+Its mark, class and sub-port are zero, and its bit 31 carries the drained
+bit of the output (Plane switch-over).
 
 ===== ======== ==============================================================
 bits  field    meaning
 ===== ======== ==============================================================
 32    mark     the departing cell met a congestion condition (Congestion
                marking, below)
-31    type     type of the departing cell
+31    type     type of the departing cell; in an idle header the drained
+               bit of the output
 30    revoke   1: the interface sets the domain's credit count to zero
 29:21 domain   the ingress domain of the update
 20:13 total    the domain's running total of returned credits, modulo 256
@@ -241,7 +244,9 @@ bits 32:8 from bit 32 down and starts at 0xFC. A zero first bit steps 0xFC to
 that the cell header's definition gives over bits 31:8, and its bits 31:0 are
 those of a 32-bit header without marking. For example, a unicast header with
 the update (revoke 0, domain 0x015, total 0x2A), class 5 and sub-port 2 is
-0x0_02A5_5601 unmarked and 0x1_02A5_5617 marked. The egress interface drops
+0x0_02A5_5601 unmarked and 0x1_02A5_5617 marked. An idle header with the
+same update is 0x0_02A5_4063, and 0x0_82A5_4068 when it carries the drained
+bit. The egress interface drops
 a header whose CRC over bits 32:8 is wrong, as it drops a header with any
 other CRC error.
 
@@ -627,32 +632,37 @@ A header sampled in slot t is checked in this order, and the first failing
 check decides:
 
 1. Instance unaligned, or ``STATUS.INIT_DONE`` still low: ignored, not
-   counted. Every instance checks every header, so a header with a CRC error
-   or from a disabled input counts in all four instances.
-2. Input disabled: dropped, ``CNT_DISABLED_INPUT``.
-3. CRC error: dropped, ``CNT_CRC_ERROR`` and the per-input counter,
+   counted, and the input's left bit holds. Every instance checks every
+   header, so a header with a CRC error or from a disabled input counts in
+   all four instances.
+2. Plane marker (a good CRC, unicast, no bitmap bit set): sets the input's
+   left bit and nothing else (Plane switch-over). It is taken from a
+   disabled input and whatever group it names, uses no credit and is not
+   counted.
+3. Input disabled: dropped, ``CNT_DISABLED_INPUT``.
+4. CRC error: dropped, ``CNT_CRC_ERROR`` and the per-input counter,
    ``IRQ_STATUS.CRC_ERROR``; it also starts a resync of that input's domains
    in this group.
-4. Group field not this instance's group: ignored, not counted (the header is
+5. Group field not this instance's group: ignored, not counted (the header is
    for another instance).
-5. Malformed (a bitmap bit at or above ``NUM_OUTPUTS``, or a unicast with
-   other than one bitmap bit set): dropped, ``CNT_MALFORMED``.
-6. Bitmap bits of disabled outputs are cleared, and a header that loses a
+6. Malformed (a bitmap bit at or above ``NUM_OUTPUTS``, or a unicast with
+   two or more bitmap bits set): dropped, ``CNT_MALFORMED``.
+7. Bitmap bits of disabled outputs are cleared, and a header that loses a
    bit counts once in ``CNT_DISABLED_OUTPUT``. A draining output is still enabled until its flush starts. A unicast
    left with no bit is dropped. A multicast left with no bit counts as an
    immediate release of its row and ``CNT_MC_EMPTY``.
-7. A cell whose domain has not been granted since its port was enabled
+8. A cell whose domain has not been granted since its port was enabled
    (unicast domain (i, p, s), or the multicast domain of this group) is
    dropped and counted in ``CNT_DISABLED_INPUT``. It can only come from
    credits that were revoked.
-8. Unicast: crosspoint fenced: dropped, ``CNT_FENCE_DROP``. Area full
+9. Unicast: crosspoint fenced: dropped, ``CNT_FENCE_DROP``. Area full
    (occupancy of its area equal to the area size, or at a sharing crosspoint
    to the domain's allocation at the start of the slot): credit violation.
    Multicast: no free address in the row's pool: credit violation. A fenced
    crosspoint is removed from a multicast fan-out and counted in
    ``CNT_FENCE_DROP``.
-9. Otherwise the cell is accepted: a location is allocated, the cell is
-   queued, and the store command follows.
+10. Otherwise the cell is accepted: a location is allocated, the cell is
+    queued, and the store command follows.
 
 A credit violation drops the cell, counts in ``CNT_VIOLATION``, captures the
 first violation's input, output and area in ``VIOLATION_CAPTURE`` and sets
@@ -1094,7 +1104,8 @@ The mark leaves in bit 32 of the cell's egress header in slot u + 1, and
 A decision with ``discard`` (a flush), a dequeue refused by a double error,
 cells lost in a reinit and idle headers are never marked. With every
 ``MARK`` register at its reset value of 0 nothing is marked, and every
-egress header is bit for bit the header of a block without marking.
+egress header is bit for bit the header of a block without marking, with
+the drained bit of plane switch-over in the idle headers.
 
 Because every measure is taken before the arrivals of the decision slot and
 counts the departing cell, an output that serves one backlog-free flow at
@@ -1137,6 +1148,138 @@ sample. The header of a decision of slot u carries the mark that the settings
 of slot u gave, although it leaves in slot u + 1. A sub-port mode change, a
 resize, an enable change and a resync keep ``MARK``. Reset clears every
 ``MARK`` register and every ``CNT_MARKED`` counter.
+
+Plane switch-over
+-----------------
+
+The fabric can have two planes, X and Y. Each plane is a chip of four
+instances with its own data slices, and every fabric interface connects to
+both. One plane carries the traffic and the other stands by with the same
+configuration. A planned switch-over moves the traffic from one plane to the
+other without losing, duplicating or reordering a cell. Each ingress
+interface stops sending cells to the old plane and sends its later cells to
+the new one, so the cells of one input never sit in both planes out of
+order. Each egress interface keeps its buffer areas per plane and reads the
+old plane's buffer until the old plane has nothing more for its output. The
+instance tells it when that is, in band and behind the last cell, with the
+drained bit of an idle egress header. The feature has no enable, so the
+rules below hold from reset.
+
+Plane marker
+~~~~~~~~~~~~
+
+An ingress interface sends a plane marker on the header channel of a plane
+that it does not use, in every slot. A marker is a header with valid high, a
+good CRC, type unicast and no bitmap bit set. Its group, class and sub-port
+fields are ignored, and with all of them zero it is 0x0000002B. A marker
+uses no credit, allocates nothing and is counted nowhere. It is checked
+before the input's enable and the group (Arrival path, check 2), so the four
+instances agree on it and an input's left bit is current when the input is
+enabled. A marker with a CRC error is not a marker. It is checked as any
+other header, so it counts and starts a resync as a CRC error, or counts in
+``CNT_DISABLED_INPUT`` when its input is disabled.
+
+Left bits
+~~~~~~~~~
+
+Every instance keeps a left bit per input, which says that the input's
+latest header slot brought a marker. In a slot whose headers the instance
+takes (aligned, with ``STATUS.INIT_DONE`` set), the bit of input i
+
+* is set by a marker;
+* is cleared by an idle slot (valid low) and by a header with a good CRC
+  that is not a marker, unicast or multicast, whatever group it names and
+  whatever its later checks decide;
+* holds on a header with a CRC error.
+
+Every bit holds in slots whose headers the instance ignores. The bits of the
+headers sampled in slot t change at the end of phase 6 of slot t, so
+``PLANE_LEFT_LO`` and ``PLANE_LEFT_HI`` show them from the phase 7 clock.
+After reset every bit is clear.
+
+Because a marker comes in every slot, a marker lost to a CRC error is
+followed by another one slot later, and a plane on standby sees every input
+as left from its first aligned slots. An interface with nothing to send on
+the plane it uses sends idle slots there, so its bit is clear. An input that
+stayed idle through one switch-over therefore holds back the drained bit of
+the next one until its markers come.
+
+Drained bits
+~~~~~~~~~~~~
+
+Local output o is drained in an aligned slot t when both of these hold:
+
+* every input whose enable is set, as the arrival checks of slot t apply it,
+  has its left bit set after the headers of slot t;
+* column o holds no cell at the arbiter's sample in phase 0 of slot t. For
+  every row i, crosspoint (i, o) is fenced or none of its unicast and
+  multicast queues is non-empty.
+
+A fenced crosspoint counts as empty, as in the drain's empty check, because
+its cells are never served and only a drain that reinitializes it removes
+them. Egress credit, the shaping buckets, the output's enable and a flush do
+not enter, so an output held by its shaper or out of egress credit is not
+drained while its cells wait. A cell accepted from a header of slot s joins
+its queue at the end of slot s, so the column holds it from the sample of
+slot s + 1 until the decision that takes it. With the column empty at the
+sample, the output decides nothing in slot t, neither a cell nor a flush
+discard.
+
+The drained bit of each local output is evaluated at the end of phase 7 of
+every aligned slot. It holds through waiting clocks and while the instance
+is unaligned, and it is set after reset, because no input is enabled and
+every column is empty. ``PLANE_DRAINED`` shows it from the clock after the
+end of phase 7. The egress header of output o in slot t + 1 is an idle
+header whenever o is drained in slot t, and its bit 31 then carries the
+drained bit. The CRC covers the bit as sent (Egress header). For example,
+the idle header with the update (revoke 0, domain 0x015, total 0x2A) is
+0x0_82A5_4068 with the drained bit and 0x0_02A5_4063 without it. The drained
+idle header of an output follows the old plane's last cell header for that
+output, and it still carries its credit update.
+
+``IRQ_STATUS.PLANE_DRAINED`` is set in the clock after every drained bit of
+the instance becomes set, that is when their AND rises from 0 to 1 at the
+end of a phase 7. Reset sets nothing, because the bits start set. The chip's
+interrupt is the OR of its four instances, so software that waits for a
+whole plane reads ``PLANE_DRAINED`` of all four.
+
+When traffic starts on a plane that showed drained, the first cell header of
+an input clears its left bit, and every output of every instance stops
+showing drained in that slot, so the idle headers of the next slot carry the
+bit clear.
+
+What the interfaces must do
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules above keep the cells in order only when the fabric interfaces
+keep these:
+
+1. An ingress interface sends a marker in every slot on the plane it does
+   not use, and idle slots on the plane it uses when it has no cell.
+2. It switches at a slot of its own choosing: its next cell goes to the new
+   plane and from that slot on it sends markers to the old one. Cells
+   already sent stay in the old plane and leave from there. Credits are per
+   plane, each plane's from its own egress headers.
+3. An egress interface keeps its buffer areas and egress credit fields per
+   plane. It reads the old plane's buffer for its output until the first
+   idle header from the old plane with the drained bit set, and then the
+   new plane's.
+4. An interface returns to a plane only after the previous switch-over from
+   it has completed, that is after every output of that plane showed
+   drained. Otherwise its new cells in that plane could be read before its
+   cells in the other one.
+5. An input whose ingress interface has stopped answering on the old plane
+   sends idle slots there and holds back the drained bit. Software disables
+   it on the old plane with a ``DRAIN_REQ`` enable change, because a
+   disabled input does not hold the bit back. That disable completes as any
+   disable does, once the row's queues in that plane are empty, which they
+   become as the plane drains, or it aborts at ``DRAIN_TIMEOUT`` with the
+   input still enabled.
+
+A plane that fails without warning loses the cells inside it, and recovering
+from that is the interfaces' part. A reset of one plane is such a loss for
+the cells it held. After the reset the plane shows drained on every output,
+because none of its inputs is enabled.
 
 Drain and resync
 ----------------
@@ -1436,6 +1579,40 @@ recall and a hardware resync of the row   They take turns. The resync's revoke o
 look and an arrival, grant, revoke or     The look sees the state at the end of the slot, after
 apply in one slot                         them: an arrival in the slot of a look keeps its
                                           domain from being marked.
+marker and cell header of one input in    Each slot decides alone. A marker in slot t and a
+neighbouring slots                        cell in slot t + 1: the bit is set for slot t and
+                                          cleared for slot t + 1. A cell in slot t and a
+                                          marker in slot t + 1: the bit is set for slot t + 1,
+                                          but the cell is in its column at the sample of slot
+                                          t + 1 until it departs, so its output is not
+                                          drained before.
+marker with a CRC error                   Counted and resynced as any CRC error. The left bit
+                                          holds, and the marker of the next slot sets it.
+input enabled or disabled during a        The enable applies in slot A of its drain, and from
+switch-over                               the arrival checks of that slot the input holds the
+                                          drained bit back unless its left bit is set. A
+                                          disabled input stops holding it back from the slot
+                                          its disable applies. Its left bit is kept current
+                                          while it is disabled.
+mode change, resize or resync drain       The drain runs as usual. Its flush discards are
+during a switch-over                      decisions, so an output is drained only after its
+                                          last cell is discarded. A reinit empties its
+                                          crosspoints at the end of slot A, and the sample of
+                                          slot A + 1 sees them empty.
+fenced crosspoint with cells queued       It counts as empty from the first sample that sees
+                                          its fence, so its cells do not hold back the drained
+                                          bit.
+flush of an output                        Cells wait for their discard like any other cell,
+                                          and the output is drained only after the last one.
+recall of a left input's idle loans       The recall's revoke and grant change credits and
+                                          allocations only, so the left and drained bits are
+                                          unaffected.
+slot strobe out of phase during a         The left bits change at the end of phase 6 and the
+switch-over                               drained bits at the end of phase 7 of the stretched
+                                          slot, and both hold through its waiting clocks.
+reset of one plane                        The reset plane loses its cells, its left bits clear
+                                          and its drained bits are set. The other plane is not
+                                          touched.
 ========================================= =====================================================
 
 Errors
@@ -1488,6 +1665,7 @@ A reset of ``rst_ni`` resets every register of the instance:
 * every ``SHARE`` and ``SHARE_LIVE`` register 0x100, so no crosspoint shares;
   every allocation at 1, the lend, take-back, granted, arrival and mark bits
   clear, the look counter at 0 and the recall pointer at index 0;
+* every left bit clear and every drained bit set (Plane switch-over);
 * the slot phase counter unaligned.
 
 Cells queued before a reset are lost, and the ingress interface learns of it
@@ -1555,11 +1733,20 @@ offset name                access reset        fields
                                                row, [11:8] output, [7:0] word; a write clears
 0x058  RECALL_IDLE         RW     0            [15:0] slots between recall looks, 0 turns
                                                recall off (Dynamic sharing)
+0x060  PLANE_LEFT_LO       RO     0            left bits of inputs 31 to 0 (Plane switch-over)
+0x064  PLANE_LEFT_HI       RO     0            left bits of inputs 63 to 32
+0x068  PLANE_DRAINED       RO     all ones     [o] local output o drained, bits at and above
+                                               ``NUM_OUTPUTS`` read 0
 ====== =================== ====== ============ =================================================
 
 Interrupt bits: [0] CRC_ERROR, [1] ECF_ERROR, [2] VIOLATION, [3]
 EGRESS_OVERFLOW, [4] RAM_DOUBLE (fatal), [5] XCH_DOUBLE (fatal), [6]
-SLOT_PHASE, [7] DRAIN_DONE, [8] DRAIN_ABORT, [9] CONTEXT_PARITY.
+SLOT_PHASE, [7] DRAIN_DONE, [8] DRAIN_ABORT, [9] CONTEXT_PARITY, [10]
+PLANE_DRAINED.
+
+Bits of ``PLANE_LEFT_LO`` and ``PLANE_LEFT_HI`` for inputs at or above
+``NUM_INPUTS`` read 0. ``PLANE_DRAINED`` resets to the ``NUM_OUTPUTS`` low
+bits set (0xFFFF at full size).
 
 With ``ERR_INJECT[3]`` set, bit [23:16] of the next context word that the
 arbiter of output [11:8] writes is flipped (bits [1] and [2] are ignored), so
@@ -1840,6 +2027,12 @@ rdg_drain           rdg_qm               recall_taken            0 (one clock) a
 rdg_icrd            rdg_csr              loan, take              one clock     departures with two
                                          [NUM_OUTPUTS]                         credits or none
 rdg_drain           rdg_csr              recall [NUM_OUTPUTS]    one clock     a recall passed its check
+rdg_hdr_rx          rdg_oarb             all_left                7             every enabled input left
+                                                                               after the slot's headers
+rdg_hdr_rx          rdg_csr              left [NUM_INPUTS]       every clock   left bits, change at the
+                                                                               end of phase 6
+rdg_oarb            rdg_ehb, rdg_csr     drained [NUM_OUTPUTS]   every clock   change at the end of phase
+                                                                               7 of an aligned slot
 =================== ==================== ======================= ============= ==========================
 
 Sharing between units. Allocations change at the end of phase 7, in the
@@ -1907,6 +2100,15 @@ count is at least K_m. The header builder takes the departure at the end of
 phase 7, with the class mask live in that slot, and marks it when its class
 is in the mask and ``contended`` is set, or the cell is not last and
 ``uc_backlog`` (unicast) or ``mc_backlog`` (multicast) is set.
+
+Plane switch-over between units. The header receiver updates the left bits
+and registers ``all_left`` at the end of phase 6 of every aligned slot, as
+the AND over the inputs of a left bit or a clear input enable, with the bits
+and enables of that slot's headers. Each arbiter keeps the column-empty
+result of its phase 0 sample through the slot and sets its drained bit at
+the end of phase 7 from it and ``all_left``. The header builder reads the
+drained bit when it builds the next slot's header at the end of phase 2, and
+puts it into bit 31 when that header is idle.
 
 The occupancy lookup answers with the counts before the departures of the
 slot. The unicast areas are the crosspoint's area counters (area 0 alone in

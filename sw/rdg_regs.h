@@ -24,6 +24,9 @@
 #define RDG_VIOLATION_CAPTURE         0x050u
 #define RDG_RAM_ERROR_CAPTURE         0x054u
 #define RDG_RECALL_IDLE               0x058u
+#define RDG_PLANE_LEFT_LO             0x060u
+#define RDG_PLANE_LEFT_HI             0x064u
+#define RDG_PLANE_DRAINED             0x068u
 
 #define RDG_ID_VALUE                  0x52444701u
 
@@ -121,7 +124,8 @@
 #define RDG_IRQ_DRAIN_DONE            0x00000080u
 #define RDG_IRQ_DRAIN_ABORT           0x00000100u
 #define RDG_IRQ_CONTEXT_PARITY        0x00000200u
-#define RDG_IRQ_ALL                   0x000003FFu
+#define RDG_IRQ_PLANE_DRAINED         0x00000400u
+#define RDG_IRQ_ALL                   0x000007FFu
 
 /* VIOLATION_CAPTURE */
 #define RDG_VIOLATION_VALID           0x80000000u
@@ -145,6 +149,15 @@
 
 /* RECALL_IDLE: slots between recall looks, 0 turns recall off */
 #define RDG_RECALL_IDLE_MASK          0x0000FFFFu
+
+/* PLANE_LEFT_LO, PLANE_LEFT_HI: one bit per input; PLANE_DRAINED: one bit
+   per local output */
+#define RDG_PLANE_LEFT_BIT(i)         (1u << ((unsigned)(i) % 32u))
+#define RDG_PLANE_LEFT_REG(i)         ((unsigned)(i) < 32u ? RDG_PLANE_LEFT_LO : RDG_PLANE_LEFT_HI)
+#define RDG_PLANE_DRAINED_BIT(o)      (1u << (unsigned)(o))
+
+/* Plane marker: a unicast header with no bitmap bit, fields zero, CRC good */
+#define RDG_PLANE_MARKER              0x0000002Bu
 
 /* Counters, 32-bit and saturating; a write clears one */
 #define RDG_CNT_CRC_ERROR             0x100u
