@@ -54,10 +54,11 @@ edge at the end of phase 5 of slot t:
 slot    phase             work
 ======= ================= ===========================================================
 t       5                 header channels sampled
-t       6                 CRC-8, group filter, enables, malformed check
+t       6                 CRC-8, plane marker, group filter, enables, malformed
+                          check; left bits and ``all_left`` registered
 t       7                 area check, allocation, non-empty and last-cell flags set
 t+1     0                 arbiter samples flags, egress credit and the shaping
-                          buckets; mask
+                          buckets; mask; unfenced flags ORed by groups of rows
 t+1     1                 store command out; arbiter destination and class; read of
                           the round-robin context of that destination and class;
                           each bank selects its multicast heads of the picked class
@@ -83,10 +84,12 @@ t+1     6                 exchange bus in (one chip-top register); records decod
 t+1     7                 records land in the coalescer counters; last-cell flag
                           refreshed; free-list push; dequeue result, with the area
                           backlog compare and the last-cell flag, to the command
-                          units; the header builder forms the mark
+                          units; the header builder forms the mark; drained
+                          bit from ``all_left`` and the column's flags of phase 0
 t+2     0                 coalescer picks one domain per input
 t+2     1                 picked total read
-t+2     2                 egress header built with its CRC-8 over bits 32 to 8
+t+2     2                 egress header built with its CRC-8 over bits 32 to 8,
+                          an idle one with the drained bit in bit 31
 t+2     3                 retrieve command and egress header out
 t+2     5                 the ingress interface spends the credit on a new header
 ======= ================= ===========================================================
@@ -438,6 +441,45 @@ requests: it revokes the one domain, waits the drain time and grants it
 back to G. A recall picker in the queue manager offers the next marked
 domain in round-robin order and checks its mark once more in the slot
 before the recall starts.
+
+Plane switch-over
+-----------------
+
+A fabric with two planes runs two chips side by side, one carrying the
+traffic and one on standby. To move the traffic, each ingress interface
+sends its later cells to the new plane and plane markers to the old one,
+and each egress interface reads the old plane's buffer until the old plane
+tells it that nothing more is coming for its output. The instance's part is
+that message: a drained bit in bit 31 of the idle egress header, which
+follows the old plane's last cell header for the output.
+
+The header receiver keeps a left bit per input, set by a marker (a good
+unicast header with an empty bitmap) and cleared by an idle slot or any
+other good header. It decodes the marker beside the CRC check in phase 6,
+before the enable and group checks, so every instance sees the same bits and
+a disabled input's bit stays current. At the end of phase 6 it also
+registers ``all_left``, the AND over the inputs of a left bit or a clear
+enable, for the arbiters.
+
+Each arbiter already samples the non-empty flags and fences of its column in
+phase 0. Beside the masks, ``rdg_oarb_drained`` ORs the flags of each group
+of four rows, with a row's flags masked by its fence bit, and registers the
+16 group results at the sample. Phase 1 joins them into one busy bit. At the
+end of phase 7 the drained bit takes ``all_left`` and the inverted busy bit.
+At full size that is an OR over 2,560 flags per output, cut into two clocks.
+The OR is taken before the credit and shaping masks, so an output held by
+its shaper or out of egress credit is not drained, and a fenced crosspoint
+counts as empty, because its cells are never served. An empty column at the
+sample means that the output decides nothing in the slot, so the header of
+the next slot is an idle one, and the header builder puts the drained bit
+into its type bit before the CRC. The register block shows the left and
+drained bits and raises an interrupt when every output of the instance has
+become drained.
+
+There is no enable. A unicast header with an empty bitmap is therefore a
+marker from reset on and no longer malformed, and an idle header carries the
+drained bit, which is set after reset because no input is enabled and every
+column is empty.
 
 Configuration
 -------------
