@@ -564,9 +564,14 @@ crosspoint has three more bits:
   it (clear after reset);
 * arrival, set by every accepted arrival to the domain and cleared by every
   look;
-* mark, set by a look and cleared by a revoke or grant that covers the
-  domain, by an apply reset of its crosspoint and by an accepted arrival to
-  the domain.
+* mark, set by a look and cleared by a revoke that covers the domain and by
+  an accepted arrival to the domain.
+
+A grant or an apply reset never meets a standing mark, so neither clears
+one. A domain is granted only after a revoke that covers it or when it has
+not been granted since reset, and an apply reset comes only at the apply of
+a drain, whose revoke covers the crosspoint's domains, or while the port is
+disabled, when none of them is granted.
 
 The look at the end of slot t uses the state at the end of slot t, after its
 arrivals, departures, grants, revokes and applies. It marks every domain

@@ -204,12 +204,6 @@ Design limits found
        the others). The chip-test crosspoint holds 32 locations, so port
        mode at ``UC_LIMIT`` 128 (design review row 48) runs with a limit of
        32, and the bank's full-size rows (U = 128) are unit tests.
-   * - Marks cleared by a grant or an apply
-     - The specification clears a recall mark at a grant or an apply that
-       covers its domain, and the bank does so, but every grant and apply
-       follows a revoke of the same domains, which clears the mark first.
-       No test, at chip or unit level, makes a grant or an apply meet a
-       standing mark, so those two clearing paths are not exercised.
    * - Sharing registers in the queue bank
      - The bank stores each allocation less one in 7 bits (1 to 128), so a
        domain holds 12 bits of sharing state, 49,152 at full size, and each

@@ -592,11 +592,11 @@ no crosses: combinations that can happen are named bins of one value.
      - a departure that lends, one that takes back and one with neither; an
        apply reset and a grant with loans out; a look that marks; a mark
        cleared by an arrival and by a revoke; a recall started, dropped by
-       its check and granted. At chip level every grant and apply follows a
-       revoke of the same domains, which clears the mark first, so a mark
-       cleared by a grant or an apply has no bin. The bank clears a mark on
-       both, as the specification asks, but no test makes a grant or an
-       apply meet a standing mark (known issues).
+       its check and granted. A grant or an apply never meets a standing
+       mark (interface specification, Dynamic sharing), so neither has a
+       bin. The queue bank asserts this (``a_grant_apply_unmarked``) in
+       every chip and unit test, and the bank's sharing unit test keeps the
+       same order, revoking a row in a slot before its reinit.
      - the ``chip_share_*`` tests of ``scripts/coverage.mk`` together;
        ``chip_share_recall_sparse`` is the one that drops recalls
    * - ``arrival_cg``, ``departure_cg``

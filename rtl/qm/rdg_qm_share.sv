@@ -200,7 +200,7 @@ module rdg_qm_share
         if (alloc_clock && revoked[row][sub]) granted_d[row][sub] = 1'b0;
         if (alloc_clock && granted_now[row][sub]) granted_d[row][sub] = 1'b1;
 
-        clear = revoked[row][sub] || granted_now[row][sub] || apply[row] || arrived[row][sub];
+        clear = revoked[row][sub] || arrived[row][sub];
         cleared[row][sub] = alloc_clock && mark_q[row][sub] && clear;
         idle = share_i && granted_d[row][sub] && alloc_d[row][sub] > guarantee_i[row]
             && area_next_i[row][sub] == '0 && !arrival_q[row][sub] && !arrived[row][sub];
@@ -235,8 +235,8 @@ module rdg_qm_share
   assign alloc_o = alloc;
   assign recall_mark_o = mark_q;
   // A look never sets a mark that the same clock clears: a revoke leaves the domain not
-  // granted, a grant or apply leaves A = G or the area not empty, and an arrival sets the
-  // arrival bit. The clear therefore needs none of the look's compares.
+  // granted and an arrival sets the arrival bit. The clear therefore needs none of the
+  // look's compares.
   assign recall_clear_o = cleared;
 
   // Crosspoints to evaluate at the next phase 1. The departure's row and the control
@@ -339,6 +339,12 @@ module rdg_qm_share
                   && alloc_d[row][sub] <= ALLOC_W'(XP_DEPTH), clk_i, rst_ni)
       `RDG_ASSERT(a_one_flag, !(flags_q[row][sub].lend && flags_q[row][sub].take), clk_i, rst_ni)
       `RDG_ASSERT(a_mark_granted, mark_q[row][sub] |-> granted_q[row][sub], clk_i, rst_ni)
+      // Grants and applies leave marks alone. Each follows a revoke of its domains, which
+      // has cleared the mark already, and a grant or apply leaves A = G or cells queued,
+      // so the look of its slot sets no mark either.
+      `RDG_ASSERT(a_grant_apply_unmarked,
+                  alloc_clock && (granted_now[row][sub] || apply[row]) |-> !mark_q[row][sub],
+                  clk_i, rst_ni)
       `RDG_COVER(c_loan, alloc_clock && share_i && departing[row][sub] && depart_lend_i, clk_i,
                  rst_ni)
       `RDG_COVER(c_take, alloc_clock && share_i && departing[row][sub] && depart_take_i, clk_i,

@@ -241,6 +241,7 @@ package qm_ref_pkg;
     int applies_with_loans;
     int marks_set;
     int marks_cleared;
+    int marks_met;
 
     function new(int rows);
       this.rows = rows;
@@ -321,7 +322,8 @@ package qm_ref_pkg;
     // End of a slot. count_before[row][s] is the area count before the slot's arrivals and
     // departure, count_after[row][s] the count at the end of the slot. revoked and granted_now
     // name the domains of the slot's control record, arrived those with an accepted arrival.
-    // Returns the marks that the slot clears.
+    // Returns the marks that the slot clears. A grant or apply that meets a standing mark
+    // breaks the protocol of Dynamic sharing and counts in marks_met.
     function void end_slot(bit reinit[], int count_before[][4], int count_after[][4],
                            bit revoked[][4], bit granted_now[][4], bit arrived[][4],
                            bit depart, int depart_row, int depart_sub, bit depart_lend,
@@ -334,6 +336,7 @@ package qm_ref_pkg;
       applies_with_loans = 0;
       marks_set = 0;
       marks_cleared = 0;
+      marks_met = 0;
       for (int row = 0; row < rows; row++) begin
         bit apply;
         apply = reinit[row] || pending[row];
@@ -365,7 +368,8 @@ package qm_ref_pkg;
           if (revoked[row][sub]) granted[row][sub] = 0;
           if (granted_now[row][sub]) granted[row][sub] = 1;
 
-          clear = revoked[row][sub] || granted_now[row][sub] || apply || arrived[row][sub];
+          if (mark[row][sub] && (granted_now[row][sub] || apply)) marks_met++;
+          clear = revoked[row][sub] || arrived[row][sub];
           cleared[row][sub] = mark[row][sub] && clear;
           if (cleared[row][sub]) marks_cleared++;
           if (clear) mark[row][sub] = 0;

@@ -326,7 +326,9 @@ module tb_qm_bank;
   // get grants, revokes and recalls from a control record of the test's own, a column drain
   // now and then changes the settings with every row reinitialized, and looks come at
   // random phase 7 clocks. Unicast cells arrive only for granted domains, as the interface
-  // sends them, and the decision carries the flags of the reference.
+  // sends them, and the decision carries the flags of the reference. As at chip level, a
+  // grant or an apply comes only after a revoke of its domains: a row to reinitialize is
+  // revoked whole in an earlier slot and gets its grants after the reinit.
   share_ref                  smodel;
   bit                        share_test;
   int                        case_id;
@@ -340,6 +342,9 @@ module tb_qm_bank;
   int                        grant_due            [$];
   bit                        grant_waiting        [BANK_ROWS][NUM_SUBPORTS];
   bit                        silent               [BANK_ROWS][NUM_SUBPORTS];
+  bit                        reinit_wanted        [BANK_ROWS];
+  bit                        row_shut             [BANK_ROWS];
+  int                        row_revoked          [BANK_ROWS];
   int                        drain_apply_slot;
   int                        drain_change_phase;
   bit                        drain_running;
@@ -369,6 +374,7 @@ module tb_qm_bank;
   int                        share_foreign;
   int                        share_looks;
   int                        share_grown;
+  int                        share_row_revokes;
 
   function automatic bit live_domain(int sub);
     return smodel.mode == MODE_SUBPORT || sub == 0;
@@ -396,11 +402,51 @@ module tb_qm_bank;
   endtask
 
   function automatic void schedule_grant(int row, int sub, int due);
-    if (grant_waiting[row][sub] || !live_domain(sub)) return;
+    if (grant_waiting[row][sub] || !live_domain(sub) || row_shut[row]) return;
     grant_waiting[row][sub] = 1'b1;
     grant_row.push_back(row);
     grant_sub.push_back(sub);
     grant_due.push_back(due);
+  endfunction
+
+  // A row shut for its reinit loses its queued grants
+  function automatic void drop_grants(int row);
+    int rows_left[$];
+    int subs_left[$];
+    int due_left[$];
+    foreach (grant_row[index]) begin
+      if (grant_row[index] == row) begin
+        grant_waiting[row][grant_sub[index]] = 1'b0;
+      end else begin
+        rows_left.push_back(grant_row[index]);
+        subs_left.push_back(grant_sub[index]);
+        due_left.push_back(grant_due[index]);
+      end
+    end
+    grant_row = rows_left;
+    grant_sub = subs_left;
+    grant_due = due_left;
+  endfunction
+
+  function automatic bit any_row_shut();
+    foreach (row_shut[row]) if (row_shut[row] || reinit_wanted[row]) return 1;
+    return 0;
+  endfunction
+
+  // The reinit of a shut row waits for a slot after its revoke
+  function automatic bit reinit_ready(int row);
+    return row_shut[row] && slot_count > row_revoked[row];
+  endfunction
+
+  function automatic void want_reinit(int row);
+    if (!drain_running && !(held_state != 0 && row == held_row)) reinit_wanted[row] = 1'b1;
+  endfunction
+
+  function automatic void reopen_row(int row);
+    row_shut[row] = 1'b0;
+    for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+      schedule_grant(row, sub, slot_count + $urandom_range(1, 12));
+    end
   endfunction
 
   // After reset and after a drain every live domain gets its grant, one per slot
@@ -417,6 +463,11 @@ module tb_qm_bank;
     foreach (grant_waiting[row, sub]) begin
       grant_waiting[row][sub] = 1'b0;
       silent[row][sub] = 1'b0;
+    end
+    foreach (row_shut[row]) begin
+      row_shut[row] = 1'b0;
+      reinit_wanted[row] = 1'b0;
+      row_revoked[row] = -1;
     end
     for (int row = 0; row < BANK_ROWS; row++) begin
       mc_area[row] = '0;
@@ -513,6 +564,21 @@ module tb_qm_bank;
         end
       end
     end
+    // A row to reinitialize, or one taken out of traffic, is revoked whole first
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      if (!drain_running && !row_shut[row]
+          && (reinit_wanted[row] || (held_state != 0 && row == held_row))) begin
+        slot_ctrl = ctrl_record_t'($urandom());
+        slot_ctrl.kind = CTRL_REVOKE;
+        slot_ctrl.scope = SCOPE_INPUT;
+        slot_ctrl.row = INPUT_W'(ROW_BASE + row);
+        row_shut[row] = 1'b1;
+        row_revoked[row] = slot_count;
+        drop_grants(row);
+        share_row_revokes++;
+        return;
+      end
+    end
     if (!drain_running && grant_due.size() > 0 && grant_due[0] <= slot_count) begin
       int row;
       int sub;
@@ -546,7 +612,8 @@ module tb_qm_bank;
       for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
         schedule_grant(row, sub, slot_count + $urandom_range(2, 20));
       end
-    end else if (!drain_running && held_state == 0 && $urandom_range(999) < 10) begin
+    end else if (!drain_running && held_state == 0 && !any_row_shut()
+                 && $urandom_range(999) < 10) begin
       // A drain of the column, whose apply changes the settings
       slot_ctrl = ctrl_record_t'($urandom());
       slot_ctrl.kind = CTRL_REVOKE;
@@ -642,6 +709,11 @@ module tb_qm_bank;
     end
     smodel.end_slot(reinit_rows, share_before, count_after, revoked, granted_now, arrived,
                     depart, depart_row, depart_sub, depart_lend, depart_take, slot_look, cleared);
+    // The stimulus keeps the protocol of the chip: a grant or an apply only after a revoke
+    if (smodel.marks_met != 0) begin
+      fail($sformatf("slot %0d: %0d grants or applies met a standing mark", slot_count,
+                     smodel.marks_met));
+    end
     for (int row = 0; row < BANK_ROWS; row++) begin
       for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
         if (recall_clear[row][sub] !== cleared[row][sub]) begin
@@ -1717,7 +1789,8 @@ module tb_qm_bank;
               held_row
           ) == 0 && !model.fenced[model.xp(
               held_row, 0
-          )] && !(dec_pending && dec_row == held_row)) begin
+          )] && !(dec_pending && dec_row == held_row)
+          && (!share_test || reinit_ready(held_row))) begin
         // The drained row is reinitialized as a disable would
         slot_reinit[held_row] = 1'b1;
         held_state = 2;
@@ -1736,8 +1809,11 @@ module tb_qm_bank;
         held_state = 3;
         held_since = slot_count;
       end
-      if (phase_now == 0 && held_state == 3 && slot_count > held_since + 2) held_state = 0;
-      if (phase_now == 0 && held_state == 0 && !drain_running
+      if (phase_now == 0 && held_state == 3 && slot_count > held_since + 2) begin
+        held_state = 0;
+        if (share_test) reopen_row(held_row);
+      end
+      if (phase_now == 0 && held_state == 0 && !drain_running && !(share_test && any_row_shut())
           && (test_name == "random" || test_name == "reset" || test_name == "share")
           && $urandom_range(
               999
@@ -1749,14 +1825,21 @@ module tb_qm_bank;
         for (int row = 0; row < BANK_ROWS; row++) begin
           // A fenced crosspoint is reinitialized once the scrubber has passed its bad word
           if (fenced_since[row] >= 0 && slot_count > fenced_since[row] + XP_DEPTH / 2 + 30) begin
-            slot_reinit[row] = 1'b1;
+            if (share_test) want_reinit(row);
+            else slot_reinit[row] = 1'b1;
           end
           if ((test_name == "random" || test_name == "reset" || test_name == "share")
               && random_percent() == 0
               && $urandom_range(
                   3
               ) == 0) begin
+            if (share_test) want_reinit(row);
+            else slot_reinit[row] = 1'b1;
+          end
+          if (share_test && reinit_wanted[row] && reinit_ready(row)) begin
             slot_reinit[row] = 1'b1;
+            reinit_wanted[row] = 1'b0;
+            reopen_row(row);
           end
         end
       end
@@ -1925,12 +2008,13 @@ module tb_qm_bank;
           "sharing: violations %0d, flag checks %0d (lend %0d, take %0d), allocation checks %0d (%0d above G)",
           share_violations, share_flag_checks, share_lend_seen, share_take_seen, share_alloc_checks,
           share_grown);
-      $display("sharing: looks %0d, marks set %0d, cleared %0d, recalls %0d, foreign records %0d, direct writes %0d",
+      $display("sharing: looks %0d, marks set %0d, cleared %0d, recalls %0d, foreign records %0d, direct writes %0d, row revokes %0d",
                share_looks, share_marks, share_mark_clears, share_recalls, share_foreign,
-               direct_writes);
+               direct_writes, share_row_revokes);
       if (share_loans == 0 || share_grants == 0 || share_violations == 0 || share_lend_seen == 0
-          || share_flag_checks == 0 || share_alloc_checks == 0 || share_foreign == 0) begin
-        fail("sharing test saw no loan, grant, violation, lend flag or foreign record");
+          || share_flag_checks == 0 || share_alloc_checks == 0 || share_foreign == 0
+          || share_row_revokes == 0) begin
+        fail("sharing test saw no loan, grant, violation, lend flag, foreign record or row revoke");
       end
       if (share_base_limit > share_base_g && (share_takes == 0 || share_take_seen == 0
           || share_marks == 0 || share_mark_clears == 0 || share_recalls == 0
