@@ -375,6 +375,9 @@ module tb_qm_bank;
   int                        share_looks;
   int                        share_grown;
   int                        share_row_revokes;
+  int                        init_windows;
+  bit                        init_window;
+  bit                        init_active_seen;
 
   function automatic bit live_domain(int sub);
     return smodel.mode == MODE_SUBPORT || sub == 0;
@@ -781,6 +784,21 @@ module tb_qm_bank;
         share_flag_checks++;
       end
     end
+  endtask
+
+  // From reset the flags stay clear until the phase 1 after the first active phase 7, also
+  // with sharing on through the init sweep, where the settings copies are already live
+  task automatic share_init_window();
+    if (init_active_seen && phase_now == 1) begin
+      init_window = 1'b0;
+      init_windows++;
+      return;
+    end
+    if (share_flags !== '0) begin
+      fail($sformatf("slot %0d phase %0d: flags set before the first apply's phase 1 (init done %b)",
+                     slot_count, phase_now, init_done));
+    end
+    if (phase_now == SLOT_CYCLES - 1 && init_done) init_active_seen = 1'b1;
   endtask
 
   // Every clock: marks as the reference has them, and flags that move only after phase 1
@@ -1581,9 +1599,12 @@ module tb_qm_bank;
     resets++;
 
     // The init sweep ends within XP_DEPTH + 8 clocks
+    init_window = share_test;
+    init_active_seen = 1'b0;
     wait_cycles = 0;
     while (!init_done) begin
       @(posedge clk);
+      if (init_window) share_init_window();
       wait_cycles++;
       prev_phase = phase_now;
       phase_now = (phase_now + 1) % SLOT_CYCLES;
@@ -1652,6 +1673,7 @@ module tb_qm_bank;
           $error("limit %0d out of range", share_base_limit);
           $fatal(1, "TEST FAILED");
         end
+        if ($test$plusargs("share_resets")) next_reset = 300;
       end
       "throughput": begin
         p_arrive = 100;
@@ -1733,6 +1755,7 @@ module tb_qm_bank;
       check_scrub();
       if (phase_now < 0) check_waiting();
       if (share_test) share_watch();
+      if (init_window) share_init_window();
       if (phase_now == 0) check_phase0();
       if (share_test && phase_now == 2) share_check_flags();
       if (test_name == "share_case" && phase_now == 2) case_check_flags();
@@ -1999,6 +2022,11 @@ module tb_qm_bank;
     if (test_name == "share_case") begin
       $display("case %0d: stage %0d reached, %0d case checks", case_id, case_stage, case_checks);
       if (case_stage != 99 || case_checks < 5) fail("the case did not run to its end");
+    end
+    if (share_test) begin
+      $display("sharing: %0d resets, %0d init windows checked", resets, init_windows);
+      if (init_windows == 0 || init_windows < resets) fail("flags not checked after a reset");
+      if ($test$plusargs("share_resets") && resets < 3) fail("fewer than three resets");
     end
     if (share_test && test_name != "share_case") begin
       $display(
