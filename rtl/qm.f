@@ -8,4 +8,5 @@ rtl/qm/rdg_qm_share.sv
 rtl/qm/rdg_qm_occupancy.sv
 rtl/qm/rdg_qm_bank.sv
 rtl/qm/rdg_qm.sv
+rtl/qm/rdg_qm_recall_search.sv
 rtl/qm/rdg_qm_recall.sv

@@ -37,9 +37,6 @@ module rdg_qm_recall
   localparam int unsigned MemberW = $clog2(GroupSize);
   localparam int unsigned GroupW = (NumGroups > 1) ? $clog2(NumGroups) : 1;
 
-  // The searches use only the index outputs of their first-one finders
-  // verilator lint_off PINCONNECTEMPTY
-
   // Look timer
   logic [RECALL_IDLE_W-1:0] look_count_q;
   logic [  RECALL_IDLE_W:0] look_next;
@@ -124,22 +121,15 @@ module rdg_qm_recall
       assign upper[member]   = block_any_q[Block] && block_above[Block];
     end
 
-    rdg_find_first #(
+    rdg_qm_recall_search #(
         .N(GroupSize)
-    ) u_upper (
-        .in_i    (upper),
-        .valid_o (upper_valid),
-        .onehot_o(),
-        .index_o (upper_index)
-    );
-
-    rdg_find_first #(
-        .N(GroupSize)
-    ) u_any (
-        .in_i    (members),
-        .valid_o (any_valid),
-        .onehot_o(),
-        .index_o (any_index)
+    ) u_search (
+        .upper_i      (upper),
+        .all_i        (members),
+        .upper_valid_o(upper_valid),
+        .upper_index_o(upper_index),
+        .all_valid_o  (any_valid),
+        .all_index_o  (any_index)
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,22 +157,15 @@ module rdg_qm_recall
   logic                 found_q;
   logic [ BlockW-1:0]   chosen_block_q;
 
-  rdg_find_first #(
+  rdg_qm_recall_search #(
       .N(NumGroups)
-  ) u_upper_group (
-      .in_i    (group_upper_q),
-      .valid_o (upper_group_valid),
-      .onehot_o(),
-      .index_o (upper_group)
-  );
-
-  rdg_find_first #(
-      .N(NumGroups)
-  ) u_any_group (
-      .in_i    (group_any_q),
-      .valid_o (any_group_valid),
-      .onehot_o(),
-      .index_o (any_group)
+  ) u_group_search (
+      .upper_i      (group_upper_q),
+      .all_i        (group_any_q),
+      .upper_valid_o(upper_group_valid),
+      .upper_index_o(upper_group),
+      .all_valid_o  (any_group_valid),
+      .all_index_o  (any_group)
   );
 
   always_comb begin
@@ -229,12 +212,13 @@ module rdg_qm_recall
     end
   end
 
-  // Phase 3: marks of the pointer's block at or above the pointer
+  // Marks of the block in block_marks_q: at or above the pointer for the pointer's block
+  // at phase 3, all of them for the chosen block at phase 5
   logic [BlockSize-1:0] own_upper;
   logic                 own_valid;
   logic [PositionW-1:0] own_index;
-  logic                 own_hit_q;
-  logic [PositionW-1:0] own_position_q;
+  logic                 chosen_valid;
+  logic [PositionW-1:0] chosen_position;
 
   always_comb begin
     for (int unsigned position = 0; position < BlockSize; position++) begin
@@ -242,14 +226,20 @@ module rdg_qm_recall
     end
   end
 
-  rdg_find_first #(
+  rdg_qm_recall_search #(
       .N(BlockSize)
-  ) u_own (
-      .in_i    (own_upper),
-      .valid_o (own_valid),
-      .onehot_o(),
-      .index_o (own_index)
+  ) u_block_search (
+      .upper_i      (own_upper),
+      .all_i        (block_marks_q),
+      .upper_valid_o(own_valid),
+      .upper_index_o(own_index),
+      .all_valid_o  (chosen_valid),
+      .all_index_o  (chosen_position)
   );
+
+  // Phase 3: the first mark of the pointer's block at or above the pointer
+  logic                 own_hit_q;
+  logic [PositionW-1:0] own_position_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -262,19 +252,8 @@ module rdg_qm_recall
   end
 
   // Phase 5: the candidate
-  logic                 chosen_valid;
-  logic [PositionW-1:0] chosen_position;
   logic                 candidate_valid_q;
   logic [   IndexW-1:0] candidate_q;
-
-  rdg_find_first #(
-      .N(BlockSize)
-  ) u_chosen (
-      .in_i    (block_marks_q),
-      .valid_o (chosen_valid),
-      .onehot_o(),
-      .index_o (chosen_position)
-  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -331,8 +310,6 @@ module rdg_qm_recall
   end
 
   assign recall_o = phase_i[0] ? recall_q : '0;
-
-  // verilator lint_on PINCONNECTEMPTY
 
   `RDG_ASSERT(a_taken_offered, recall_taken_i |-> recall_o.valid, clk_i, rst_ni)
   `RDG_ASSERT(a_one_phase, $onehot0(phase_i), clk_i, rst_ni)
