@@ -198,6 +198,11 @@ package rdg_share_test_pkg;
       tracked[port][row] = 0;
     endfunction
 
+    // Random traffic, recalls and drains leave the follower behind
+    function void untrack_all();
+      for (int port = 0; port < NUM_PORTS; port++) for (int row = 0; row < NUM_INPUTS; row++) untrack(port, row);
+    endfunction
+
     // An apply sets every allocation of the output's crosspoints to G, so
     // the followed crosspoints start again from there
     function void track_again(int port);
@@ -362,6 +367,11 @@ package rdg_share_test_pkg;
       end
     endfunction
 
+    // Every domain of crosspoint (row, port) holding exactly the given credits
+    function void expect_crosspoint(int row, int port, int each, string when);
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) expect_credits(row, port, subport, each, each, when);
+    endfunction
+
     function void expect_credits(int row, int port, int subport, int low, int high, string when);
       int held = credits(row, port, subport);
       if (held < low || held > high)
@@ -474,8 +484,6 @@ package rdg_share_test_pkg;
       env.cfg.credit_delay[row] = round_trip - 2 - env.cfg.header_delay[row];
     endfunction
 
-    // Reset, the plan, SHARE of the listed ports while they are disabled,
-    // then the enables and their grants, which leave every allocation at G
     task bring_up_shared(bit [NUM_PORTS-1:0] sharing, int g, int k, int idle_slots = 0);
       env.reset_chip();
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -483,6 +491,13 @@ package rdg_share_test_pkg;
         share_live[port] = SHARE_RESET;
       end
       recall_idle = 0;
+      enable_shared(sharing, g, k, idle_slots);
+    endtask
+
+    // After a reset: the plan, SHARE of the listed ports while they are
+    // disabled, then the enables and their grants, which leave every
+    // allocation at G
+    task enable_shared(bit [NUM_PORTS-1:0] sharing, int g, int k, int idle_slots);
       env.regs.wait_init_done();
       env.regs.program_plan(plan);
       for (int port = 0; port < NUM_PORTS; port++) if (sharing[port]) write_share(port, 1, g, k);
@@ -768,8 +783,7 @@ package rdg_share_test_pkg;
       settle_drains();
       wait_quiet(1000);
       guarantees[0] = guarantee_of(2, 16, XP_DEPTH);
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-        expect_credits(row, port, subport, guarantees[0], guarantees[0], "after the resize with loans out");
+      expect_crosspoint(row, port, guarantees[0], "after the resize with loans out");
 
       // G up from 2 to 4 (the quarter of U = 16) by a mode change of SHARE alone
       start_flows();
@@ -784,8 +798,7 @@ package rdg_share_test_pkg;
       check_share_live(port, "after the mode change that raised G");
       wait_quiet(1000);
       guarantees[1] = guarantee_of(4, 16, XP_DEPTH);
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-        expect_credits(row, port, subport, guarantees[1], guarantees[1], "after G went up");
+      expect_crosspoint(row, port, guarantees[1], "after G went up");
 
       // G = 4 leaves no free pool at U = 16, so G goes to 3 for loans, and
       // then down to 1 with the loans out
@@ -805,8 +818,7 @@ package rdg_share_test_pkg;
       check_share_live(port, "after the mode change that lowered G");
       wait_quiet(1000);
       guarantees[2] = guarantee_of(1, 16, XP_DEPTH);
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-        expect_credits(row, port, subport, guarantees[2], guarantees[2], "after G went down with loans out");
+      expect_crosspoint(row, port, guarantees[2], "after G went down with loans out");
       end_test();
     endtask
 
@@ -885,8 +897,7 @@ package rdg_share_test_pkg;
       stop_flows();
       settle_drains();
       env.wait_slots(4 * idle_slots + plan.drain_time[0]);
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-        expect_credits(row, port, subport, 0, 0, "with its output disabled");
+      expect_crosspoint(row, port, 0, "with its output disabled");
       check_recalls(port, 0, "after the disable");
 
       // enable: every domain at G, and none marked
@@ -894,8 +905,7 @@ package rdg_share_test_pkg;
       settle_drains();
       env.wait_granted(plan.drain_time[0] + grant_slots);
       env.wait_slots(4 * idle_slots);
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-        expect_credits(row, port, subport, 1, 1, "after the enable");
+      expect_crosspoint(row, port, 1, "after the enable");
 
       // to port mode while backlogged, then back with nothing queued
       start_flows();
@@ -977,8 +987,7 @@ package rdg_share_test_pkg;
       stop_flows();
       settle_drains();
       wait_quiet(1000);
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-        expect_credits(row, port, subport, 1, 1, "after the resize apply");
+      expect_crosspoint(row, port, 1, "after the resize apply");
       track(port, row);
       start_flows();
       env.wait_slots(300);
@@ -1007,9 +1016,7 @@ package rdg_share_test_pkg;
       settle_drains();
       env.wait_granted(plan.drain_time[0] + grant_slots);
       wait_quiet(1000);
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-        expect_credits(row, port, subport, guarantee_of(2, XP_DEPTH - 12, XP_DEPTH), guarantee_of(2, XP_DEPTH - 12, XP_DEPTH),
-                       "after the direct resize and the enable");
+      expect_crosspoint(row, port, guarantee_of(2, XP_DEPTH - 12, XP_DEPTH), "after the direct resize and the enable");
       track(port, row);
       start_flows();
       env.wait_slots(300);
@@ -1067,8 +1074,7 @@ package rdg_share_test_pkg;
       stop_flows();
       settle_drains();
       wait_quiet(1000);
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-        expect_credits(row, port, subport, 1, 1, "after the resize back to 0");
+      expect_crosspoint(row, port, 1, "after the resize back to 0");
       track(port, row);
       settle_range(XP_DEPTH, 1, XP_DEPTH, 3, active, low, high);
       start_flows();
@@ -1099,8 +1105,7 @@ package rdg_share_test_pkg;
                            departures[port][row][1]));
       settle_drains();
       env.wait_slots(4 * idle_slots + plan.drain_time[0] + 20);
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-        expect_credits(row, port, subport, 0, 0, "with the output disabled");
+      expect_crosspoint(row, port, 0, "with the output disabled");
       check_share_counts(port, 2, 2, 0, 0, 0, 0, "after the disable");
       end_test();
     endtask
@@ -1162,7 +1167,7 @@ package rdg_share_test_pkg;
       env.shape_regs.commit();
       set_sources(SOURCE_UNIFORM, 700000, 0, 3);
       for (int row = 0; row < NUM_INPUTS; row++) env.ingress[row].multicast_ppm = 200000;
-      for (int port = 0; port < NUM_PORTS; port++) for (int row = 0; row < NUM_INPUTS; row++) untrack(port, row);
+      untrack_all();
       traffic(2500);
       wait_quiet(3000);
       for (int port = 0; port < NUM_PORTS; port++) check_recalls(port, 0, "after mixed traffic with recall off");
@@ -1240,8 +1245,7 @@ package rdg_share_test_pkg;
       for (int other = 0; other < NUM_INPUTS; other++)
         for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[other][port * NUM_SUBPORTS + subport] = -1;
       wait_quiet(1000);
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-        expect_credits(row, port, subport, 1, 1, "after the reinit");
+      expect_crosspoint(row, port, 1, "after the reinit");
 
       track(port, row);
       start_flows();
@@ -1262,7 +1266,7 @@ package rdg_share_test_pkg;
       base_plan(4);
       bring_up_shared('1, 1, 3, 6);
       set_drain_time(16);
-      for (int port = 0; port < NUM_PORTS; port++) for (int row = 0; row < NUM_INPUTS; row++) untrack(port, row);
+      untrack_all();
       set_sources(SOURCE_UNIFORM, 500000, 0, 1);
       env.sources_on = 1;
       env.wait_slots(5000);
@@ -1281,7 +1285,7 @@ package rdg_share_test_pkg;
       base_plan(4);
       set_delays(2, 24);
       bring_up_shared('1, 1, 3, 32);
-      for (int port = 0; port < NUM_PORTS; port++) for (int row = 0; row < NUM_INPUTS; row++) untrack(port, row);
+      untrack_all();
       set_sources(SOURCE_UNIFORM, 800000, 0, 1);
       env.sources_on = 1;
       env.wait_slots(500);
@@ -1308,21 +1312,19 @@ package rdg_share_test_pkg;
         if (loan != 0 || take != 0 || recall != 0)
           tb_error($sformatf("port %0d sharing counters %0d, %0d, %0d after reset", port, loan, take, recall));
       end
-      // the reset left every allocation at 1 and SHARE_LIVE at its reset value
+      // the reset left every allocation at 1, SHARE_LIVE at its reset value
+      // and recall off
       for (int port = 0; port < NUM_PORTS; port++) begin
         share_shadow[port] = SHARE_RESET;
         share_live[port] = SHARE_RESET;
       end
+      recall_idle = 0;
       share_shadow[8 + 2] = share_word(1, 3, 2);
       share_live[8 + 2] = share_word(1, 3, 2);
       check_share_live(10, "after a write while disabled just after reset");
 
-      env.regs.wait_init_done();
-      env.regs.program_plan(plan);
-      for (int port = 0; port < NUM_PORTS; port++) write_share(port, 1, 1, 3);
-      write_recall_idle(32);
-      env.regs.set_port_enable(enables);
-      env.wait_granted(plan.drain_time[0] + grant_slots);
+      enable_shared('1, 1, 3, 32);
+      untrack_all();
       traffic(1000);
       wait_quiet(3000);
       end_test();
@@ -1353,8 +1355,7 @@ package rdg_share_test_pkg;
       share_live[port] = share_shadow[port];
       check_share_live(port, "after the mode change of SHARE alone");
       wait_quiet(1000);
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-        expect_credits(row, port, subport, 2, 2, "after the mode change of SHARE alone");
+      expect_crosspoint(row, port, 2, "after the mode change of SHARE alone");
 
       track(port, row);
       settle_range(XP_DEPTH, 2, XP_DEPTH, 3, active, low, high);
