@@ -257,13 +257,13 @@ in proportion to their number: ten in the queue manager, four in the drain
 sequencer, three in the register block, two in the ingress credit manager
 and one in the arbiter. Each runs the sharing test of its unit, except that
 the recall sequencer's rows run ``qm_recall_chiptest`` and the row of the
-queue manager's bank wiring runs ``qm_random``. Seventeen of them are
+queue manager's bank wiring runs ``qm_random``. Eighteen of them are
 killed. Seven rows left the table because their lines or files were
 rewritten (m006, m011, m012, m034, m009 of the old slot timer's error line,
 m073 of the drain's reinit mask and m031 of the drain's request decode, which
 now reads the request that a recall hands back).
 
-Nine survive and are listed in ``dv/known_failures.txt``. Seven are proven
+Eight survive and are listed in ``dv/known_failures.txt``. Seven are proven
 equivalent by ``make mutant-proofs``. m007, m023, m030, m077 and m087 were
 proven on the RTL with the stretch, and m077 and m087 change only checker
 logic under ``ifndef SYNTHESIS`` (the draw no longer takes such lines). m023
@@ -290,21 +290,13 @@ One is waived:
   first slot strobe, when every pool is empty and no decision comes, so the
   lookup answers zero either way. It was not proven.
 
-One is a gap of the queue bank's testbench:
-
-* m100 makes the phase 1 clear of the bank's apply evaluator set every row.
-  Since every active phase 7 reloads the evaluator, the fault shows only in
-  a second phase 1 with no active phase 7 since the first, which happens
-  only before the bank is first active (the init sweep, or slots before the
-  first strobe). That phase 1 then writes the closed-form lend flags of
-  every sharing crosspoint, where the design keeps them clear until the
-  phase 1 after the first apply. No decision reads them in that window, so
-  the chip is not affected, but the bank's flags break their rule. The bank
-  test turns sharing on only after the init sweep, and it skips the flags of
-  a crosspoint whose settings are pending. A test that enables sharing in
-  sub-port mode during the init sweep, with a guarantee below a quarter of
-  the unicast area and below the limit, and checks that every flag stays
-  clear until the phase 1 after the first active phase 7, kills it.
+m100 makes the phase 1 clear of the bank's apply evaluator set every row, so
+a phase 1 with no active phase 7 since the last one writes the closed-form
+lend flags. That happens only before the bank is first active. The bank's
+sharing tests have sharing on through the init sweep, and they now check
+that every flag stays clear until the phase 1 after the first active phase
+7, so ``qm_bank_share_g1_k3`` kills it in the sweep (``make mutants
+UNITS=qm IDS=m100``).
 
 m024, the reset value of the grant walker's domain valid flag, used to be
 waived. Its reset value shows only when the init sweep ends before any

@@ -86,8 +86,12 @@ Features and tests
      - ``shape_*``
    * - Dynamic sharing
      - allocations, loans and take-backs, grants and apply resets, recall,
-       ``SHARE``, ``SHARE_LIVE``, ``RECALL_IDLE`` and the sharing counters
-     - ``chip_share_*`` (Dynamic sharing, below)
+       ``SHARE``, ``SHARE_LIVE``, ``RECALL_IDLE`` and the sharing counters;
+       in the queue bank, flags that stay clear from reset, with sharing on
+       through the init sweep, until the phase 1 after the first active
+       phase 7, also across resets in mid-traffic
+     - ``chip_share_*`` (Dynamic sharing, below), ``qm_bank_share_*``
+       (``qm_bank_share_reset`` for the resets), ``qm_recall_*``
    * - Congestion marking
      - the mark and CRC of every egress header against the reference model
        (contention, unicast and multicast backlog, the last-cell rule and
