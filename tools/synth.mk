@@ -1,5 +1,6 @@
 # Synthesis with gatesyn at the slow corner: make synth, synth_layout, synth_units, synth_unit UNIT=name
-# synth_units runs the units of SYNTH_UNITS one after another; SYNTH_LARGE_UNITS run only by name.
+# synth_units runs the units of SYNTH_UNITS one after another; SYNTH_LARGE_UNITS and
+# SYNTH_NAMED_UNITS run only by name.
 
 SHELL := bash
 BUILD_DIR ?= build
@@ -50,6 +51,10 @@ syn.mcam.files := $(SYNTH_UNIT_PREFIX) -f rtl/mcam.f
 syn.drain.top := rdg_drain
 syn.drain.files := $(SYNTH_UNIT_PREFIX) rtl/icrd/rdg_icrd_pkg.sv -f rtl/drain.f
 
+# The recall picker sits in the queue manager outside the banks.
+syn.qm_recall.top := rdg_qm_recall
+syn.qm_recall.files := $(SYNTH_UNIT_PREFIX) -f rtl/qm.f
+
 # The whole queue manager holds 256 banks, about 1.8 million cells.
 syn.qm.top := rdg_qm
 syn.qm.files := $(SYNTH_UNIT_PREFIX) -f rtl/qm.f
@@ -65,6 +70,7 @@ syn.cicq_layout.timeout := $(SYNTH_TOP_TIMEOUT)
 
 SYNTH_UNITS ?= qm_bank oarb ecrd hdr_rx icrd fcx csr dsc ehb mcam drain
 SYNTH_LARGE_UNITS ?= qm
+SYNTH_NAMED_UNITS ?= qm_recall
 
 # One run
 # The folder is cleared first, so a report of an earlier run never stands in
@@ -117,6 +123,6 @@ synth_units:
 	$(call synth_table,$(SYNTH_UNITS),units)
 
 synth_unit:
-	@$(if $(filter $(UNIT),$(SYNTH_UNITS) $(SYNTH_LARGE_UNITS)),,echo "error: UNIT must be one of: $(SYNTH_UNITS) $(SYNTH_LARGE_UNITS)"; exit 1)
+	@$(if $(filter $(UNIT),$(SYNTH_UNITS) $(SYNTH_LARGE_UNITS) $(SYNTH_NAMED_UNITS)),,echo "error: UNIT must be one of: $(SYNTH_UNITS) $(SYNTH_LARGE_UNITS) $(SYNTH_NAMED_UNITS)"; exit 1)
 	@$(synth_check_tools)
 	@$(call synth_run,$(UNIT)); $(call synth_table,$(UNIT),unit_$(UNIT))
