@@ -46,7 +46,8 @@ at the top level. These checks were run in part or not at all:
        routed netlists passed, and that of the ingress credit manager was
        still running at hand-in, so it has no result (``pnr/README.rst``). The recall
        picker sits between the banks and the instance and is laid out with
-       no unit.
+       no unit. It was synthesized alone (``make synth_unit UNIT=qm_recall``)
+       and meets the clock.
    * - Gate-level runs
      - On the RTL with sharing ``make gate`` ran ``chip_uc_perm_rtt2`` and,
        by ``GATE_TEST``, ``chip_share_recall_drains`` on the netlists, and

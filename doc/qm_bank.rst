@@ -342,8 +342,11 @@ output of this column, or one domain. A look (``look_i`` in the aligned
 phase 7 clock) uses the state at the end of the slot. It sets the mark of
 every domain of a sharing crosspoint that is granted, has A > G, an empty area
 after the slot's arrivals and departure, and no arrival bit, and then clears
-every arrival bit. A mark is cleared by a revoke or grant covering the domain,
-an apply reset of its crosspoint or an accepted arrival. ``recall_clear_o``
+every arrival bit. A mark is cleared by a revoke covering the domain or an
+accepted arrival. A grant or an apply reset never meets a standing mark,
+because each comes after a revoke of its domains (interface specification,
+Dynamic sharing), so neither clears one, and the assertion
+``a_grant_apply_unmarked`` checks that in every simulation. ``recall_clear_o``
 shows, in the phase 7 clock, the marks that go at the end of it, so that the
 recall picker can drop an offer that lost its mark in the same clock.
 
