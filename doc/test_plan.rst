@@ -86,8 +86,12 @@ Features and tests
      - ``shape_*``
    * - Dynamic sharing
      - allocations, loans and take-backs, grants and apply resets, recall,
-       ``SHARE``, ``SHARE_LIVE``, ``RECALL_IDLE`` and the sharing counters
-     - ``chip_share_*`` (Dynamic sharing, below)
+       ``SHARE``, ``SHARE_LIVE``, ``RECALL_IDLE`` and the sharing counters;
+       in the queue bank, flags that stay clear from reset, with sharing on
+       through the init sweep, until the phase 1 after the first active
+       phase 7, also across resets in mid-traffic
+     - ``chip_share_*`` (Dynamic sharing, below), ``qm_bank_share_*``
+       (``qm_bank_share_reset`` for the resets), ``qm_recall_*``
    * - Congestion marking
      - the mark and CRC of every egress header against the reference model
        (contention, unicast and multicast backlog, the last-cell rule and
@@ -592,11 +596,11 @@ no crosses: combinations that can happen are named bins of one value.
      - a departure that lends, one that takes back and one with neither; an
        apply reset and a grant with loans out; a look that marks; a mark
        cleared by an arrival and by a revoke; a recall started, dropped by
-       its check and granted. At chip level every grant and apply follows a
-       revoke of the same domains, which clears the mark first, so a mark
-       cleared by a grant or an apply has no bin. The bank clears a mark on
-       both, as the specification asks, but no test makes a grant or an
-       apply meet a standing mark (known issues).
+       its check and granted. A grant or an apply never meets a standing
+       mark (interface specification, Dynamic sharing), so neither has a
+       bin. The queue bank asserts this (``a_grant_apply_unmarked``) in
+       every chip and unit test, and the bank's sharing unit test keeps the
+       same order, revoking a row in a slot before its reinit.
      - the ``chip_share_*`` tests of ``scripts/coverage.mk`` together;
        ``chip_share_recall_sparse`` is the one that drops recalls
    * - ``arrival_cg``, ``departure_cg``
