@@ -363,7 +363,8 @@ credit on it.
 Three cases defer a multicast release to a later slot:
 
 * the grant walker looks up the row's occupancy in the slot of the
-  departure, which it does for a grant of any domain of the row;
+  departure, which it does in the slot of every grant of a domain of the
+  row (Order of the grants, below);
 * some of the address's fan-out bits at the start of the slot belonged to
   crosspoints reinitialized at phase 7 of the slot before;
 * the departing crosspoint was fenced at phase 1, after the arbiter's sample
@@ -430,15 +431,85 @@ slot on its control record. A domain (i, p, s) is live when input i and port
 p are both enabled and s is 0 or port p is in sub-port mode. A multicast
 domain (i, g) is live when input i is enabled and its multicast area is not
 zero. The wait counts from the first slot after the enable (or after the init
-sweep), and the order of the grants is free. This wait, ``DRAIN_TIME`` and
-``DRAIN_TIMEOUT`` count aligned slots only, so slots that pass before the
-first slot strobe do not count. A revoke of the drain sequencer holds the
+sweep), and the grants follow the order given below. This wait,
+``DRAIN_TIME`` and ``DRAIN_TIMEOUT`` count aligned slots only, so slots
+that pass before the first slot strobe do not count. A revoke of the drain sequencer holds the
 domains it covers away from the enable grants until the drain hands over its
 grant set for them, also when they were not live at the revoke, so a drain
 that starts while enable grants are still waiting, or that meets an enable of
 its port, never leaves a domain granted twice. A port enable takes effect for
 the arrival path at its grants: headers from the input are dropped until its
 domain has been granted.
+
+Order of the grants. An instance sends at most one grant per slot, on the
+control record of the slot, and a slot whose control record carries a revoke
+sends no grant. The grants of a drain, a resync and a recall come to the
+ingress credit manager as grant sets, one per revoked scope (the domains of
+one row, of one output or one domain), handed over at phase 0 of a slot
+(Drain and resync, Steps). A set handed over in slot H holds the domains of
+its scope that are live at phase 3 of slot H, after the settings applied at
+phase 0 of slot H. The domain to be granted in slot u + 1 is chosen at the
+end of slot u:
+
+1. the first domain, in domain order, of the sets handed over in slot u or
+   earlier that still waits for its grant;
+2. when no set domain waits and the enable walk is open, the first domain in
+   domain order that is live, has had no grant since it became live, is in
+   no set and is not held by a revoke of the drain sequencer;
+3. otherwise none.
+
+Domain order takes the rows in ascending order, and inside a row first the
+unicast domains by index o * ``NUM_SUBPORTS`` + s (local output o, sub-port
+s) and then the multicast domain. The chosen domain is granted in slot u + 1
+unless the control record of slot u + 1 carries a revoke, or it was chosen
+in step 2 and the enable walk is closed at phase 3 of slot u + 1. The domain
+then keeps waiting, and the choice is made again at the end of slot u + 1. A
+domain leaves its set when it is granted, when a revoke that covers it is
+sent and when it stops being live.
+
+The enable walk. An enable reaches the grant walker two clocks after
+``PORT_EN`` changes, waiting clocks not counted: in phase 2 of slot S0 for an
+enable request, and in the second clock after the access phase for a direct
+write. An init sweep that ends after the write stands in for it. The clock
+in which it arrives sets the enable wait to ``DRAIN_TIME``, and the wait
+counts down at phase 0 of every later slot, so after an enable in slot w it
+runs out at phase 0 of slot w + ``DRAIN_TIME``. The walk is open in a clock
+when the wait has run out and no enable arrives in that clock. Step 2
+chooses only when the walk is open at phase 5 of slot u. So the first enable
+grant after an enable in slot w goes out in slot w + ``DRAIN_TIME`` + 1, and
+an enable grant chosen at the end of slot w before an enable that arrives in
+its phase 6 or 7 still goes out in slot w + 1 when ``DRAIN_TIME`` is 0 or 1.
+A revoke holds its scope from the clock after phase 3 of its slot until the
+set of the same scope is handed over, and the walker keeps one held row, one
+held output and one held domain.
+
+Nothing holds back the grants of a set in practice, because the sequencer
+sends the next revoke only after the request has completed. A set's grants
+therefore go out in consecutive slots from H + 1, in domain order and ahead
+of every enable grant that waits. Refresh turns, the credit records on the
+exchange lanes and the order of the coalescer's updates do not delay a
+grant either: the control record has its own place on the exchange, and
+they decide only when an update carries the grant on to the interface. The
+occupancy lookup of a grant is made in the slot of the grant, from the
+choice at the end of the slot before: the grant walker looks up the
+multicast occupancy of row i in slot u + 1 whenever the domain chosen at the
+end of slot u is a domain of row i, unicast or multicast, also when its
+grant is then withheld.
+
+When a request hands over the set of row p in slot H and that of output o
+in slot H + 1, slot H + 1 grants the first live domain of row p, and from
+slot H + 2 on the two sets are granted together in domain order, so the
+domains of output o in rows below p come before the rest of row p. For
+example, at the chip-test size with every port enabled and in port mode, a
+resync of port 6 in instance 1 (local output 2) grants (6, 4, 0) in slot H +
+1, (0, 6, 0) to (5, 6, 0) in slots H + 2 to H + 7, (6, 5, 0), (6, 6, 0),
+(6, 7, 0) and the multicast domain of row 6 in slots H + 8 to H + 11, and
+(7, 6, 0) to (15, 6, 0) in slots H + 12 to H + 20. When the row's set holds
+no live domain, the first grant of the output's set goes out in slot H + 2.
+A request that sent a revoke completes in the first slot from its last grant
+at whose end no grant of the instance waits, the enable wait and enable
+grants included, so a drain that meets the enable of another port
+completes after that port's grants.
 
 The limit of unicast domain (i, p, s) is ``min(UC_LIMIT[p], area)``, where
 the area is ``XP_DEPTH - MC_AREA[i]`` in port mode and ``floor((XP_DEPTH -
@@ -529,11 +600,12 @@ change at most once per slot, and an arrival never changes them.
 Grants. Every grant to a unicast domain of a sharing crosspoint (after an
 enable, at the apply or abort of a drain, in a resync and in a recall) sets
 A_s = max(G, n), where n is the domain's occupancy after the departures of
-the grant's slot, and carries A_s - n. A grant therefore also returns the
-domain's loans, and never raises its allocation. A departure of the same
-domain in the slot of its grant is absorbed by the coalescer as any record
-of a frozen domain, and its loan or take-back is replaced by the grant's
-allocation. The grant's allocation is in place at the end of its slot.
+the grant's slot, and carries A_s - n. The slot of every grant, and so n,
+follows from the order of the grants (Revoke and grant). A grant therefore
+also returns the domain's loans, and never raises its allocation. A
+departure of the same domain in the slot of its grant is absorbed by the
+coalescer as any record of a frozen domain, and its loan or take-back is
+replaced by the grant's allocation. The grant's allocation is in place at the end of its slot.
 
 Apply reset. At the end of a slot in which crosspoint (i, o) is
 reinitialized, or in which its settings changed (``MC_AREA[i]``, the mode of
@@ -588,7 +660,11 @@ the next kind in turn in the same slot. A recall that
 passes its check counts in ``CNT_RECALL[o]``, revokes the one domain with
 the control record of slot S0, waits ``DRAIN_TIME`` slots and grants the
 domain in slot S0 + ``DRAIN_TIME`` + 1, as a resync of one domain with no
-apply. It completes in the slot of its grant, keeps ``DRAIN_STATUS.BUSY``
+apply. Its grant set, handed over in slot S0 + ``DRAIN_TIME``, is the one
+domain, and no other set can wait beside it, so the grant goes out in the
+next slot, ahead of any enable grant.
+It completes in the slot of its grant, or later while enable grants of the
+instance wait (Order of the grants), keeps ``DRAIN_STATUS.BUSY``
 set while it runs and does not set ``IRQ_STATUS.DRAIN_DONE``. A domain that
 starts sending again while it is recalled loses at most ``DRAIN_TIME`` slots
 and a round trip of service, and no cell.
@@ -1255,8 +1331,8 @@ only.
    a disable alike.
 5. Grant. From slot A + 1 every affected domain that is live under the new
    settings gets a grant of its limit minus its occupancy, one per slot, in
-   a free order (after a disable none is live). When a request covers row p
-   and output o, the output's set is handed to the ingress credit manager
+   the order of Revoke and grant (after a disable none is live). When a
+   request covers row p and output o, the output's set is handed to the ingress credit manager
    one slot after the row's, so such a request completes in slot A + 1 at
    the earliest, except a disable, which leaves nothing live. The request
    completes in the slot of its last grant, or in slot A when there is none:
