@@ -32,6 +32,13 @@ typedef struct {
   bit drain_status;
 } status_read_t;
 
+// One grant of a set: its slot, input row and domain
+typedef struct {
+  int slot;
+  int row;
+  int domain;
+} grant_turn_t;
+
 class rdg_drain_model;
   int group;
   rdg_ref_model model;
@@ -66,6 +73,7 @@ class rdg_drain_model;
   bit aborted;
   bit direct;
   int affected[$];
+  grant_turn_t turns[$];
   int now;
 
   // the running recall
@@ -97,6 +105,7 @@ class rdg_drain_model;
     hardware_next = 0;
     last_kind = KIND_QUEUED;
     running = 0;
+    turns.delete();
     recall_revoke_slot = -1;
     recall_grant_slot = -1;
     last_request = '0;
@@ -187,6 +196,7 @@ class rdg_drain_model;
                              group, job.port, u + 1, hold_base, hold_records));
         start_grants(u + 1);
       end
+      if (step == STEP_GRANT) send_grants(u);
       if (step == STEP_GRANT && u == done_slot) finish(u);
     end
     check_reads(u);
@@ -274,15 +284,8 @@ class rdg_drain_model;
 
   function void grant_recall(int u);
     int domain = recall_item.port * NUM_SUBPORTS + recall_item.subport;
-    int xp = model.xp_index(recall_item.port, recall_item.row);
-    if (cfg.domain_live(recall_item.row, domain)) begin
-      model.share.grant(xp, recall_item.subport, model.uc_occ[xp][recall_item.subport]);
-      model.share.grant_placed[xp][recall_item.subport] = 1;
-      model.grant_earliest[recall_item.row][domain] = u;
-      model.grant_due[recall_item.row][domain] = u + 2 * NUM_DOMAINS + 16;
-    end else begin
-      model.grant_earliest[recall_item.row][domain] = -1;
-    end
+    if (cfg.domain_live(recall_item.row, domain)) model.grant_sent(recall_item.row, domain, u);
+    else model.grant_earliest[recall_item.row][domain] = -1;
     recalls_granted++;
     model.coverage.share_cg.sample(SHARE_RECALL_GRANT);
     running = 0;
@@ -379,6 +382,7 @@ class rdg_drain_model;
   // A request that changes nothing, or applies at once
   function void complete_now(int u);
     direct = 1;
+    turns.delete();
     step = STEP_GRANT;
     apply_slot = u;
     grant_base = u;
@@ -512,13 +516,13 @@ class rdg_drain_model;
     end
   endfunction
 
-  // Grants of the set in slot u: 1 of the row alone, -1 of a row unknown
-  // here (the order of the grants is free), 0 none
-  function int looks_up(int row, int u);
-    if (running && step == STEP_RECALL) return u == recall_grant_slot && row == recall_item.row;
-    if (!running || step != STEP_GRANT || u <= grant_base || u > done_slot) return 0;
-    if (output_revoke_slot < 0) return row == job.port;
-    return -1;
+  // A grant of the row in slot u, which looks up the row's occupancy
+  function bit looks_up(int row, int u);
+    if (running && step == STEP_RECALL)
+      return u == recall_grant_slot && row == recall_item.row &&
+             cfg.domain_live(row, recall_item.port * NUM_SUBPORTS + recall_item.subport);
+    foreach (turns[position]) if (turns[position].slot == u && turns[position].row == row) return 1;
+    return 0;
   endfunction
 
   // Step 4 at phase 0 of slot A
@@ -620,33 +624,73 @@ class rdg_drain_model;
     end
   endfunction
 
-  // Step 5: one grant a slot from the slot after base, in a free order
+  // Position of a domain in the grant order: rows ascending, then the
+  // unicast domains by local output and sub-port, then multicast
+  function int grant_rank(int row, int domain);
+    int local_index = NUM_OUTPUTS * NUM_SUBPORTS;
+    if (domain < MC_DOMAIN_BASE)
+      local_index = ((domain / NUM_SUBPORTS) % NUM_OUTPUTS) * NUM_SUBPORTS + domain % NUM_SUBPORTS;
+    return row * (NUM_OUTPUTS * NUM_SUBPORTS + 1) + local_index;
+  endfunction
+
+  // Step 5: the row's set is handed over in slot base and the output's in
+  // base, or in base + 1 after a row's. Each slot grants the first waiting
+  // domain of the sets handed over by the slot before.
   function void start_grants(int base);
-    int count = 0;
+    int row_set[$];
+    int output_set[$];
+    int waiting[$];
+    int output_slot = row_revoke_slot >= 0 ? base + 1 : base;
+    int slot = base;
+    turns.delete();
     foreach (affected[position]) begin
       int row = affected[position] / NUM_DOMAINS;
       int domain = affected[position] % NUM_DOMAINS;
-      if (cfg.domain_live(row, domain)) begin
-        count++;
-        model.grant_earliest[row][domain] = base + 1;
-      end else begin
+      if (!cfg.domain_live(row, domain)) begin
         model.grant_earliest[row][domain] = -1;
+      end else if (row_revoke_slot >= 0 && row == job.port) begin
+        row_set.push_back(affected[position]);
+      end else begin
+        output_set.push_back(affected[position]);
       end
     end
-    foreach (affected[position]) begin
-      int row = affected[position] / NUM_DOMAINS;
-      int domain = affected[position] % NUM_DOMAINS;
-      if (model.grant_earliest[row][domain] > 0) model.grant_due[row][domain] = base + count + 2 * NUM_DOMAINS + 16;
+    waiting = row_set;
+    while (waiting.size() > 0 || output_set.size() > 0) begin
+      int first = -1;
+      if (slot >= output_slot) begin
+        foreach (output_set[position]) waiting.push_back(output_set[position]);
+        output_set.delete();
+      end
+      foreach (waiting[position]) begin
+        int code = waiting[position];
+        if (first < 0 || grant_rank(code / NUM_DOMAINS, code % NUM_DOMAINS) <
+                             grant_rank(waiting[first] / NUM_DOMAINS, waiting[first] % NUM_DOMAINS))
+          first = position;
+      end
+      if (first >= 0) begin
+        turns.push_back('{slot + 1, waiting[first] / NUM_DOMAINS, waiting[first] % NUM_DOMAINS});
+        waiting.delete(first);
+      end
+      slot++;
     end
     step = STEP_GRANT;
     apply_slot = base;
     grant_base = base;
-    done_slot = base + count;
+    done_slot = turns.size() > 0 ? turns[$].slot : base;
     // the output's set goes to the ingress credit manager one slot after
     // the row's, so a request with both ends no earlier than the next slot,
     // unless an applied disable left nothing to grant
     if (row_revoke_slot >= 0 && output_revoke_slot >= 0 && done_slot == base && (aborted || job.op != DRAIN_ENABLE))
       done_slot = base + 1;
+  endfunction
+
+  // Grants of slot u, after the slot's departures and credit records
+  function void send_grants(int u);
+    while (turns.size() > 0 && turns[0].slot <= u) begin
+      grant_turn_t turn = turns.pop_front();
+      if (turn.slot < u) tb_error($sformatf("instance %0d: the model missed its grant of slot %0d", group, turn.slot));
+      model.grant_sent(turn.row, turn.domain, u);
+    end
   endfunction
 
   function void finish(int u);

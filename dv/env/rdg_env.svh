@@ -480,22 +480,20 @@ class rdg_env;
   endfunction
 
   // CNT_LOAN, CNT_TAKE and CNT_RECALL of every output, SHARE, SHARE_LIVE and
-  // RECALL_IDLE against the model. A count may differ from ours by the
-  // departures whose flags were in doubt.
+  // RECALL_IDLE against the model
   task check_share_counters();
     logic [31:0] data;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++) begin
         int port = group * NUM_OUTPUTS + output_index;
-        int slack = model.share.cnt_slack[port];
         apb.read(group, REG_CNT_LOAN + 4 * output_index, data);
-        if (int'(data) < model.share.cnt_loan[port] - slack || int'(data) > model.share.cnt_loan[port] + slack)
-          tb_error($sformatf("instance %0d CNT_LOAN[%0d] reads %0d, expected %0d%s", group, output_index, data,
-                             model.share.cnt_loan[port], slack != 0 ? $sformatf(" within %0d", slack) : ""));
+        if (data !== 32'(model.share.cnt_loan[port]))
+          tb_error($sformatf("instance %0d CNT_LOAN[%0d] reads %0d, expected %0d", group, output_index, data,
+                             model.share.cnt_loan[port]));
         apb.read(group, REG_CNT_TAKE + 4 * output_index, data);
-        if (int'(data) < model.share.cnt_take[port] - slack || int'(data) > model.share.cnt_take[port] + slack)
-          tb_error($sformatf("instance %0d CNT_TAKE[%0d] reads %0d, expected %0d%s", group, output_index, data,
-                             model.share.cnt_take[port], slack != 0 ? $sformatf(" within %0d", slack) : ""));
+        if (data !== 32'(model.share.cnt_take[port]))
+          tb_error($sformatf("instance %0d CNT_TAKE[%0d] reads %0d, expected %0d", group, output_index, data,
+                             model.share.cnt_take[port]));
         apb.read(group, REG_CNT_RECALL + 4 * output_index, data);
         if (data !== 32'(model.share.cnt_recall[port]))
           tb_error($sformatf("instance %0d CNT_RECALL[%0d] reads %0d, expected %0d", group, output_index, data,
@@ -513,9 +511,8 @@ class rdg_env;
       if (data !== 32'(cfg.recall_idle[group]))
         tb_error($sformatf("instance %0d RECALL_IDLE reads %0d, expected %0d", group, data, cfg.recall_idle[group]));
     end
-    tb_info($sformatf("sharing: %0d loans, %0d take-backs, %0d looks, %0d recalls dropped, %0d granted, %0d departures in doubt",
-                      model.share.loans, model.share.takes, model.share.looks, recalls_dropped(), recalls_granted(),
-                      model.share.unsure_departures));
+    tb_info($sformatf("sharing: %0d loans, %0d take-backs, %0d looks, %0d recalls dropped, %0d granted",
+                      model.share.loans, model.share.takes, model.share.looks, recalls_dropped(), recalls_granted()));
   endtask
 
   function int recalls_dropped();

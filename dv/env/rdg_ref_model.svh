@@ -160,7 +160,8 @@ class rdg_ref_model;
   int revoke_seen_slot[NUM_INPUTS][NUM_DOMAINS];
   int domain_departures[NUM_INPUTS][NUM_DOMAINS];
   int grant_earliest[NUM_INPUTS][NUM_DOMAINS];
-  int grant_due[NUM_INPUTS][NUM_DOMAINS];
+  // a grant the core has sent and the egress headers have not yet shown
+  bit grant_unseen[NUM_INPUTS][NUM_DOMAINS];
   int loose_until[NUM_INPUTS][NUM_DOMAINS];
   int discarded;
 
@@ -315,7 +316,7 @@ class rdg_ref_model;
         revoke_seen_slot[row][domain] = -1;
         domain_departures[row][domain] = 0;
         grant_earliest[row][domain] = -1;
-        grant_due[row][domain] = -1;
+        grant_unseen[row][domain] = 0;
         loose_until[row][domain] = -1;
       end
   endfunction
@@ -743,6 +744,29 @@ class rdg_ref_model;
   function int domain_occupancy(int row, int domain);
     if (domain >= MC_DOMAIN_BASE) return mc_live[domain - MC_DOMAIN_BASE][row];
     return uc_occ[xp_index(domain / NUM_SUBPORTS, row)][domain % NUM_SUBPORTS];
+  endfunction
+
+  // Grant of a drain, resync or recall in slot u, after the departures and
+  // credit records of u: the limit, or A = max(G, n) at a sharing
+  // crosspoint, less the occupancy, which counts the release records of
+  // the row still to go out. The domain takes records from slot u + 1.
+  function void grant_sent(int row, int domain, int u);
+    int bound, occupancy, amount;
+    if (!frozen[row][domain])
+      tb_error($sformatf("input %0d domain %0d: grant in slot %0d of a domain that is not frozen", row, domain, u));
+    if (share.domain_shares(domain))
+      share.grant(xp_index(domain / NUM_SUBPORTS, row), domain % NUM_SUBPORTS, domain_occupancy(row, domain));
+    bound = domain_bound(row, domain);
+    occupancy = domain_occupancy(row, domain);
+    if (domain >= MC_DOMAIN_BASE) occupancy += row_records_pending(domain - MC_DOMAIN_BASE, row, u);
+    amount = bound > occupancy ? bound - occupancy : 0;
+    coverage.grant_cg.sample(cfg.round_trip(row), bound, cfg.subport_mode[domain / NUM_SUBPORTS], 1);
+    if (bound == 1 && cfg.round_trip(row) == 64) coverage.corner_cg.sample(CORNER_LIMIT1_RTT64);
+    total[row][domain] = mod256(frozen_total[row][domain] + amount);
+    frozen[row][domain] = 0;
+    grant_earliest[row][domain] = -1;
+    grant_unseen[row][domain] = 1;
+    dirty_since[row][domain] = u;
   endfunction
 
   // Core slot u. We run one slot behind the pins, because the store commands
@@ -1204,12 +1228,17 @@ class rdg_ref_model;
         revokes_seen[row][domain]++;
         revoke_seen_slot[row][domain] = slot;
       end else begin
+        // Every grant but an enable grant is sent by the model in its slot.
+        // An enable grant meets an empty domain, so it carries the limit,
+        // or G at a sharing crosspoint, whatever its slot.
         int pending = domain >= MC_DOMAIN_BASE ? releases_pending(row, domain) : 0;
         int expected;
-        if (share.domain_shares(domain)) limit = share_grant_seen(row, domain, slot, value);
+        if (share.domain_shares(domain))
+          share.grant(xp_index(domain / NUM_SUBPORTS, row), domain % NUM_SUBPORTS, domain_occupancy(row, domain));
+        limit = domain_bound(row, domain);
         expected = mod256(frozen_total[row][domain] + limit - domain_occupancy(row, domain) - pending);
         if (grant_earliest[row][domain] == GRANT_HOLD) begin
-          tb_error($sformatf("input %0d domain %0d: update without revoke (total %0d) while a drain holds it, %0d revokes seen",
+          tb_error($sformatf("input %0d domain %0d: update without revoke (total %0d) before the slot of its grant, %0d revokes seen",
                              row, domain, value, revokes_seen[row][domain]));
         end else if (!cfg.domain_live(row, domain)) begin
           tb_error($sformatf("input %0d domain %0d granted while not live", row, domain));
@@ -1217,19 +1246,11 @@ class rdg_ref_model;
           tb_error($sformatf("input %0d domain %0d: grant brings total %0d, expected %0d (limit %0d, occupancy %0d)",
                              row, domain, value, expected, limit, domain_occupancy(row, domain) + pending));
         end
-        if (grant_earliest[row][domain] >= 0 && grant_earliest[row][domain] != GRANT_HOLD &&
-            slot - 1 < grant_earliest[row][domain])
-          tb_error($sformatf("input %0d domain %0d: grant seen in slot %0d, sent before slot %0d", row, domain, slot,
-                             grant_earliest[row][domain]));
-        if (grant_earliest[row][domain] >= 0 && grant_earliest[row][domain] != GRANT_HOLD && revokes_seen[row][domain] == 0)
-          tb_error($sformatf("input %0d domain %0d granted with no revoke on its egress header", row, domain));
-        coverage.grant_cg.sample(cfg.round_trip(row), limit, cfg.subport_mode[domain / NUM_SUBPORTS],
-                                 grant_earliest[row][domain] >= 0);
+        coverage.grant_cg.sample(cfg.round_trip(row), limit, cfg.subport_mode[domain / NUM_SUBPORTS], 0);
         if (limit == 1 && cfg.round_trip(row) == 64) coverage.corner_cg.sample(CORNER_LIMIT1_RTT64);
         frozen[row][domain] = 0;
         granted[row][domain] = 1;
         grant_earliest[row][domain] = -1;
-        grant_due[row][domain] = -1;
         total[row][domain] = value;
       end
     end else begin
@@ -1239,14 +1260,19 @@ class rdg_ref_model;
         total[row][domain] = value;
         frozen_total[row][domain] = value;
         share_wait[row][domain].delete();
-      end else if (value != total[row][domain]) begin
-        int xp = xp_index(domain / NUM_SUBPORTS, row);
-        if (share.domain_shares(domain) && share.unsure(xp, slot)) begin
-          int difference = mod256(value - total[row][domain]);
-          share.follow_total(xp, domain % NUM_SUBPORTS, difference >= 128 ? difference - 256 : difference);
-        end else if (loose_until[row][domain] < slot)
-          tb_error($sformatf("input %0d domain %0d: update total %0d, expected %0d", row, domain, value, total[row][domain]));
-        total[row][domain] = value;
+      end else begin
+        // the first update after a grant of the model shows it
+        if (grant_unseen[row][domain]) begin
+          if (revokes_seen[row][domain] == 0)
+            tb_error($sformatf("input %0d domain %0d granted with no revoke on its egress header", row, domain));
+          grant_unseen[row][domain] = 0;
+          granted[row][domain] = 1;
+        end
+        if (value != total[row][domain]) begin
+          if (loose_until[row][domain] < slot)
+            tb_error($sformatf("input %0d domain %0d: update total %0d, expected %0d", row, domain, value, total[row][domain]));
+          total[row][domain] = value;
+        end
       end
     end
     reported[row][domain] = total[row][domain];
@@ -1269,65 +1295,19 @@ class rdg_ref_model;
     end
   endfunction
 
-  // Grant of a sharing domain seen in the update of slot s: A = max(G, n).
-  // A grant that may have gone out before slot s - 1, with departures of
-  // its crosspoint since, leaves the flags of those departures in doubt.
-  // The total it brings then gives its allocation, because every record
-  // counts one plus the change of A: T = frozen total + A - n.
-  function int share_grant_seen(int row, int domain, int slot, int value);
-    int port = domain / NUM_SUBPORTS;
-    int subport = domain % NUM_SUBPORTS;
-    int xp = xp_index(port, row);
-    int occupancy = uc_occ[xp][subport];
-    int earliest = revoke_seen_slot[row][domain];
-    bit doubt = 0;
-    bit own = 0;
-    if (share.grant_placed[xp][subport]) begin
-      share.grant_placed[xp][subport] = 0;
-      return share.alloc[xp][subport];
-    end
-    if (grant_earliest[row][domain] >= 0 && grant_earliest[row][domain] != GRANT_HOLD &&
-        grant_earliest[row][domain] > earliest)
-      earliest = grant_earliest[row][domain];
-    if (share.last_reset[xp] > earliest) earliest = share.last_reset[xp];
-    for (int other = 0; other < NUM_SUBPORTS; other++)
-      if (share.last_departure[xp][other] > earliest) begin
-        doubt = 1;
-        if (other == subport) own = 1;
-      end
-    share.grant(xp, subport, occupancy);
-    if (own) begin
-      int derived = mod256(value - frozen_total[row][domain] + occupancy);
-      tb_info($sformatf("input %0d domain %0d: grant between slots %0d and %0d with departures since, allocation %0d from its total",
-                        row, domain, earliest, slot - 1, derived));
-      if (derived < share.guarantee(xp) || derived > cfg.uc_limit[port])
-        tb_error($sformatf("input %0d domain %0d: grant brings total %0d, so allocation %0d, outside G %0d to UC_LIMIT %0d",
-                           row, domain, value, derived, share.guarantee(xp), cfg.uc_limit[port]));
-      share.alloc[xp][subport] = derived;
-    end
-    if (doubt) share.unsure_until[xp] = slot + dirty_limit;
-    return share.alloc[xp][subport];
-  endfunction
-
   // Credits held, in flight and occupied add up to the limit
   function void check_invariant(int slot);
     for (int row = 0; row < NUM_INPUTS; row++) begin
       rdg_ingress_model link = ingress[row];
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
         int sum, limit;
-        bit unsure = share.domain_shares(domain) && share.unsure(xp_index(domain / NUM_SUBPORTS, row), slot);
-        if (dirty_since[row][domain] >= 0 && !frozen[row][domain] && !unsure &&
+        if (dirty_since[row][domain] >= 0 && !frozen[row][domain] &&
             slot - dirty_since[row][domain] > dirty_limit && loose_until[row][domain] < slot) begin
           tb_error($sformatf("input %0d domain %0d: total %0d not reported for %0d slots", row, domain,
                              total[row][domain], slot - dirty_since[row][domain]));
           dirty_since[row][domain] = slot;
         end
-        if (grant_due[row][domain] >= 0 && slot > grant_due[row][domain]) begin
-          tb_error($sformatf("input %0d domain %0d: no grant after its drain", row, domain));
-          grant_due[row][domain] = -1;
-        end
-        if (!granted[row][domain] || frozen[row][domain]) continue;
-        if (loose_until[row][domain] >= slot || unsure) continue;
+        if (frozen[row][domain] || loose_until[row][domain] >= slot) continue;
         if (cfg.domain_unused(domain) || !cfg.domain_live(row, domain)) continue;
         limit = domain_bound(row, domain);
         sum = link.credit_snap[domain] + link.inflight_snap[domain] + domain_occupancy(row, domain) +
@@ -1433,6 +1413,7 @@ class rdg_ref_model;
     int lookup = drains[group].looks_up(row, core_slot);
     bit after_reinit = reinit_cleared[group][row][addr] == core_slot - 1;
     reinit_cleared[group][row][addr] = -1;
+    // the model does not follow the slots of the enable grants
     if (lookup == 0 && enable_grant_waits(group, row)) lookup = -1;
     if (lookup > 0 || after_reinit) begin
       release_from[group][row].push_back(core_slot + 1);
@@ -1447,14 +1428,15 @@ class rdg_ref_model;
     mc_records.push_back('{mc_release_land(core_slot), row, MC_DOMAIN_BASE + group, 0, header_slot});
   endfunction
 
-  // The grants after an enable go out in a free order
+  // A live domain of the row that waits for its enable grant: frozen and
+  // not held by a revoke of the drain sequencer
   function bit enable_grant_waits(int group, int row);
     for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++)
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
         int domain = (group * NUM_OUTPUTS + output_index) * NUM_SUBPORTS + subport;
-        if (cfg.domain_live(row, domain) && !granted[row][domain] && grant_earliest[row][domain] == -1) return 1;
+        if (cfg.domain_live(row, domain) && frozen[row][domain] && grant_earliest[row][domain] == -1) return 1;
       end
-    return cfg.domain_live(row, MC_DOMAIN_BASE + group) && !granted[row][MC_DOMAIN_BASE + group] &&
+    return cfg.domain_live(row, MC_DOMAIN_BASE + group) && frozen[row][MC_DOMAIN_BASE + group] &&
            grant_earliest[row][MC_DOMAIN_BASE + group] == -1;
   endfunction
 

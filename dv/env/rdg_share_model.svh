@@ -18,14 +18,6 @@ class rdg_share_model;
   bit mark[NUM_XP][NUM_SUBPORTS];
   bit mark_end1[NUM_XP][NUM_SUBPORTS];
   bit mark_end2[NUM_XP][NUM_SUBPORTS];
-  // a grant whose slot is known is in place before its update shows
-  bit grant_placed[NUM_XP][NUM_SUBPORTS];
-  int last_departure[NUM_XP][NUM_SUBPORTS];
-  // While a grant of a crosspoint may have gone out before the update that
-  // shows it, the flags of its departures are not known for sure; its
-  // allocations then follow the totals the core reports.
-  int unsure_until[NUM_XP];
-  int last_reset[NUM_XP];
   int now;
   // the mark history is copied while any mark stands
   bit marks_seen;
@@ -33,7 +25,6 @@ class rdg_share_model;
   int cnt_loan[NUM_PORTS];
   int cnt_take[NUM_PORTS];
   int cnt_recall[NUM_PORTS];
-  int cnt_slack[NUM_PORTS];
   int look_count[NUM_GROUPS];
   int recall_pointer[NUM_GROUPS];
   // a RECALL_IDLE write in slot w takes the old value through the end of
@@ -44,7 +35,6 @@ class rdg_share_model;
   int loans;
   int takes;
   int looks;
-  int unsure_departures;
   int errors;
 
   function new(rdg_cfg cfg, rdg_coverage coverage);
@@ -56,8 +46,6 @@ class rdg_share_model;
   function void reset();
     marks_seen = 0;
     for (int xp = 0; xp < NUM_XP; xp++) begin
-      unsure_until[xp] = -1;
-      last_reset[xp] = -1;
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
         alloc[xp][subport] = 1;
         granted[xp][subport] = 0;
@@ -65,15 +53,12 @@ class rdg_share_model;
         mark[xp][subport] = 0;
         mark_end1[xp][subport] = 0;
         mark_end2[xp][subport] = 0;
-        grant_placed[xp][subport] = 0;
-        last_departure[xp][subport] = -1;
       end
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       cnt_loan[port] = 0;
       cnt_take[port] = 0;
       cnt_recall[port] = 0;
-      cnt_slack[port] = 0;
     end
     for (int group = 0; group < NUM_GROUPS; group++) begin
       look_count[group] = 0;
@@ -168,10 +153,6 @@ class rdg_share_model;
     return value > threshold(xp) && value > guarantee(xp);
   endfunction
 
-  function bit unsure(int xp, int slot);
-    return unsure_until[xp] >= slot;
-  endfunction
-
   function bit loans_out(int xp);
     for (int subport = 0; subport < NUM_SUBPORTS; subport++)
       if (alloc[xp][subport] > guarantee(xp)) return 1;
@@ -183,11 +164,6 @@ class rdg_share_model;
   function int depart(int xp, int subport, int slot);
     int port = port_of(xp);
     if (!xp_shares(xp)) return 1;
-    last_departure[xp][subport] = slot;
-    if (unsure(xp, slot)) begin
-      cnt_slack[port]++;
-      unsure_departures++;
-    end
     if (lend_flag(xp, subport)) begin
       alloc[xp][subport]++;
       cnt_loan[port]++;
@@ -226,7 +202,6 @@ class rdg_share_model;
   // Reinit or settings change: every allocation to G under the new settings
   function void apply_reset(int xp);
     if (xp_shares(xp) && loans_out(xp)) coverage.share_cg.sample(SHARE_APPLY_WITH_LOANS);
-    last_reset[xp] = now;
     for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
       alloc[xp][subport] = guarantee(xp);
       if (mark[xp][subport]) coverage.share_cg.sample(SHARE_MARK_APPLY);
@@ -248,13 +223,6 @@ class rdg_share_model;
     arrived[xp][subport] = 1;
     if (mark[xp][subport]) coverage.share_cg.sample(SHARE_MARK_ARRIVAL);
     mark[xp][subport] = 0;
-  endfunction
-
-  // Update of a non-frozen domain whose total differs from ours while its
-  // crosspoint is unsure: the difference is the flags we could not know
-  function void follow_total(int xp, int subport, int difference);
-    alloc[xp][subport] += difference;
-    cnt_slack[port_of(xp)] += difference < 0 ? -difference : difference;
   endfunction
 
   // Looks and the mark history, at the end of slot u; occupancy comes from
@@ -345,7 +313,7 @@ class rdg_share_model;
       int sum = 0;
       int port = port_of(xp);
       int low, high;
-      if (!xp_shares(xp) || unsure(xp, slot) || !cfg.domain_live(row_of(xp), port * NUM_SUBPORTS)) continue;
+      if (!xp_shares(xp) || !cfg.domain_live(row_of(xp), port * NUM_SUBPORTS)) continue;
       low = guarantee(xp);
       high = cfg.uc_limit[port];
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin

@@ -470,9 +470,10 @@ module rdg_tb_selftest;
         expect_int("recall started two slots after the look", start_slot - look_slot, 2);
         expect_int("recall grant slot", grant_slot - start_slot, 3 + 1);
         expect_int("CNT_RECALL", share.cnt_recall[1], 1);
-        expect_int("recall froze the domain", model.frozen[2][domain], 1);
         expect_int("recall grant to G", share.alloc[xp][3], 2);
-        expect_int("recall grant in place before its update", share.grant_placed[xp][3], 1);
+        expect_int("recall grant lifts the revoke in its slot", model.frozen[2][domain], 0);
+        expect_int("recall grant carries G", model.total[2][domain], (model.frozen_total[2][domain] + 2) % 256);
+        expect_int("recall grant waits for its update", model.grant_unseen[2][domain], 1);
         expect_int("sequencer busy from the start slot", drain.busy_from[drain.busy_from.size() - 1], start_slot);
       end
     end
