@@ -194,16 +194,9 @@ Design limits found
        model learns ``MARK`` only from the test layer's own writes, so a test
        must write it after bring-up.
    * - Sharing at chip level
-     - The scoreboard learns a sharing domain's allocation after a drain or
-       resync grant with cells still queued only from the next credit update
-       of its interface, which can come a few slots late. If the crosspoint
-       departs in between, the model takes the allocation from the reported
-       total, leaves that crosspoint's invariant unchecked for 144 slots and
-       allows the loan and take-back counters the counted difference (the
-       tests print it as departures in doubt: 142 and 144 in two tests, 0 in
-       the others). The chip-test crosspoint holds 32 locations, so port
-       mode at ``UC_LIMIT`` 128 (design review row 48) runs with a limit of
-       32, and the bank's full-size rows (U = 128) are unit tests.
+     - The chip-test crosspoint holds 32 locations, so port mode at
+       ``UC_LIMIT`` 128 (design review row 48) runs with a limit of 32, and
+       the bank's full-size rows (U = 128) are unit tests.
    * - Marks cleared by a grant or an apply
      - The specification clears a recall mark at a grant or an apply that
        covers its domain, and the bank does so, but every grant and apply
@@ -229,10 +222,20 @@ Design limits found
        its read is not tested at chip level. The
        chip-level model learns the slot of a fence from the store commands
        or from ``FENCE``, so the scheduling of a fenced crosspoint's output
-       is not checked from the injection to the end of the test. A
-       multicast release deferred by a grant of an output's set or of an
-       enable is followed loosely, because those grants go out in a free
-       order. The model does not defer a release whose crosspoint is fenced
+       is not checked from the injection to the end of the test. The
+       model sends the grants of every drain, resync and recall in the
+       slots that the order of the grants gives them, but it does not
+       predict the slots of the enable grants. The walk that sends them
+       starts two clocks after a ``PORT_EN`` write, which the register
+       layer makes ahead of the slot that the model is in, so the model
+       learns each enable grant from its update. Such a grant meets an
+       empty domain, so its amount does not depend on its slot, but a
+       multicast release of a row whose enable grants are still waiting is
+       followed loosely. The model also completes a drain or recall at the
+       last grant of its sets, while the specification keeps it running
+       until no enable grant of the instance waits. No chip test was
+       written to make a drain meet the enable grants of another port. The
+       model does not defer a release whose crosspoint is fenced
        between the arbiter's sample and the head pick (only a scrub or
        prefetch error in the phase-0 clock can do it), and no chip test
        makes one. No chip test sends a multicast whose whole fan-out is
