@@ -504,9 +504,7 @@ example, at the chip-test size with every port enabled and in port mode, a
 resync of port 6 in instance 1 (local output 2) grants (6, 4, 0) in slot H +
 1, (0, 6, 0) to (5, 6, 0) in slots H + 2 to H + 7, (6, 5, 0), (6, 6, 0),
 (6, 7, 0) and the multicast domain of row 6 in slots H + 8 to H + 11, and
-(7, 6, 0) to (15, 6, 0) in slots H + 12 to H + 20. When the row's set holds
-no live domain, the first grant of the output's set goes out in slot H + 2.
-A request that sent a revoke completes in the first slot from its last grant
+(7, 6, 0) to (15, 6, 0) in slots H + 12 to H + 20. A request that sent a revoke completes in the first slot from its last grant
 at whose end no grant of the instance waits, the enable wait and enable
 grants included, so a drain that meets the enable of another port
 completes after that port's grants.
