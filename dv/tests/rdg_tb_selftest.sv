@@ -478,6 +478,48 @@ module rdg_tb_selftest;
       end
     end
 
+    // Grant order of a resync of port 6 in instance 1, every port enabled
+    // in port mode, as the interface specification's example gives it:
+    // (6, 4, 0) in slot H + 1, (0, 6, 0) to (5, 6, 0), the rest of row 6
+    // with its multicast domain last, then (7, 6, 0) to (15, 6, 0)
+    begin
+      rdg_drain_model drain = model.drains[1];
+      int expected_row[$];
+      int expected_domain[$];
+      cfg.port_enable = '1;
+      for (int group = 0; group < NUM_GROUPS; group++) cfg.group_off[group] = '0;
+      for (int port = 0; port < NUM_PORTS; port++) cfg.subport_mode[port] = 0;
+      cfg.mc_area[1][6] = 8;
+      expected_row.push_back(6);
+      expected_domain.push_back(4 * NUM_SUBPORTS);
+      for (int row = 0; row < 6; row++) begin
+        expected_row.push_back(row);
+        expected_domain.push_back(6 * NUM_SUBPORTS);
+      end
+      for (int port = 5; port < 8; port++) begin
+        expected_row.push_back(6);
+        expected_domain.push_back(port * NUM_SUBPORTS);
+      end
+      expected_row.push_back(6);
+      expected_domain.push_back(MC_DOMAIN_BASE + 1);
+      for (int row = 7; row < NUM_INPUTS; row++) begin
+        expected_row.push_back(row);
+        expected_domain.push_back(6 * NUM_SUBPORTS);
+      end
+      drain.job = '{DRAIN_RESYNC, 6, 0, 90, 0};
+      drain.start(90);
+      drain.start_grants(100);
+      expect_int("resync grants", drain.turns.size(), expected_row.size());
+      foreach (drain.turns[position]) begin
+        if (position >= expected_row.size()) break;
+        expect_int($sformatf("resync grant %0d slot", position), drain.turns[position].slot, 101 + position);
+        expect_int($sformatf("resync grant %0d row", position), drain.turns[position].row, expected_row[position]);
+        expect_int($sformatf("resync grant %0d domain", position), drain.turns[position].domain,
+                   expected_domain[position]);
+      end
+      expect_int("resync done in the slot of the last grant", drain.done_slot, 120);
+    end
+
     if (error_count == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", error_count);
     $finish;
