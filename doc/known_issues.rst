@@ -244,9 +244,27 @@ Design limits found
 Tests that fail
 ---------------
 
-No test of the list fails. The two tests of a strobe out of phase in a
-phase 7 clock (``commit_strobe_phase7``, ``commit_strobe_phase7_traffic``),
-which failed under release 1.0's rule, pass with the slot stretch and left
+``mc_fence_resync_early`` fails since the model sends the grants of a
+drain in their slots. A double error fences crosspoint (row 3, output 1) of
+instance 2, and a resync of port 9 (``DRAIN_TIME`` 45) starts in slot 641,
+applies in slot 686 and hands over the set of row 9 in slot 686 and that of
+output 9 in slot 687. The model grants the domains of row 11 in the slots
+up to 708, so the last copy of address 7 of row 11, which departs in slot
+708, is deferred. With a lane free in slot 709 the model sends its record
+there and expects the total 57 of the multicast domain of input 11 in the
+update of slot 710. That update carries 56 and the one of slot 711 carries
+57, so the record went out in slot 710. The specification lets a deferred
+record go out from the slot after the departure on and does not say which
+row takes the lanes of a slot when several rows have records, while the
+model lets every row with records take free lanes, lowest row first. The
+release sender of the RTL gives the lanes of a slot to one row, the lowest
+with a count at phase 0. Whether another row held the lanes of slot 709, or
+every lane was busy, was not found. Before this change the model followed
+that domain loosely after a drain of a row and a column, so the test passed.
+
+The two tests of a strobe out of phase in a phase 7 clock
+(``commit_strobe_phase7``, ``commit_strobe_phase7_traffic``), which failed
+under release 1.0's rule, pass with the slot stretch and left
 ``dv/known_failures.txt``.
 
 Mutants that survive
