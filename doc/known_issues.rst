@@ -195,16 +195,9 @@ Design limits found
        model learns ``MARK`` only from the test layer's own writes, so a test
        must write it after bring-up.
    * - Sharing at chip level
-     - The scoreboard learns a sharing domain's allocation after a drain or
-       resync grant with cells still queued only from the next credit update
-       of its interface, which can come a few slots late. If the crosspoint
-       departs in between, the model takes the allocation from the reported
-       total, leaves that crosspoint's invariant unchecked for 144 slots and
-       allows the loan and take-back counters the counted difference (the
-       tests print it as departures in doubt: 142 and 144 in two tests, 0 in
-       the others). The chip-test crosspoint holds 32 locations, so port
-       mode at ``UC_LIMIT`` 128 (design review row 48) runs with a limit of
-       32, and the bank's full-size rows (U = 128) are unit tests.
+     - The chip-test crosspoint holds 32 locations, so port mode at
+       ``UC_LIMIT`` 128 (design review row 48) runs with a limit of 32, and
+       the bank's full-size rows (U = 128) are unit tests.
    * - Sharing registers in the queue bank
      - The bank stores each allocation less one in 7 bits (1 to 128), so a
        domain holds 12 bits of sharing state, 49,152 at full size, and each
@@ -224,10 +217,20 @@ Design limits found
        its read is not tested at chip level. The
        chip-level model learns the slot of a fence from the store commands
        or from ``FENCE``, so the scheduling of a fenced crosspoint's output
-       is not checked from the injection to the end of the test. A
-       multicast release deferred by a grant of an output's set or of an
-       enable is followed loosely, because those grants go out in a free
-       order. The model does not defer a release whose crosspoint is fenced
+       is not checked from the injection to the end of the test. The
+       model sends the grants of every drain, resync and recall in the
+       slots that the order of the grants gives them, but it does not
+       predict the slots of the enable grants. The walk that sends them
+       starts two clocks after a ``PORT_EN`` write, which the register
+       layer makes ahead of the slot that the model is in, so the model
+       learns each enable grant from its update. Such a grant meets an
+       empty domain, so its amount does not depend on its slot, but a
+       multicast release of a row whose enable grants are still waiting is
+       followed loosely. The model also completes a drain or recall at the
+       last grant of its sets, while the specification keeps it running
+       until no enable grant of the instance waits. No chip test was
+       written to make a drain meet the enable grants of another port. The
+       model does not defer a release whose crosspoint is fenced
        between the arbiter's sample and the head pick (only a scrub or
        prefetch error in the phase-0 clock can do it), and no chip test
        makes one. No chip test sends a multicast whose whole fan-out is
@@ -236,9 +239,27 @@ Design limits found
 Tests that fail
 ---------------
 
-No test of the list fails. The two tests of a strobe out of phase in a
-phase 7 clock (``commit_strobe_phase7``, ``commit_strobe_phase7_traffic``),
-which failed under release 1.0's rule, pass with the slot stretch and left
+``mc_fence_resync_early`` fails since the model sends the grants of a
+drain in their slots. A double error fences crosspoint (row 3, output 1) of
+instance 2, and a resync of port 9 (``DRAIN_TIME`` 45) starts in slot 641,
+applies in slot 686 and hands over the set of row 9 in slot 686 and that of
+output 9 in slot 687. The model grants the domains of row 11 in the slots
+up to 708, so the last copy of address 7 of row 11, which departs in slot
+708, is deferred. With a lane free in slot 709 the model sends its record
+there and expects the total 57 of the multicast domain of input 11 in the
+update of slot 710. That update carries 56 and the one of slot 711 carries
+57, so the record went out in slot 710. The specification lets a deferred
+record go out from the slot after the departure on and does not say which
+row takes the lanes of a slot when several rows have records, while the
+model lets every row with records take free lanes, lowest row first. The
+release sender of the RTL gives the lanes of a slot to one row, the lowest
+with a count at phase 0. Whether another row held the lanes of slot 709, or
+every lane was busy, was not found. Before this change the model followed
+that domain loosely after a drain of a row and a column, so the test passed.
+
+The two tests of a strobe out of phase in a phase 7 clock
+(``commit_strobe_phase7``, ``commit_strobe_phase7_traffic``), which failed
+under release 1.0's rule, pass with the slot stretch and left
 ``dv/known_failures.txt``.
 
 Mutants that survive
