@@ -1,7 +1,8 @@
 // Checks and filters one captured cell header, combinationally
 //
 // The checks run in the order of the arrival path, and the first one that fails decides.
-// Losing a disabled output's bit is not a drop by itself, so that event can come with an
+// A plane marker (a good unicast header with an empty bitmap) stops the checks before the
+// enable, so it raises nothing here and only reaches the left bit of its input. Losing a disabled output's bit is not a drop by itself, so that event can come with an
 // arrival, or with an immediate release when a multicast is left with no bit.
 
 `include "rdg_assert.svh"
@@ -22,7 +23,9 @@ module rdg_hdr_check
     output logic                           disabled_input_o,
     output logic                           disabled_output_o,
     output logic                           malformed_o,
-    output logic                           mc_empty_o
+    output logic                           mc_empty_o,
+    output logic                           marker_o,
+    output logic                           crc_bad_o
 );
 
   localparam int unsigned CoveredWidth = $bits(cell_header_t) - 8;
@@ -41,6 +44,7 @@ module rdg_hdr_check
   logic                   well_formed;
   logic                   fanout_empty;
   logic                   subport_mode;
+  logic                   marker;
   logic [NUM_OUTPUTS-1:0] unicast_granted;
   logic                   granted;
 
@@ -87,9 +91,14 @@ module rdg_hdr_check
   assign granted = unicast ? ((fanout & unicast_granted) != '0)
                            : granted_i[NUM_OUTPUTS*NUM_SUBPORTS];
 
+  // Plane marker
+  assign marker = valid_i && crc_ok && unicast && (hdr_i.bitmap == '0);
+  assign marker_o = marker;
+  assign crc_bad_o = valid_i && !crc_ok;
+
   // Checks in order
-  assign enabled = valid_i && input_enable_i;
-  assign disabled_input_o = (valid_i && !input_enable_i)
+  assign enabled = valid_i && input_enable_i && !marker;
+  assign disabled_input_o = (valid_i && !input_enable_i && !marker)
                          || (well_formed && !fanout_empty && !granted);
   assign crc_error_o = enabled && !crc_ok;
   assign ours = enabled && crc_ok && (hdr_i.group == group_id_i);

@@ -4,6 +4,8 @@
 // the end of phase 5. During phase 6 each header is checked and filtered against the group,
 // the enables and the sub-port modes, and each field is checked. The results are registered
 // at the end of phase 6, so every output is valid during phase 7 and zero in other clocks.
+// The left bits of the plane switch-over also move at the end of phase 6, but they are state:
+// a plane marker sets its input's bit, and an idle slot or any other good header clears it.
 
 `include "rdg_assert.svh"
 
@@ -31,13 +33,16 @@ module rdg_hdr_rx
     output logic           [ NUM_INPUTS-1:0] disabled_output_o,
     output logic           [ NUM_INPUTS-1:0] malformed_o,
     output logic           [ NUM_INPUTS-1:0] mc_empty_o,
-    output logic           [NUM_OUTPUTS-1:0] ecf_error_o
+    output logic           [NUM_OUTPUTS-1:0] ecf_error_o,
+    output logic           [ NUM_INPUTS-1:0] left_o,
+    output logic                             all_left_o
 );
 
   logic                             capture;
   logic                             evaluate;
   logic                             live;
 
+  logic                             live_q;
   logic           [ NUM_INPUTS-1:0] hdr_valid_q;
   cell_header_t   [ NUM_INPUTS-1:0] hdr_q;
   egress_field_t  [NUM_OUTPUTS-1:0] field_select;
@@ -52,6 +57,9 @@ module rdg_hdr_rx
   logic           [ NUM_INPUTS-1:0] disabled_output_d;
   logic           [ NUM_INPUTS-1:0] malformed_d;
   logic           [ NUM_INPUTS-1:0] mc_empty_d;
+  logic           [ NUM_INPUTS-1:0] marker_d;
+  logic           [ NUM_INPUTS-1:0] crc_bad_d;
+  logic           [ NUM_INPUTS-1:0] left_d;
   egress_report_t [NUM_OUTPUTS-1:0] report_d;
   logic           [NUM_OUTPUTS-1:0] ecf_error_d;
 
@@ -64,6 +72,8 @@ module rdg_hdr_rx
   logic           [ NUM_INPUTS-1:0] mc_empty_q;
   egress_report_t [NUM_OUTPUTS-1:0] report_q;
   logic           [NUM_OUTPUTS-1:0] ecf_error_q;
+  logic           [ NUM_INPUTS-1:0] left_q;
+  logic                             all_left_q;
 
   // Headers are ignored until the slot is aligned and the init sweep has ended, so those
   // two gate the capture and nothing later needs to look at them again.
@@ -95,11 +105,13 @@ module rdg_hdr_rx
   // Capture in phase 5
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      live_q        <= 1'b0;
       hdr_valid_q   <= '0;
       hdr_q         <= '0;
       field_valid_q <= '0;
       field_q       <= '0;
     end else if (capture) begin
+      live_q        <= live;
       hdr_valid_q   <= live ? hdr_valid_i : '0;
       hdr_q         <= hdr_i;
       field_valid_q <= live ? field_present : '0;
@@ -123,7 +135,9 @@ module rdg_hdr_rx
         .disabled_input_o (disabled_input_d[i]),
         .disabled_output_o(disabled_output_d[i]),
         .malformed_o      (malformed_d[i]),
-        .mc_empty_o       (mc_empty_d[i])
+        .mc_empty_o       (mc_empty_d[i]),
+        .marker_o         (marker_d[i]),
+        .crc_bad_o        (crc_bad_d[i])
     );
   end
 
@@ -161,6 +175,28 @@ module rdg_hdr_rx
       ecf_error_q       <= evaluate ? ecf_error_d : '0;
     end
   end
+
+  // Left bits
+  // Only a header with a CRC error keeps the bit; in an ignored slot live_q is low and
+  // every bit holds.
+  assign left_d = marker_d | (left_q & crc_bad_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q     <= '0;
+      all_left_q <= 1'b0;
+    end else if (evaluate) begin
+      if (live_q) begin
+        left_q <= left_d;
+      end
+      if (aligned_i) begin
+        all_left_q <= &((live_q ? left_d : left_q) | ~input_enable_i);
+      end
+    end
+  end
+
+  assign left_o = left_q;
+  assign all_left_o = all_left_q;
 
   assign arrival_o = arrival_q;
   assign immediate_o = immediate_q;
@@ -201,10 +237,12 @@ module rdg_hdr_rx
 
   `RDG_ASSERT(a_outputs_after_phase6, any_output |-> $past(evaluate), clk_i, rst_ni)
   `RDG_ASSERT(a_outputs_aligned, any_output |-> aligned_i, clk_i, rst_ni)
+  `RDG_ASSERT(a_left_in_phase7, !$stable(left_q) |-> $past(evaluate && live_q), clk_i, rst_ni)
   `RDG_ASSERT(a_report_not_error, (report_valid & ecf_error_q) == '0, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_phase_known, phase_i, clk_i, rst_ni)
   `RDG_ASSERT_INIT(a_two_stages, PH_HEADER + 2 == PH_ARRIVAL)
   `RDG_ASSERT_KNOWN(a_outputs_known, {arrival_q, immediate_q, report_q}, clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN(a_left_known, {left_q, all_left_q}, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_events_known, {crc_error_q, disabled_input_q, disabled_output_q, malformed_q,
                                      mc_empty_q, ecf_error_q}, clk_i, rst_ni)
 

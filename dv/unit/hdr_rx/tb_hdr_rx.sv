@@ -18,7 +18,8 @@ module tb_hdr_rx;
     FAULT_GROUP,
     FAULT_TWO_BITS,
     FAULT_NO_BITS,
-    FAULT_UPPER_BIT
+    FAULT_UPPER_BIT,
+    FAULT_MARKER
   } fault_e;
 
   // Expected outcome of one channel
@@ -34,6 +35,7 @@ module tb_hdr_rx;
     bit                     disabled_output;
     bit                     malformed;
     bit                     mc_empty;
+    bit                     marker;
   } outcome_t;
 
   // Expected outcome of one egress field
@@ -71,6 +73,8 @@ module tb_hdr_rx;
   logic [NUM_INPUTS-1:0] malformed;
   logic [NUM_INPUTS-1:0] mc_empty;
   logic [NUM_OUTPUTS-1:0] ecf_error;
+  logic [NUM_INPUTS-1:0] left;
+  logic all_left;
 
   always #(HalfPeriod) clk = ~clk;
 
@@ -105,7 +109,9 @@ module tb_hdr_rx;
       .disabled_output_o(disabled_output),
       .malformed_o      (malformed),
       .mc_empty_o       (mc_empty),
-      .ecf_error_o      (ecf_error)
+      .ecf_error_o      (ecf_error),
+      .left_o           (left),
+      .all_left_o       (all_left)
   );
 
   // Formats, packed by hand from the bit tables
@@ -149,6 +155,8 @@ module tb_hdr_rx;
   logic [NUM_INPUTS-1:0][15:0] sample_field;
 
   outcome_t expect_channel[NUM_INPUTS];
+  logic [NUM_INPUTS-1:0] model_left;
+  bit model_all_left;
   field_outcome_t expect_field[NUM_OUTPUTS];
 
   // Stimulus plan for the next phase 5
@@ -168,6 +176,9 @@ module tb_hdr_rx;
   int unsigned seen_disabled_input;
   int unsigned seen_disabled_output;
   int unsigned seen_malformed;
+  int unsigned seen_marker;
+  int unsigned seen_all_left;
+  int unsigned seen_all_left_disabled;
   int unsigned seen_report;
   int unsigned seen_ecf_error;
   int unsigned seen_boundary;
@@ -189,6 +200,10 @@ module tb_hdr_rx;
 
     result = '{default: '0};
     if (!valid) return result;
+    if (ref_crc8(header[31:8]) == header[7:0] && !header[31] && header[28:13] == '0) begin
+      result.marker = 1'b1;
+      return result;
+    end
     if (!input_enable[channel]) begin
       result.disabled_input = 1'b1;
       return result;
@@ -238,6 +253,32 @@ module tb_hdr_rx;
     result.cls = header[12:10];
     if (!multicast && subport_mode[target]) result.subport = header[9:8];
     return result;
+  endfunction
+
+  // Left bits of the plane switch-over
+  // Every clause of the rule is spelled out on its own, so that the model does not share
+  // the receiver's one-line form.
+  function automatic void update_left();
+    bit crc_good;
+    bit left_after;
+    bit all;
+    if (sample_live) begin
+      for (int i = 0; i < NUM_INPUTS; i++) begin
+        crc_good = ref_crc8(sample_header[i][31:8]) == sample_header[i][7:0];
+        if (!sample_valid[i]) left_after = 1'b0;
+        else if (!crc_good) left_after = model_left[i];
+        else if (!sample_header[i][31] && sample_header[i][28:13] == 16'h0000) left_after = 1'b1;
+        else left_after = 1'b0;
+        model_left[i] = left_after;
+      end
+    end
+    if (model_aligned) begin
+      all = 1'b1;
+      for (int i = 0; i < NUM_INPUTS; i++) begin
+        if (input_enable[i] && !model_left[i]) all = 1'b0;
+      end
+      model_all_left = all;
+    end
   endfunction
 
   function automatic field_outcome_t predict_field(input int unsigned output_index);
@@ -294,6 +335,8 @@ module tb_hdr_rx;
       model_edge_seen = 1'b0;
       expect_phase_error = 1'b0;
       sample_live = 1'b0;
+      model_left = '0;
+      model_all_left = 1'b0;
       for (int i = 0; i < NUM_INPUTS; i++) expect_channel[i] = '{default: '0};
       for (int o = 0; o < NUM_OUTPUTS; o++) expect_field[o] = '{default: '0};
     end else begin
@@ -303,6 +346,7 @@ module tb_hdr_rx;
         for (int i = 0; i < NUM_INPUTS; i++) begin
           expect_channel[i] = predict_channel(i, sample_live && sample_valid[i], sample_header[i]);
         end
+        update_left();
         for (int o = 0; o < NUM_OUTPUTS; o++) expect_field[o] = predict_field(o);
       end
 
@@ -392,6 +436,11 @@ module tb_hdr_rx;
       end
     end
 
+    if (left !== model_left) fail($sformatf("left %h, expected %h", left, model_left));
+    if (all_left !== model_all_left) begin
+      fail($sformatf("all_left %b, expected %b", all_left, model_all_left));
+    end
+
     for (int o = 0; o < NUM_OUTPUTS; o++) begin
       field_outcome_t e;
       e = expect_field[o];
@@ -429,6 +478,11 @@ module tb_hdr_rx;
       seen_disabled_input += disabled_input[i];
       seen_disabled_output += disabled_output[i];
       seen_malformed += malformed[i];
+      seen_marker += expect_channel[i].marker;
+    end
+    if (phase[SLOT_CYCLES-1] && aligned) begin
+      seen_all_left += all_left;
+      seen_all_left_disabled += all_left && (left | input_enable) != '1;
     end
     for (int o = 0; o < NUM_OUTPUTS; o++) begin
       seen_report += egress_report[o].valid;
@@ -552,7 +606,8 @@ module tb_hdr_rx;
     else if (pick < 80) fault = FAULT_GROUP;
     else if (pick < 87) fault = FAULT_TWO_BITS;
     else if (pick < 93) fault = FAULT_NO_BITS;
-    else fault = FAULT_UPPER_BIT;
+    else if (pick < 96) fault = FAULT_UPPER_BIT;
+    else fault = FAULT_MARKER;
 
     case (fault)
       FAULT_GROUP: group = group_id + 2'($urandom_range(3, 1));
@@ -563,6 +618,11 @@ module tb_hdr_rx;
         end
       end
       FAULT_NO_BITS: bitmap = '0;
+      FAULT_MARKER: begin
+        multicast = 1'b0;
+        bitmap = '0;
+        group = 2'($urandom());
+      end
       FAULT_UPPER_BIT: begin
         if (NUM_OUTPUTS < 16) bitmap = bitmap | unicast_bit($urandom_range(15, NUM_OUTPUTS));
       end
@@ -586,11 +646,27 @@ module tb_hdr_rx;
     return field;
   endfunction
 
+  // A plane marker with random ignored fields, sometimes with a CRC error
+  function automatic logic [31:0] random_marker(input int unsigned crc_percent);
+    logic [31:0] header;
+    header = make_header(1'b0, 2'($urandom()), 16'h0000, 3'($urandom()), 2'($urandom()));
+    if ($urandom_range(99) < crc_percent) header = header ^ (32'(1) << $urandom_range(31));
+    return header;
+  endfunction
+
+  // One slot in four is a switch-over slot, in which most inputs send markers, so that the
+  // left bits stay set over several slots and all_left is seen high.
   task automatic random_plan();
+    bit switching;
+    switching = $urandom_range(3) == 0;
     for (int i = 0; i < NUM_INPUTS; i++) begin
       plan_valid[i]  = $urandom_range(99) < 85;
       plan_header[i] = random_header();
       plan_field[i]  = random_field();
+      if (switching && $urandom_range(99) < 95) begin
+        plan_valid[i]  = 1'b1;
+        plan_header[i] = random_marker(3);
+      end
     end
   endtask
 
@@ -699,7 +775,7 @@ module tb_hdr_rx;
     plan_header[3] = make_header(1'b0, other, unicast_bit(0), 3'd2, 2'd0);
     // 4: unicast with two bits
     plan_header[4] = make_header(1'b0, group_id, 16'b11, 3'd3, 2'd0);
-    // 5: unicast with no bit
+    // 5: unicast with no bit, a plane marker
     plan_header[5] = make_header(1'b0, group_id, 16'b0, 3'd3, 2'd0);
     // 6: a bit at or above NUM_OUTPUTS, or a second unicast bit at full size
     plan_header[6] = (NUM_OUTPUTS < 16) ?
@@ -757,7 +833,9 @@ module tb_hdr_rx;
     check_flag("2 dropped", arrival[2].valid, 1'b0);
     check_flag("3 ignored", {arrival[3].valid, crc_error[3], malformed[3]} == '0, 1'b1);
     check_flag("4 malformed", malformed[4], 1'b1);
-    check_flag("5 malformed", malformed[5], 1'b1);
+    check_flag("5 plane marker, no event",
+               {arrival[5].valid, immediate[5], crc_error[5], disabled_input[5], malformed[5],
+                disabled_output[5], mc_empty[5]} == '0 && left[5], 1'b1);
     check_flag("6 malformed", malformed[6], 1'b1);
     check_flag("7 disabled output", disabled_output[7], 1'b1);
     check_flag("7 dropped", arrival[7].valid || immediate[7] || mc_empty[7], 1'b0);
@@ -843,6 +921,109 @@ module tb_hdr_rx;
       check_flag($sformatf("channel %0d to enabled outputs kept whole", i),
                  arrival[i].valid && !disabled_output[i], 1'b1);
     end
+  endtask
+
+  // Plane switch-over: markers, the left bits and all_left, slot by slot
+  task automatic test_plane();
+    logic [31:0] marker;
+    logic [NUM_INPUTS-1:0] expected;
+    logic [1:0] other;
+
+    other = group_id + 2'd2;
+    marker = make_header(1'b0, 2'd0, 16'h0000, 3'd0, 2'd0);
+    check_flag("the all-zero marker is 0x0000002B", marker == 32'h0000_002B, 1'b1);
+    input_enable = '1;
+    input_enable[1] = 1'b0;
+    output_enable = '1;
+    init_done = 1'b1;
+
+    // Markers everywhere: input 1 is disabled, input 2's carries another group, class and
+    // sub-port, and input 3's has a CRC error, which makes it no marker.
+    clear_plan();
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      plan_valid[i]  = 1'b1;
+      plan_header[i] = marker;
+    end
+    plan_header[2] = make_header(1'b0, other, 16'h0000, 3'd7, 2'd3);
+    plan_header[3] = marker ^ 32'h0000_4000;
+    run_plan();
+    expected = '1;
+    expected[3] = 1'b0;
+    check_flag("markers set their left bits", left == expected, 1'b1);
+    check_flag("a marker raises no event",
+               {arrival[0].valid, crc_error[0], disabled_input[0], malformed[0]} == '0, 1'b1);
+    check_flag("a marker from a disabled input is no disabled input", disabled_input[1], 1'b0);
+    check_flag("a marker of another group counts", left[2] && !malformed[2], 1'b1);
+    check_flag("a marker with a CRC error is a CRC error", crc_error[3], 1'b1);
+    check_flag("all_left low with an enabled input not left", all_left, 1'b0);
+
+    // Input 3 follows, input 0 sends a CRC error, which keeps its bit, and the disabled
+    // input 1 goes idle, which clears its bit without holding all_left low.
+    clear_plan();
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      plan_valid[i]  = 1'b1;
+      plan_header[i] = marker;
+    end
+    plan_header[0] = make_header(1'b0, group_id, unicast_bit(0), 3'd0, 2'd0) ^ 32'h0000_0001;
+    plan_valid[1]  = 1'b0;
+    run_plan();
+    expected = '1;
+    expected[1] = 1'b0;
+    check_flag("CRC error keeps and idle clears", left == expected, 1'b1);
+    check_flag("CRC error of a left input counted", crc_error[0], 1'b1);
+    check_flag("all_left with the disabled input not left", all_left, 1'b1);
+
+    // Headers are ignored while the init sweep runs, and the bits hold.
+    init_done = 1'b0;
+    clear_plan();
+    run_plan();
+    check_flag("left bits held in an ignored slot", left == expected, 1'b1);
+    check_flag("all_left held in an ignored slot", all_left, 1'b1);
+    init_done = 1'b1;
+
+    // Good headers that are no markers clear, whatever their later checks decide.
+    clear_plan();
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      plan_valid[i]  = 1'b1;
+      plan_header[i] = marker;
+    end
+    plan_header[2] = make_header(1'b0, other, unicast_bit(0), 3'd1, 2'd0);
+    plan_header[3] = make_header(1'b0, group_id, 16'b11, 3'd1, 2'd0);
+    plan_header[4] = make_header(1'b1, group_id, 16'b0, 3'd1, 2'd0);
+    plan_header[5] = marker ^ 32'h0000_0080;
+    plan_header[6] = make_header(1'b1, other, 16'h0001, 3'd1, 2'd0);
+    plan_header[1] = make_header(1'b0, group_id, unicast_bit(0), 3'd1, 2'd0);
+    run_plan();
+    expected = '1;
+    expected[1] = 1'b0;
+    expected[2] = 1'b0;
+    expected[3] = 1'b0;
+    expected[4] = 1'b0;
+    expected[6] = 1'b0;
+    check_flag("good headers clear their left bits", left == expected, 1'b1);
+    check_flag("the malformed unicast still counts", malformed[3], 1'b1);
+    check_flag("the empty multicast still releases", immediate[4], 1'b1);
+    check_flag("the bad marker of a left input is a CRC error", crc_error[5], 1'b1);
+    check_flag("a good header from a disabled input counts", disabled_input[1], 1'b1);
+    check_flag("all_left low again", all_left, 1'b0);
+
+    // With only the inputs that are still left enabled, all_left rises from the held bits
+    // in a slot with no marker at all.
+    input_enable = expected;
+    clear_plan();
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      plan_valid[i]  = expected[i];
+      plan_header[i] = make_header(1'b0, group_id, unicast_bit(0), 3'd0, 2'd0) ^ 32'h0000_0002;
+    end
+    run_plan();
+    check_flag("CRC errors keep every bit", left == expected, 1'b1);
+    check_flag("all_left over the enabled inputs", all_left, 1'b1);
+
+    // An idle slot clears every bit.
+    input_enable = '1;
+    clear_plan();
+    run_plan();
+    check_flag("idle slot clears", left == '0 && !all_left, 1'b1);
   endtask
 
   task automatic test_init_running();
@@ -950,6 +1131,7 @@ module tb_hdr_rx;
     test_same_slot();
     test_draining();
     test_init_running();
+    test_plane();
     test_random(slots);
     test_reset_mid_traffic();
     test_random(slots / 4);
@@ -964,6 +1146,11 @@ module tb_hdr_rx;
         seen_disabled_input, seen_disabled_output, seen_malformed, seen_report, seen_ecf_error);
     $display("  %0d boundaries, %0d stretched by a strobe, %0d waiting clocks", seen_boundary,
              seen_boundary_stretched, seen_wait);
+    $display("  %0d markers, %0d slots with all_left, %0d of them with a disabled input not left",
+             seen_marker, seen_all_left, seen_all_left_disabled);
+    if (seen_marker == 0 || seen_all_left == 0 || seen_all_left_disabled == 0) begin
+      fail("a plane switch-over outcome was never seen");
+    end
     if (seen_boundary == 0 || seen_boundary_stretched == 0) fail("a boundary outcome was never seen");
     if (seen_unicast == 0 || seen_multicast == 0 || seen_immediate == 0 || seen_crc_error == 0 ||
         seen_disabled_input == 0 || seen_disabled_output == 0 || seen_malformed == 0) begin
