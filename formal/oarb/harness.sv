@@ -115,6 +115,7 @@ module formal_oarb
       .nonempty_i      (nonempty),
       .fence_i         ('0),
       .share_flags_i   ('0),
+      .all_left_i      (1'b0),
       .area_credit_i   ('1),
       .weight_i        (weight),
       .class_mode_i    (class_mode),
@@ -128,7 +129,8 @@ module formal_oarb
       .context_parity_o(context_parity),
       .shaped_o        (),
       .pick_o          (pick),
-      .decision_o      (decision)
+      .decision_o      (decision),
+      .drained_o       ()
   );
 
   rdg_oarb_props u_props (

@@ -14,7 +14,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_oarb rdg_pkg.sv rdg_find_first.sv rdg_rr_arb.sv rdg_popcount.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_oarb_pkg.sv rdg_oarb_max4.sv rdg_oarb_wrr.sv rdg_oarb_class.sv rdg_oarb_sched.sv rdg_oarb_dest.sv rdg_oarb_shaper.sv rdg_oarb.sv rdg_oarb_props.sv harness.sv
+read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_oarb rdg_pkg.sv rdg_find_first.sv rdg_rr_arb.sv rdg_popcount.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_oarb_pkg.sv rdg_oarb_max4.sv rdg_oarb_wrr.sv rdg_oarb_class.sv rdg_oarb_sched.sv rdg_oarb_dest.sv rdg_oarb_shaper.sv rdg_oarb_drained.sv rdg_oarb.sv rdg_oarb_props.sv harness.sv
 prep -top formal_oarb
 
 [files]
@@ -35,6 +35,7 @@ prep -top formal_oarb
 ../../rtl/oarb/rdg_oarb_sched.sv
 ../../rtl/oarb/rdg_oarb_dest.sv
 ../../rtl/oarb/rdg_oarb_shaper.sv
+../../rtl/oarb/rdg_oarb_drained.sv
 ../../rtl/oarb/rdg_oarb.sv
 ../../dv/unit/oarb/rdg_oarb_props.sv
 harness.sv

@@ -106,6 +106,7 @@ module formal_oarb_shaped
       .nonempty_i      (nonempty),
       .fence_i         ('0),
       .share_flags_i   ('0),
+      .all_left_i      (1'b0),
       .area_credit_i   (area_credit_i),
       .weight_i        (weight),
       .class_mode_i    ('0),
@@ -119,7 +120,8 @@ module formal_oarb_shaped
       .context_parity_o(),
       .shaped_o        (),
       .pick_o          (),
-      .decision_o      (decision)
+      .decision_o      (decision),
+      .drained_o       ()
   );
 
   rdg_oarb_shaper_props #(

@@ -21,7 +21,7 @@ cover: smtbmc yices
 prove: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_oarb_shaper rdg_pkg.sv rdg_oarb_shaper.sv rdg_oarb_shaper_props.sv harness.sv
 cover: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_FREE_WAIT -D RDG_SIZE_FORMAL -I . --top formal_oarb_shaper rdg_pkg.sv rdg_oarb_shaper.sv rdg_oarb_shaper_props.sv harness.sv
 ~arbiter_bmc: prep -top formal_oarb_shaper
-arbiter_bmc: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_oarb_shaped rdg_pkg.sv rdg_find_first.sv rdg_rr_arb.sv rdg_popcount.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_oarb_pkg.sv rdg_oarb_max4.sv rdg_oarb_wrr.sv rdg_oarb_class.sv rdg_oarb_sched.sv rdg_oarb_dest.sv rdg_oarb_shaper.sv rdg_oarb.sv rdg_oarb_shaper_props.sv arbiter_harness.sv
+arbiter_bmc: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_oarb_shaped rdg_pkg.sv rdg_find_first.sv rdg_rr_arb.sv rdg_popcount.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_oarb_pkg.sv rdg_oarb_max4.sv rdg_oarb_wrr.sv rdg_oarb_class.sv rdg_oarb_sched.sv rdg_oarb_dest.sv rdg_oarb_shaper.sv rdg_oarb_drained.sv rdg_oarb.sv rdg_oarb_shaper_props.sv arbiter_harness.sv
 arbiter_bmc: prep -top formal_oarb_shaped
 
 [files]
@@ -42,6 +42,7 @@ arbiter_bmc: prep -top formal_oarb_shaped
 ../../rtl/oarb/rdg_oarb_sched.sv
 ../../rtl/oarb/rdg_oarb_dest.sv
 ../../rtl/oarb/rdg_oarb_shaper.sv
+../../rtl/oarb/rdg_oarb_drained.sv
 ../../rtl/oarb/rdg_oarb.sv
 ../../dv/unit/oarb/rdg_oarb_shaper_props.sv
 harness.sv

@@ -12,6 +12,8 @@
 // and phase 3 compares the count with the contention threshold for the decision's contended bit.
 // The sharing flags of the chosen sub-port enter the search at phase 2 and leave the tree with
 // the winner, so the decided row's flags reach the decision without a select on its row.
+// The drained bit of the plane switch-over comes from the same phase 0 sample of the queue
+// flags and fences, before the credit and shaping masks, and moves at the end of phase 7.
 
 `include "rdg_assert.svh"
 
@@ -39,11 +41,13 @@ module rdg_oarb
     input  shape_cfg_t [NUM_BUCKETS-1:0]                shape_i,
     input  mark_cfg_t                                   mark_cfg_i,
     input  share_flags_t [NUM_INPUTS-1:0][NUM_SUBPORTS-1:0] share_flags_i,
+    input  logic                                        all_left_i,
     output logic                                        inject_done_o,
     output logic                                        context_parity_o,
     output logic                                        shaped_o,
     output pick_t                                       pick_o,
-    output decision_t                                   decision_o
+    output decision_t                                   decision_o,
+    output logic                                        drained_o
 );
 
   logic      [NUM_BUCKETS-1:0]                                  conform;
@@ -114,6 +118,21 @@ module rdg_oarb
       .tokens_o      ()
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // Drained bit
+  logic column_busy;
+
+  rdg_oarb_drained u_drained (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .phase_i      (phase_i),
+      .aligned_i    (aligned_i),
+      .nonempty_i   (nonempty_i),
+      .fence_i      (fence_i),
+      .all_left_i   (all_left_i),
+      .column_busy_o(column_busy),
+      .drained_o    (drained_o)
+  );
 
   // Mask
   // Sub-ports 1 to 3 exist only in sub-port mode. In port mode unicast uses sub-port 0 and area 0,
@@ -406,6 +425,44 @@ module rdg_oarb
               decision_o.valid && decision_o.cell_type == CELL_MULTICAST |->
                   !decision_o.lend && !decision_o.take,
               clk_i, rst_ni)
+  // Plane switch-over
+`ifndef SYNTHESIS
+  logic queued_at_sample;
+  logic queued_q;
+  logic decided_q;
+
+  always_comb begin
+    queued_at_sample = 1'b0;
+    for (int unsigned row = 0; row < NUM_INPUTS; row++) begin
+      for (int unsigned queue = 0; queue < XP_QUEUES; queue++) begin
+        queued_at_sample = queued_at_sample | (nonempty_i[row][queue] & ~fence_i[row]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q  <= 1'b0;
+      decided_q <= 1'b0;
+    end else begin
+      if (sample) begin
+        queued_q  <= queued_at_sample;
+        decided_q <= 1'b0;
+      end
+      if (served) begin
+        decided_q <= 1'b1;
+      end
+    end
+  end
+`endif
+
+  `RDG_ASSERT(a_decision_column_busy, served |-> column_busy, clk_i, rst_ni)
+  `RDG_ASSERT(a_drained_no_decision,
+              aligned_i && phase_i[SLOT_CYCLES-1] && decided_q |=> !drained_o, clk_i, rst_ni)
+  `RDG_ASSERT(a_drained_column_empty,
+              aligned_i && phase_i[SLOT_CYCLES-1] && queued_q |=> !drained_o, clk_i, rst_ni)
+  `RDG_ASSERT(a_drained_all_left,
+              aligned_i && phase_i[SLOT_CYCLES-1] && !all_left_i |=> !drained_o, clk_i, rst_ni)
   `RDG_ASSERT(a_port_mode_subport,
               decision_o.valid && subport_mode_i == MODE_PORT |-> decision_o.subport == '0, clk_i,
               rst_ni)

@@ -21,6 +21,8 @@
   logic       [NUM_CLASSES-1:0][          7:0] class_min_bw;
   logic                                        flush;
   mark_cfg_t                                   mark_cfg;
+  logic                                        all_left;
+  logic                                        drained;
 
   // Queue manager and egress models
   int unsigned  queue_count [NUM_INPUTS][XP_QUEUES];

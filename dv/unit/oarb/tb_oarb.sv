@@ -71,12 +71,16 @@ module tb_oarb;
       .shape_i        ('0),
       .mark_cfg_i     (mark_cfg),
       .share_flags_i  (share_flags),
+      .all_left_i     (all_left),
       .inject_done_o  (inject_done),
       .context_parity_o(context_parity),
       .shaped_o       (),
       .pick_o         (pick),
-      .decision_o     (decision)
+      .decision_o     (decision),
+      .drained_o      (drained)
   );
+
+  `include "rdg_oarb_drained_model.svh"
 
   // A clear set at the end of phase 7 is driven in the phase 0 clock only, as the drain
   // sequencer drives it
@@ -1280,6 +1284,110 @@ module tb_oarb;
     check_strobes();
   endtask
 
+  // Plane switch-over: the drained bit beside arrivals, departures, fences, credit holds and a
+  // flush. The model in rdg_oarb_drained_model.svh checks the bit in every clock; the steps
+  // below add the outcome each one must reach.
+  task automatic check_drained(string label, bit expected);
+    if (drained !== expected) begin
+      fail($sformatf("%s: drained %b, expected %b", label, drained, expected));
+    end
+  endtask
+
+  // Returns in phase 6, so that credit limits changed now apply from the next phase 0 sample
+  // for the arbiter and for the decision check alike.
+  task automatic to_phase6();
+    do @(posedge clk); while (!(aligned && phase_index == 5));
+  endtask
+
+  task automatic run_drained();
+    int unsigned row;
+    int unsigned other;
+    mode <= MODE_SUBPORT;
+    open_credit();
+    row = $urandom_range(NUM_INPUTS - 1);
+    other = (row + 1) % NUM_INPUTS;
+
+    // Empty column, every input left, then none
+    all_left_percent = 100;
+    wait_slots(3);
+    check_drained("empty column, all left", 1'b1);
+    all_left_percent = 0;
+    wait_slots(2);
+    check_drained("empty column, not all left", 1'b0);
+
+    // One arrival: the slot that serves it is not drained, the one after is again
+    all_left_percent = 100;
+    wait_slots(2);
+    feed[row][queue_of(1, 2)] = 100;
+    wait_slots(1);
+    feed[row][queue_of(1, 2)] = 0;
+    wait_slots(1);
+    @(posedge clk);
+    check_drained("slot of the departure", 1'b0);
+    wait_slots(1);
+    @(posedge clk);
+    check_drained("slot after the departure", 1'b1);
+
+    // Cells on a fenced row do not count, and they count again when the fence goes
+    fence[row] <= 1'b1;
+    feed[row][queue_of(McDest, 4)] = 100;
+    feed[row][queue_of(0, 0)] = 100;
+    wait_slots(3);
+    feed[row][queue_of(McDest, 4)] = 0;
+    feed[row][queue_of(0, 0)] = 0;
+    wait_slots(3);
+    check_drained("cells on a fenced row only", 1'b1);
+
+    // No egress credit: the cells hold the column busy without a decision
+    to_phase6();
+    for (int area = 0; area < NUM_AREAS; area++) limit[area] = 0;
+    fence[row] <= 1'b0;
+    feed[other][queue_of(2, 7)] = 100;
+    wait_slots(2);
+    feed[other][queue_of(2, 7)] = 0;
+    wait_slots(4);
+    check_drained("cells held back by credit", 1'b0);
+
+    // A flush discards them all, and the column drains
+    next_flush = 1'b1;
+    wait_slots(12);
+    check_drained("column emptied by a flush", 1'b1);
+    next_flush = 1'b0;
+    to_phase6();
+    open_credit();
+    wait_slots(2);
+
+    // Random arrivals and departures, fences, credit and all_left, with stretched slots
+    all_left_percent = 70;
+    fence_percent = 5;
+    realign_permille = 3;
+    for (int round = 0; round < 20; round++) begin
+      clear_traffic();
+      for (int pick = 0; pick < 4; pick++) begin
+        feed[$urandom_range(NUM_INPUTS-1)][$urandom_range(XP_QUEUES-1)] =
+            byte'($urandom_range(25));
+      end
+      to_phase6();
+      for (int area = 0; area < NUM_AREAS; area++) begin
+        limit[area] = $urandom_range(3);
+        free_percent[area] = 20 + $urandom_range(60);
+      end
+      wait_slots(150);
+    end
+    clear_traffic();
+    to_phase6();
+    open_credit();
+    fence_percent = 0;
+    realign_permille = 0;
+    fence <= '0;
+    wait_slots(40);
+    check_strobes();
+    if (drained_slots == 0 || drained_blocked == 0 || drained_fenced == 0 || busy_held == 0 ||
+        busy_decided == 0) begin
+      fail("a drained outcome was never seen");
+    end
+  endtask
+
   // Crosspoint contexts
   // Row shares of one context over the window, within 2% of the weights or one cell
   function automatic void check_context_rows(string label, int unsigned dest, int unsigned cls,
@@ -1747,8 +1855,11 @@ module tb_oarb;
       "context_inject": run_context_inject();
       "subport_saturated": run_subport_saturated();
       "mark": run_mark();
+      "drained": run_drained();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
+
+    report_drained();
 
     // Random flags: unicast decisions with lend, with take and with neither
     if (flags_on) begin

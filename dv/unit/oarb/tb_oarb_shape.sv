@@ -57,12 +57,16 @@ module tb_oarb_shape;
       .shape_i         (shape),
       .mark_cfg_i      (mark_cfg),
       .share_flags_i   ('0),
+      .all_left_i      (all_left),
       .inject_done_o   (inject_done),
       .context_parity_o(context_parity),
       .shaped_o        (shaped),
       .pick_o          (pick),
-      .decision_o      (decision)
+      .decision_o      (decision),
+      .drained_o       (drained)
   );
+
+  `include "rdg_oarb_drained_model.svh"
 
   // Bucket properties on every shaper, and our own buckets on the arbiter's ports
   bind rdg_oarb_shaper rdg_oarb_shaper_props u_shaper_props (
@@ -903,6 +907,7 @@ module tb_oarb_shape;
 
     $display("shaped_o last seen in phase %0d; %0d held-back slots in all", shaped_phase_seen,
              total_shaped);
+    report_drained();
     report_result();
     $finish;
   end
