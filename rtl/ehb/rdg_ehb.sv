@@ -4,7 +4,8 @@
 // mark, which the class mask of that slot gates. At the end of phase 2 of slot u + 1 it is
 // joined with that slot's ingress credit update and the CRC-8 is added, so the header is
 // valid during phase 3. An output with no departure, or whose cell was discarded by a flush,
-// sends an idle header, which still carries its credit update. Outside phase 3, and before
+// sends an idle header, which still carries its credit update, and the type bit of an idle
+// header carries the output's drained bit of the slot before. Outside phase 3, and before
 // alignment, the port is zero.
 
 `include "rdg_assert.svh"
@@ -24,6 +25,7 @@ module rdg_ehb
     // verilator lint_on UNUSEDSIGNAL
     input  logic           [NUM_OUTPUTS-1:0] mc_backlog_i,
     input  credit_update_t [NUM_OUTPUTS-1:0] credit_update_i,
+    input  logic           [NUM_OUTPUTS-1:0] drained_i,
     output logic           [NUM_OUTPUTS-1:0] egress_valid_o,
     output egress_header_t [NUM_OUTPUTS-1:0] egress_hdr_o,
     output logic           [NUM_OUTPUTS-1:0] marked_o
@@ -94,9 +96,13 @@ module rdg_ehb
   // unmarked header keeps the CRC of the 32-bit header.
   for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_header
     logic [7:0] header_crc;
+    cell_type_e header_type;
+
+    assign header_type = departure_q[o].valid ? departure_q[o].cell_type
+                                              : cell_type_e'(drained_i[o]);
 
     assign header_d[o].mark      = departure_q[o].mark;
-    assign header_d[o].cell_type = departure_q[o].cell_type;
+    assign header_d[o].cell_type = header_type;
     assign header_d[o].update    = credit_update_i[o];
     assign header_d[o].cls       = departure_q[o].cls;
     assign header_d[o].subport   = departure_q[o].subport;
@@ -110,7 +116,7 @@ module rdg_ehb
     ) u_crc (
         .data_i({
           departure_q[o].mark,
-          departure_q[o].cell_type,
+          header_type,
           credit_update_i[o],
           departure_q[o].cls,
           departure_q[o].subport
@@ -172,7 +178,7 @@ module rdg_ehb
   `RDG_ASSERT(a_valid_after_phase2, valid_q != '0 |-> $past(header_load), clk_i, rst_ni)
   `RDG_ASSERT(a_header_after_phase2, header_q != '0 |-> $past(header_load), clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_outputs_known, {valid_q, marked_q, header_q}, clk_i, rst_ni)
-  `RDG_ASSERT_KNOWN_IF(a_update_known, credit_update_i, header_load, clk_i, rst_ni)
+  `RDG_ASSERT_KNOWN_IF(a_update_known, {credit_update_i, drained_i}, header_load, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_dequeue_known, dequeue_i, departure_load, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_mark_inputs_known, {mark_cfg_i, mc_backlog_i}, departure_load, clk_i,
                        rst_ni)

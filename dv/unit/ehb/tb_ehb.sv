@@ -1,4 +1,5 @@
-// Egress header builder: cell and idle headers, credit updates, congestion marks and the CRC
+// Egress header builder: cell and idle headers, credit updates, congestion marks, the drained
+// bit of idle headers and the CRC
 
 module tb_ehb;
   import rdg_pkg::*;
@@ -22,6 +23,7 @@ module tb_ehb;
   mark_cfg_t [NUM_OUTPUTS-1:0] mark_cfg;
   logic [NUM_OUTPUTS-1:0] mc_backlog;
   credit_update_t [NUM_OUTPUTS-1:0] credit_update;
+  logic [NUM_OUTPUTS-1:0] drained;
   logic [NUM_OUTPUTS-1:0] egress_valid;
   egress_header_t [NUM_OUTPUTS-1:0] egress_hdr;
   logic [NUM_OUTPUTS-1:0] marked;
@@ -46,6 +48,7 @@ module tb_ehb;
       .mark_cfg_i     (mark_cfg),
       .mc_backlog_i   (mc_backlog),
       .credit_update_i(credit_update),
+      .drained_i      (drained),
       .egress_valid_o (egress_valid),
       .egress_hdr_o   (egress_hdr),
       .marked_o       (marked)
@@ -112,6 +115,8 @@ module tb_ehb;
   int unsigned departure_percent;
   int unsigned condition_percent;
   int unsigned mask_percent;
+  int unsigned drained_percent;
+  int last_phase;
 
   bit held_valid[NUM_OUTPUTS];
   bit held_mark[NUM_OUTPUTS];
@@ -130,6 +135,8 @@ module tb_ehb;
   int unsigned seen_marked;
   int unsigned seen_marked_multicast;
   int unsigned seen_masked;
+  int unsigned seen_idle_drained;
+  int unsigned seen_discard_drained;
 
   function automatic void step_slot(input bit sync);
     bit rise;
@@ -181,7 +188,7 @@ module tb_ehb;
         end else begin
           expect_header[o] = make_egress(
             1'b0,
-            1'b0,
+            drained[o],
             credit_update[o].revoke,
             credit_update[o].domain,
             credit_update[o].total,
@@ -198,6 +205,7 @@ module tb_ehb;
               mark_rule(dequeue[o], '{class_mask: '1, default: '0}, mc_backlog[o]);
           held[o] = dequeue[o];
           if (dequeue[o].valid && dequeue[o].discard) seen_discard++;
+          if (dequeue[o].valid && dequeue[o].discard && drained[o]) seen_discard_drained++;
         end
       end
       step_slot(slot_sync);
@@ -252,6 +260,7 @@ module tb_ehb;
         end
         if (expect_valid[o]) seen_cell++;
         else seen_idle++;
+        if (!expect_valid[o] && expect_header[o][31]) seen_idle_drained++;
         if (expect_valid[o] && expect_header[o][31]) seen_multicast++;
         if (expect_header[o][30]) seen_revoke++;
         if (expect_header[o][32]) seen_marked++;
@@ -295,6 +304,11 @@ module tb_ehb;
     end
   endtask
 
+  // The arbiters move their drained bits only at the end of an aligned phase 7.
+  task automatic drive_drained();
+    for (int o = 0; o < NUM_OUTPUTS; o++) drained[o] = $urandom_range(99) < drained_percent;
+  endtask
+
   task automatic tick();
     @(negedge clk);
     cycle++;
@@ -304,6 +318,8 @@ module tb_ehb;
     slot_sync = strobe_request;
     strobe_request = 1'b0;
     drive_records();
+    if (last_phase == SLOT_CYCLES - 1 && model_aligned) drive_drained();
+    last_phase = model_phase;
   endtask
 
   task automatic ticks(input int unsigned count);
@@ -376,8 +392,8 @@ module tb_ehb;
     credit_update[0] = '{revoke: 1'b0, domain: 9'd1, total: 8'd2};
     tick();
     check_flag("idle cell valid", egress_valid[0], 1'b0);
-    check_flag("idle header", egress_hdr[0] == {1'b0, make_header(1'b0, 1'b0, 9'd1, 8'd2, 3'd0, 2'd0
-               )}, 1'b1);
+    check_flag("idle header", egress_hdr[0] == {1'b0, make_header(drained[0], 1'b0, 9'd1, 8'd2, 3'd0,
+               2'd0)}, 1'b1);
 
     // A discarded multicast cell: idle header with its update, never marked
     wait_phase(7);
@@ -391,7 +407,45 @@ module tb_ehb;
     check_flag("discarded cell valid", egress_valid[0], 1'b0);
     check_flag("discarded cell marked", marked[0], 1'b0);
     check_flag("discarded cell header", egress_hdr[0] == {1'b0, make_header(
-               1'b0, 1'b1, 9'd259, 8'd9, 3'd0, 2'd0)}, 1'b1);
+               drained[0], 1'b1, 9'd259, 8'd9, 3'd0, 2'd0)}, 1'b1);
+  endtask
+
+  // The idle header example of the plane switch-over, with and without the drained bit, and a
+  // cell header that keeps its type whatever the bit
+  task automatic test_drained_example();
+    int unsigned saved_percent;
+    saved_percent = drained_percent;
+    for (int drained_case = 0; drained_case < 3; drained_case++) begin
+      drained_percent = (drained_case == 1) ? 0 : 100;
+      wait_phase(7);
+      for (int o = 0; o < NUM_OUTPUTS; o++) begin
+        dequeue[o] = '{
+            valid: drained_case == 2,
+            discard: 1'b0,
+            cell_type: CELL_UNICAST,
+            row: INPUT_W'(o),
+            subport: 2'd2,
+            cls: 3'd5,
+            addr: '0,
+            contended: 1'b0,
+            last: 1'b0,
+            uc_backlog: 1'b0
+        };
+        mark_cfg[o].class_mask = '0;
+      end
+      wait_phase(2);
+      for (int o = 0; o < NUM_OUTPUTS; o++) begin
+        credit_update[o] = '{revoke: 1'b0, domain: 9'h015, total: 8'h2A};
+      end
+      tick();
+      for (int o = 0; o < NUM_OUTPUTS; o++) begin
+        check_value($sformatf("cycle %0d: output %0d drained example, case %0d", cycle, o,
+                              drained_case), 64'(egress_hdr[o]),
+                    (drained_case == 0) ? 64'h0_82A5_4068 :
+                    (drained_case == 1) ? 64'h0_02A5_4063 : 64'h0_02A5_5601);
+      end
+    end
+    drained_percent = saved_percent;
   endtask
 
   // The example headers of the specification, unmarked and marked, on every output
@@ -527,6 +581,7 @@ module tb_ehb;
     #1;
     rst_n = 1'b0;
     #1;
+    drained = '1;
     check_flag("outputs right after reset asserts",
                egress_valid == '0 && egress_hdr == '0 && marked == '0, 1'b1);
     repeat (3) begin
@@ -558,6 +613,9 @@ module tb_ehb;
     departure_percent = 70;
     condition_percent = 30;
     mask_percent = 50;
+    drained_percent = 40;
+    last_phase = 0;
+    drained = '1;
     drive_records();
     if (!$value$plusargs("slots=%d", slots)) slots = 2000;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
@@ -575,6 +633,7 @@ module tb_ehb;
     tick();
     test_first_slots();
     test_example();
+    test_drained_example();
     test_mark_table();
 
     if (test_name == "mark") begin
@@ -613,9 +672,11 @@ module tb_ehb;
              seen_cell, seen_multicast, seen_idle, seen_revoke, seen_discard);
     $display("seen: %0d marked headers (%0d multicast), %0d departures kept out by the mask",
              seen_marked, seen_marked_multicast, seen_masked);
-    $display("seen: %0d waiting clocks", seen_wait);
+    $display("seen: %0d waiting clocks, %0d drained idle headers, %0d discards beside a drained bit",
+             seen_wait, seen_idle_drained, seen_discard_drained);
     if (seen_cell == 0 || seen_idle == 0 || seen_multicast == 0 || seen_revoke == 0 ||
-        seen_discard == 0 || seen_marked == 0 || seen_marked_multicast == 0 || seen_masked == 0)
+        seen_discard == 0 || seen_marked == 0 || seen_marked_multicast == 0 || seen_masked == 0 ||
+        seen_idle_drained == 0 || seen_discard_drained == 0)
         begin
       fail("a header kind was never seen");
     end
