@@ -62,6 +62,8 @@ module rdg_csr
     input  logic       [     NUM_OUTPUTS-1:0]                                loan_i,
     input  logic       [     NUM_OUTPUTS-1:0]                                take_i,
     input  logic       [     NUM_OUTPUTS-1:0]                                recall_i,
+    input  logic       [      NUM_INPUTS-1:0]                                plane_left_i,
+    input  logic       [     NUM_OUTPUTS-1:0]                                drained_i,
     // Drain sequencer
     output drain_req_t                                                       drain_req_o,
     input  drain_req_t                                                       drain_apply_i,
@@ -201,7 +203,8 @@ module rdg_csr
       .context_parity_i  (context_parity_i),
       .loan_i            (loan_i),
       .take_i            (take_i),
-      .recall_i          (recall_i)
+      .recall_i          (recall_i),
+      .drained_i         (drained_i)
   );
 
   // Drain requests and status
@@ -292,8 +295,10 @@ module rdg_csr
   logic        status_hit;
   logic [31:0] status_rdata;
   logic [63:0] fence_row;
+  logic [63:0] left_row;
 
   assign fence_row = 64'(fence_i[pair_output(read_addr)]);
+  assign left_row = 64'(plane_left_i);
 
   always_comb begin
     status_hit   = 1'b0;
@@ -315,6 +320,18 @@ module rdg_csr
       status_rdata[1] = aligned_i;
       status_rdata[2] = drain_busy_i;
       status_rdata[3] = grant_busy_i;
+    end
+    if (read_addr == REG_PLANE_LEFT_LO[15:2]) begin
+      status_hit   = 1'b1;
+      status_rdata = status_rdata | left_row[31:0];
+    end
+    if (read_addr == REG_PLANE_LEFT_HI[15:2]) begin
+      status_hit   = 1'b1;
+      status_rdata = status_rdata | left_row[63:32];
+    end
+    if (read_addr == REG_PLANE_DRAINED[15:2]) begin
+      status_hit   = 1'b1;
+      status_rdata = status_rdata | 32'(drained_i);
     end
     if (pair_hit(read_addr, REG_FENCE)) begin
       status_hit   = 1'b1;

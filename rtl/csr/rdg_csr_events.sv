@@ -46,7 +46,8 @@ module rdg_csr_events
     input  logic       [NUM_OUTPUTS-1:0]              context_parity_i,
     input  logic       [NUM_OUTPUTS-1:0]              loan_i,
     input  logic       [NUM_OUTPUTS-1:0]              take_i,
-    input  logic       [NUM_OUTPUTS-1:0]              recall_i
+    input  logic       [NUM_OUTPUTS-1:0]              recall_i,
+    input  logic       [NUM_OUTPUTS-1:0]              drained_i
 );
 
   function automatic logic write_to(logic [15:2] target);
@@ -190,6 +191,8 @@ module rdg_csr_events
   logic       [ NUM_OUTPUTS-1:0] loan_q;
   logic       [ NUM_OUTPUTS-1:0] take_q;
   logic       [ NUM_OUTPUTS-1:0] recall_q;
+  logic                          all_drained_q;
+  logic                          all_drained_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,6 +220,8 @@ module rdg_csr_events
       loan_q             <= '0;
       take_q             <= '0;
       recall_q           <= '0;
+      all_drained_q      <= 1'b1;
+      all_drained_last_q <= 1'b1;
     end else begin
       crc_error_q <= crc_error_i;
       disabled_input_q <= disabled_input_i;
@@ -243,6 +248,8 @@ module rdg_csr_events
       loan_q <= loan_i;
       take_q <= take_i;
       recall_q <= recall_i;
+      all_drained_q <= &drained_i;
+      all_drained_last_q <= all_drained_q;
     end
   end
 
@@ -265,6 +272,7 @@ module rdg_csr_events
     irq_set[IRQ_DRAIN_DONE] = drain_done_q;
     irq_set[IRQ_DRAIN_ABORT] = drain_abort_q;
     irq_set[IRQ_CONTEXT_PARITY] = |context_parity_q;
+    irq_set[IRQ_PLANE_DRAINED] = all_drained_q && !all_drained_last_q;
   end
 
   // First violation of the clock, lowest row first. The pick is registered once more

@@ -29,6 +29,9 @@ package rdg_csr_pkg;
   localparam logic [15:0] REG_VIOLATION_CAPTURE = 16'h050;
   localparam logic [15:0] REG_RAM_ERROR_CAPTURE = 16'h054;
   localparam logic [15:0] REG_RECALL_IDLE = 16'h058;
+  localparam logic [15:0] REG_PLANE_LEFT_LO = 16'h060;
+  localparam logic [15:0] REG_PLANE_LEFT_HI = 16'h064;
+  localparam logic [15:0] REG_PLANE_DRAINED = 16'h068;
 
   // Tables
   localparam logic [15:0] REG_COUNTERS = 16'h100;
@@ -227,6 +230,7 @@ package rdg_csr_pkg;
     IRQ_DRAIN_DONE,
     IRQ_DRAIN_ABORT,
     IRQ_CONTEXT_PARITY,
+    IRQ_PLANE_DRAINED,
     NUM_IRQS
   } irq_e;
 

@@ -49,6 +49,8 @@ module tb_rdg_csr;
   logic                                                   drain_done;
   logic                                                   drain_abort;
   logic        [NUM_OUTPUTS-1:0]                          context_parity;
+  logic        [ NUM_INPUTS-1:0]                          plane_left;
+  logic        [NUM_OUTPUTS-1:0]                          drained;
   logic                                                   err_inject_done;
   drain_req_t                                             drain_req;
   drain_req_t                                             drain_apply;
@@ -130,6 +132,8 @@ module tb_rdg_csr;
     .loan_i            (loan),
     .take_i            (take),
     .recall_i          (recall_event),
+    .plane_left_i      (plane_left),
+    .drained_i         (drained),
     .drain_req_o       (drain_req),
     .drain_apply_i     (drain_apply),
     .drain_busy_i      (drain_busy),
@@ -316,7 +320,22 @@ module tb_rdg_csr;
   logic [31:0] m_recall_count [NUM_OUTPUTS];
   int unsigned m_recall_idle_writes;
 
+  // PLANE_DRAINED interrupt: a rise of the AND of the drained bits, seen clock by clock
+  bit m_drained_all_last;
+  int unsigned drained_rises;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if ((&drained) && !m_drained_all_last) begin
+        m_irq_status[10] = 1;
+        drained_rises++;
+      end
+      m_drained_all_last = &drained;
+    end
+  end
+
   task automatic model_reset();
+    m_drained_all_last = 1;
     m_commit = 0;
     m_port_en = 0;
     m_subport = 0;
@@ -378,6 +397,7 @@ module tb_rdg_csr;
     if (a <= 32'h034) return 1;
     if (a >= 32'h040 && a <= 32'h048) return 1;
     if (a == 32'h050 || a == 32'h054 || a == 32'h058) return 1;
+    if (a >= 32'h060 && a <= 32'h068) return 1;
     if (a >= 32'h740 && a < 32'h740 + 4 * NUM_OUTPUTS) return 1;
     if (a >= 32'h780 && a < 32'h780 + 4 * NUM_OUTPUTS) return 1;
     if (a >= 32'hB00 && a < 32'hB00 + 4 * NUM_OUTPUTS) return 1;
@@ -539,8 +559,8 @@ module tb_rdg_csr;
       32'h030: m_scrub = bytes(m_scrub, data, strobe) & 1;
       32'h034: m_err_inject = bytes(m_err_inject, data, strobe) & 32'h00FF_FF0F;
       32'h040: m_irq_status = m_irq_status & ~bytes(0, data, strobe);
-      32'h044: m_irq_enable = bytes(m_irq_enable, data, strobe) & 32'h3FF;
-      32'h048: m_irq_status = m_irq_status | (bytes(0, data, strobe) & 32'h3FF);
+      32'h044: m_irq_enable = bytes(m_irq_enable, data, strobe) & 32'h7FF;
+      32'h048: m_irq_status = m_irq_status | (bytes(0, data, strobe) & 32'h7FF);
       32'h050: m_violation_capture = 0;
       32'h054: m_ram_capture = 0;
       32'h058: begin
@@ -627,8 +647,16 @@ module tb_rdg_csr;
       32'h050: value = m_violation_capture;
       32'h054: value = m_ram_capture;
       32'h058: value = m_recall_idle;
+      32'h068: value = 32'(drained);
       default: ;
     endcase
+    // Bits of inputs beyond NUM_INPUTS read 0
+    if (a == 32'h060 || a == 32'h064) begin
+      for (int unsigned i = 0; i < NUM_INPUTS; i++) begin
+        if (a == 32'h060 && i < 32) value[i] = plane_left[i];
+        if (a == 32'h064 && i >= 32) value[i-32] = plane_left[i];
+      end
+    end
     if (a >= 32'h740 && a < 32'h780) value = m_share[(a-32'h740)/4];
     if (a >= 32'h780 && a < 32'h7C0) value = m_share_live[(a-32'h780)/4];
     if (a >= 32'hB00 && a < 32'hB40) value = m_loan_count[(a-32'hB00)/4];
@@ -2575,6 +2603,119 @@ module tb_rdg_csr;
     for (int unsigned k = 0; k < NUM_OUTPUTS; k++) expect_reg(share_live_address(k), 32'h100);
   endtask
 
+  // Plane switch-over: PLANE_LEFT_LO/HI, PLANE_DRAINED and the PLANE_DRAINED interrupt
+  task automatic drained_clocks(logic [NUM_OUTPUTS-1:0] value, int unsigned clocks);
+    @(negedge clk);
+    drained = value;
+    repeat (clocks - 1) @(negedge clk);
+  endtask
+
+  task automatic check_plane(string where);
+    check_reg(REG_PLANE_LEFT_LO);
+    check_reg(REG_PLANE_LEFT_HI);
+    check_reg(REG_PLANE_DRAINED);
+    check_reg(REG_IRQ_STATUS);
+    if (irq !== (|(m_irq_status & m_irq_enable))) fail($sformatf("%s: irq_o", where));
+  endtask
+
+  task automatic test_plane();
+    logic [NUM_OUTPUTS-1:0] one_low;
+    int unsigned rises_before;
+
+    // Reset with every output drained sets nothing
+    drained = '1;
+    plane_left = '0;
+    reset_dut(0);
+    repeat (4) @(negedge clk);
+    check_plane("reset");
+    if (m_irq_status[10] !== 1'b0) fail("PLANE_DRAINED set by reset");
+    write_reg(REG_IRQ_ENABLE, 32'h400);
+
+    // Left bits of every input, read through both words
+    for (int unsigned n = 0; n < 20; n++) begin
+      @(negedge clk);
+      for (int unsigned i = 0; i < NUM_INPUTS; i++) plane_left[i] = $urandom_range(1);
+      if (n == 0) plane_left = '1;
+      check_plane("left bits");
+    end
+
+    // Writes to the read-only words change nothing
+    write_reg(REG_PLANE_LEFT_LO, 32'h0);
+    write_reg(REG_PLANE_LEFT_HI, 32'h0);
+    write_reg(REG_PLANE_DRAINED, 32'h0);
+    check_plane("read-only");
+
+    // One output falls and comes back: the AND rises once
+    one_low = '1;
+    one_low[$urandom_range(NUM_OUTPUTS - 1)] = 1'b0;
+    drained_clocks(one_low, 5);
+    check_plane("one output not drained");
+    if (m_irq_status[10] !== 1'b0) fail("PLANE_DRAINED without a rise");
+    drained_clocks('1, 5);
+    check_plane("all drained again");
+    if (m_irq_status[10] !== 1'b1 || irq !== 1'b1) fail("PLANE_DRAINED not raised by the rise");
+
+    // W1C, and no new rise while every bit stays set
+    write_reg(REG_IRQ_STATUS, 32'h400);
+    repeat (4) @(negedge clk);
+    check_plane("cleared");
+
+    // Outputs fall one after another and rise in turn: only the last rise counts
+    drained_clocks('0, 3);
+    for (int unsigned o = 0; o < NUM_OUTPUTS; o++) begin
+      drained_clocks(drained | NUM_OUTPUTS'(1 << o), 2);
+      check_plane($sformatf("output %0d drained", o));
+    end
+    if (m_irq_status[10] !== 1'b1) fail("PLANE_DRAINED not raised by the last output");
+
+    // A low pulse of one clock is a fall and a rise
+    write_reg(REG_IRQ_STATUS, 32'h400);
+    drained_clocks(one_low, 1);
+    drained_clocks('1, 4);
+    check_plane("one-clock pulse");
+    if (m_irq_status[10] !== 1'b1) fail("PLANE_DRAINED missed a one-clock pulse");
+
+    // Enable and test bits
+    write_reg(REG_IRQ_STATUS, 32'h7FF);
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+    write_reg(REG_IRQ_TEST, 32'h400);
+    repeat (2) @(negedge clk);
+    check_plane("test bit, disabled");
+    write_reg(REG_IRQ_ENABLE, 32'h400);
+    repeat (2) @(negedge clk);
+    check_plane("test bit, enabled");
+    write_reg(REG_IRQ_STATUS, 32'h400);
+    repeat (2) @(negedge clk);
+    check_plane("test bit cleared");
+
+    // Random changes beside other events
+    rises_before = drained_rises;
+    for (int unsigned round = 0; round < 200; round++) begin
+      drained_clocks(($urandom_range(2) == 0) ? '1 : NUM_OUTPUTS'($urandom()),
+                     $urandom_range(1, 6));
+      if (round % 10 == 0) begin
+        event_clock(5);
+        settle();
+        check_plane("random");
+        write_reg(REG_IRQ_STATUS, $urandom());
+        write_reg(REG_IRQ_ENABLE, $urandom());
+      end
+    end
+    settle();
+    check_plane("random end");
+    $display("plane: %0d rises of the drained AND", drained_rises);
+    if (drained_rises - rises_before < 10) fail("too few rises in the random changes");
+
+    // Reset while a bit is low, then all set: the first rise after reset counts
+    drained = one_low;
+    reset_dut(0);
+    repeat (3) @(negedge clk);
+    check_plane("reset with a bit low");
+    drained_clocks('1, 4);
+    check_plane("rise after reset");
+    if (m_irq_status[10] !== 1'b1) fail("PLANE_DRAINED missed the first rise after reset");
+  endtask
+
   initial begin
     string test;
 
@@ -2591,6 +2732,9 @@ module tb_rdg_csr;
     stub_count = 0;
     monitor_cycle = 0;
     fence = '0;
+    plane_left = '0;
+    drained = '1;
+    drained_rises = 0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -2611,6 +2755,7 @@ module tb_rdg_csr;
       "marked_count": test_marked_count();
       "commit_strobe": test_commit_strobe();
       "share": test_share();
+      "plane": test_plane();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
