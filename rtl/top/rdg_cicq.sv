@@ -75,6 +75,8 @@ module rdg_cicq
   logic [NUM_INPUTS-1:0] malformed;
   logic [NUM_INPUTS-1:0] mc_empty;
   logic [NUM_OUTPUTS-1:0] ecf_error;
+  logic [NUM_INPUTS-1:0] plane_left;
+  logic all_left;
   mc_alloc_t [NUM_INPUTS-1:0] mc_alloc;
   violation_t [NUM_INPUTS-1:0] mc_violation;
   logic [NUM_INPUTS-1:0] fence_release;
@@ -124,6 +126,7 @@ module rdg_cicq
   logic [COUNT_W-1:0] mc_occupancy;
   logic [NUM_OUTPUTS-1:0] loan;
   logic [NUM_OUTPUTS-1:0] take_back;
+  logic [NUM_OUTPUTS-1:0] drained;
 
   // Drain sequencer
   drain_req_t drain_req;
@@ -197,6 +200,8 @@ module rdg_cicq
     .loan_i            (loan),
     .take_i            (take_back),
     .recall_i          (recall_started),
+    .plane_left_i      (plane_left),
+    .drained_i         (drained),
     .drain_req_o       (drain_req),
     .drain_apply_i     (drain_apply),
     .drain_busy_i      (drain_busy),
@@ -258,7 +263,9 @@ module rdg_cicq
     .disabled_output_o(disabled_output),
     .malformed_o      (malformed),
     .mc_empty_o       (mc_empty),
-    .ecf_error_o      (ecf_error)
+    .ecf_error_o      (ecf_error),
+    .left_o           (plane_left),
+    .all_left_o       (all_left)
   );
 
   rdg_mcam u_mcam (
@@ -348,6 +355,7 @@ module rdg_cicq
       .nonempty_i     (nonempty[o]),
       .fence_i        (fence[o]),
       .share_flags_i  (share_flags[o]),
+      .all_left_i     (all_left),
       .area_credit_i  (area_credit[o]),
       .weight_i       (wrr_weight[o]),
       .class_mode_i   (class_mode[o]),
@@ -361,7 +369,8 @@ module rdg_cicq
       .context_parity_o(context_parity[o]),
       .shaped_o       (shaped[o]),
       .pick_o         (pick[o]),
-      .decision_o     (decision[o])
+      .decision_o     (decision[o]),
+      .drained_o      (drained[o])
     );
 
     // A flushed cell gets no retrieve command, so it is no departure
@@ -490,6 +499,7 @@ module rdg_cicq
     .mark_cfg_i     (mark_cfg),
     .mc_backlog_i   (mc_backlog),
     .credit_update_i(credit_update),
+    .drained_i      (drained),
     .egress_valid_o (egress_valid_o),
     .egress_hdr_o   (egress_hdr_o),
     .marked_o       (marked)
