@@ -4,5 +4,6 @@ rtl/common/rdg_pkg.sv
 -f rtl/departure_units.f
 dv/unit/common/rdg_unit_check_pkg.sv
 dv/unit/oarb/rdg_oarb_props.sv
+dv/unit/oarb/rdg_oarb_drained_props.sv
 +incdir+dv/unit/oarb
 dv/unit/oarb/tb_oarb.sv
