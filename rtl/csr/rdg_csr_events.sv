@@ -192,7 +192,6 @@ module rdg_csr_events
   logic       [ NUM_OUTPUTS-1:0] take_q;
   logic       [ NUM_OUTPUTS-1:0] recall_q;
   logic                          all_drained_q;
-  logic                          all_drained_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,7 +220,6 @@ module rdg_csr_events
       take_q             <= '0;
       recall_q           <= '0;
       all_drained_q      <= 1'b1;
-      all_drained_last_q <= 1'b1;
     end else begin
       crc_error_q <= crc_error_i;
       disabled_input_q <= disabled_input_i;
@@ -249,7 +247,6 @@ module rdg_csr_events
       take_q <= take_i;
       recall_q <= recall_i;
       all_drained_q <= &drained_i;
-      all_drained_last_q <= all_drained_q;
     end
   end
 
@@ -272,7 +269,9 @@ module rdg_csr_events
     irq_set[IRQ_DRAIN_DONE] = drain_done_q;
     irq_set[IRQ_DRAIN_ABORT] = drain_abort_q;
     irq_set[IRQ_CONTEXT_PARITY] = |context_parity_q;
-    irq_set[IRQ_PLANE_DRAINED] = all_drained_q && !all_drained_last_q;
+    // The drained bits come straight from the arbiters' flops, so their AND is compared with
+    // its copy of the clock before, and the status bit is set in the clock after they change.
+    irq_set[IRQ_PLANE_DRAINED] = (&drained_i) && !all_drained_q;
   end
 
   // First violation of the clock, lowest row first. The pick is registered once more

@@ -2645,13 +2645,24 @@ module tb_rdg_csr;
     write_reg(REG_PLANE_DRAINED, 32'h0);
     check_plane("read-only");
 
-    // One output falls and comes back: the AND rises once
+    // One output falls and comes back: the AND rises once. The bits change at a clock edge
+    // here, as the arbiters' do, and the status bit is set at the end of the clock after it
+    // and irq_o follows one clock later.
     one_low = '1;
     one_low[$urandom_range(NUM_OUTPUTS - 1)] = 1'b0;
     drained_clocks(one_low, 5);
     check_plane("one output not drained");
     if (m_irq_status[10] !== 1'b0) fail("PLANE_DRAINED without a rise");
-    drained_clocks('1, 5);
+    @(posedge clk);
+    drained <= '1;
+    @(negedge clk);
+    if (dut.u_events.irq_status_q[10] !== 1'b0) fail("PLANE_DRAINED set in the clock of the rise");
+    @(negedge clk);
+    if (dut.u_events.irq_status_q[10] !== 1'b1) fail("PLANE_DRAINED not set in the clock after");
+    if (irq !== 1'b0) fail("irq_o before the status bit");
+    @(negedge clk);
+    if (irq !== 1'b1) fail("irq_o one clock after the status bit");
+    repeat (2) @(negedge clk);
     check_plane("all drained again");
     if (m_irq_status[10] !== 1'b1 || irq !== 1'b1) fail("PLANE_DRAINED not raised by the rise");
 
