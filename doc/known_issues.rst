@@ -312,6 +312,23 @@ One is a gap of the queue bank's testbench:
   the unicast area and below the limit, and checks that every flag stays
   clear until the phase 1 after the first active phase 7, kills it.
 
+Nine rows (m111 to m119) come from the lines of plane switch-over: three in
+the header receiver, three in the arbiter's drained logic and two in the
+register block were drawn with ``make mutant-draw`` and ``SINCE``, each
+against the plane test of its unit (``hdr_rx_chiptest``,
+``oarb_drained_chiptest``, ``csr_plane_chiptest``). The draw found no line of
+its kinds among the egress header builder's new lines, so m119, which drops
+the drained bit from the builder's select, was written by hand against
+``ehb_chiptest``. ``make mutants`` killed eight of them. One survives and is
+proven equivalent:
+
+* m116 loads the arbiter's column-busy register in every aligned clock
+  instead of in phase 1 alone. The register always holds the OR of the
+  sampled groups outside the clock between the phase 0 sample and phase 1,
+  and the groups move only at an aligned sample, so every extra load writes
+  the value it holds. ``make mutant-proofs`` proves it on
+  ``rdg_oarb_drained`` alone.
+
 m024, the reset value of the grant walker's domain valid flag, used to be
 waived. Its reset value shows only when the init sweep ends before any
 phase 7 since the reset. Part 4 of the ingress credit manager's testbench

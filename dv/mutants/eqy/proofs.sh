@@ -16,3 +16,5 @@ TOP=rdg_qm_share bash $prove m096 - "rtl/common/rdg_pkg.sv rtl/qm/rdg_qm_share.s
 # m109's net hold_domain differs by its multicast bits, which nothing reads, so only its
 # readers are compared.
 TOP=rdg_icrd_grant bash $prove m109 - "rtl/common/rdg_pkg.sv rtl/icrd/rdg_icrd_pkg.sv rtl/common/rdg_find_first.sv rtl/icrd/rdg_icrd_grant.sv" '*hold_domain*'
+# m116 changes the drained logic of the arbiter alone, so it is proven on that module.
+TOP=rdg_oarb_drained bash $prove m116 - "rtl/common/rdg_pkg.sv rtl/oarb/rdg_oarb_drained.sv"
