@@ -2,8 +2,9 @@
 //
 // The checks run in the order of the arrival path, and the first one that fails decides.
 // A plane marker (a good unicast header with an empty bitmap) stops the checks before the
-// enable, so it raises nothing here and only reaches the left bit of its input. Losing a disabled output's bit is not a drop by itself, so that event can come with an
-// arrival, or with an immediate release when a multicast is left with no bit.
+// enable, so it raises nothing here and only reaches the left bit of its input. Losing a
+// disabled output's bit is not a drop by itself, so that event can come with an arrival, or
+// with an immediate release when a multicast is left with no bit.
 
 `include "rdg_assert.svh"
 
