@@ -53,6 +53,21 @@ at the top level. These checks were run in part or not at all:
        both passed (``pnr/README.rst``). ``make gate`` runs one chip test (``chip_uc_perm_rtt2``) on the
        netlists, from unknown state rather than the random state of the
        test list, whose trial mode took 50 minutes to reach the first slot.
+   * - Lint of the full size with plane switch-over
+     - ``make lint`` passed at the chip-test and layout sizes, and slang
+       passed at full size, but Verilator's lint of the full-size instance
+       was stopped by the out-of-memory killer after 15 minutes beside other
+       work, and a second try was stopped by hand at 6.2 GB to keep the
+       machine's memory for other runs. Verilator's lint with ``-Wall`` of
+       the four changed units alone at full size (``rdg_hdr_rx``,
+       ``rdg_oarb``, ``rdg_ehb``, ``rdg_csr``) gave no warning.
+   * - Chip tests of plane switch-over on the RTL
+     - On the RTL with plane switch-over and the chip reference model of
+       release 1.0, every chip test that was run (``chip_uc_directed``,
+       ``chip_uc_perm_rtt2``, ``review_perm_rtt2``, ``mc_perm_rtt2``) fails
+       in slot 3 on bit 31 of an idle header, which now carries the drained
+       bit. The same four tests and the twelve plane tests pass under the
+       plane model, which knows markers and drained idle headers.
    * - Full-size performance points
      - On the RTL with sharing (every enable clear) only ``perf_throughput_50``
        and ``perf_work_rtt64`` of ``make perf`` were run again, and both
