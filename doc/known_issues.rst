@@ -54,6 +54,21 @@ at the top level. These checks were run in part or not at all:
        both passed (``pnr/README.rst``). ``make gate`` runs one chip test (``chip_uc_perm_rtt2``) on the
        netlists, from unknown state rather than the random state of the
        test list, whose trial mode took 50 minutes to reach the first slot.
+   * - Lint of the full size with plane switch-over
+     - ``make lint`` passed at the chip-test and layout sizes, and slang
+       passed at full size, but Verilator's lint of the full-size instance
+       was stopped by the out-of-memory killer after 15 minutes beside other
+       work, and a second try was stopped by hand at 6.2 GB to keep the
+       machine's memory for other runs. Verilator's lint with ``-Wall`` of
+       the four changed units alone at full size (``rdg_hdr_rx``,
+       ``rdg_oarb``, ``rdg_ehb``, ``rdg_csr``) gave no warning.
+   * - Chip tests of plane switch-over on the RTL
+     - On the RTL with plane switch-over and the chip reference model of
+       release 1.0, every chip test that was run (``chip_uc_directed``,
+       ``chip_uc_perm_rtt2``, ``review_perm_rtt2``, ``mc_perm_rtt2``) fails
+       in slot 3 on bit 31 of an idle header, which now carries the drained
+       bit. The same four tests and the twelve plane tests pass under the
+       plane model, which knows markers and drained idle headers.
    * - Full-size performance points
      - On the RTL with sharing (every enable clear) only ``perf_throughput_50``
        and ``perf_work_rtt64`` of ``make perf`` were run again, and both
@@ -319,6 +334,23 @@ sharing tests have sharing on through the init sweep, and they now check
 that every flag stays clear until the phase 1 after the first active phase
 7, so ``qm_bank_share_g1_k3`` kills it in the sweep (``make mutants
 UNITS=qm IDS=m100``).
+
+Nine rows (m111 to m119) come from the lines of plane switch-over: three in
+the header receiver, three in the arbiter's drained logic and two in the
+register block were drawn with ``make mutant-draw`` and ``SINCE``, each
+against the plane test of its unit (``hdr_rx_chiptest``,
+``oarb_drained_chiptest``, ``csr_plane_chiptest``). The draw found no line of
+its kinds among the egress header builder's new lines, so m119, which drops
+the drained bit from the builder's select, was written by hand against
+``ehb_chiptest``. ``make mutants`` killed eight of them. One survives and is
+proven equivalent:
+
+* m116 loads the arbiter's column-busy register in every aligned clock
+  instead of in phase 1 alone. The register always holds the OR of the
+  sampled groups outside the clock between the phase 0 sample and phase 1,
+  and the groups move only at an aligned sample, so every extra load writes
+  the value it holds. ``make mutant-proofs`` proves it on
+  ``rdg_oarb_drained`` alone.
 
 m024, the reset value of the grant walker's domain valid flag, used to be
 waived. Its reset value shows only when the init sweep ends before any

@@ -57,11 +57,33 @@ module tb_oarb_shape;
       .shape_i         (shape),
       .mark_cfg_i      (mark_cfg),
       .share_flags_i   ('0),
+      .all_left_i      (all_left),
       .inject_done_o   (inject_done),
       .context_parity_o(context_parity),
       .shaped_o        (shaped),
       .pick_o          (pick),
-      .decision_o      (decision)
+      .decision_o      (decision),
+      .drained_o       (drained)
+  );
+
+  `include "rdg_oarb_drained_model.svh"
+
+  // Drained rule as the proof states it, with all_left standing for the left bits of enabled
+  // inputs
+  logic [NUM_INPUTS-1:0] left_bits;
+
+  assign left_bits = {NUM_INPUTS{all_left}};
+
+  rdg_oarb_drained_props u_drained_props (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .phase_i       (phase),
+      .aligned_i     (aligned),
+      .nonempty_i    (nonempty),
+      .fence_i       (fence),
+      .input_enable_i('1),
+      .left_i        (left_bits),
+      .drained_i     (drained)
   );
 
   // Bucket properties on every shaper, and our own buckets on the arbiter's ports
@@ -903,6 +925,7 @@ module tb_oarb_shape;
 
     $display("shaped_o last seen in phase %0d; %0d held-back slots in all", shaped_phase_seen,
              total_shaped);
+    report_drained();
     report_result();
     $finish;
   end
