@@ -14,6 +14,18 @@ typedef struct {
   logic [32:0] word;
 } credit_entry_t;
 
+// Plane state of an input: active sends cells and idle slots, standby sends
+// a plane marker in every slot instead
+typedef enum int {
+  PLANE_ACTIVE,
+  PLANE_STANDBY
+} plane_state_e;
+
+typedef struct {
+  int slot;
+  plane_state_e state;
+} plane_switch_t;
+
 class rdg_ingress_model;
   int index;
   rdg_cfg cfg;
@@ -64,12 +76,20 @@ class rdg_ingress_model;
   bit in_burst;
   int mean_burst = 30;
 
+  // plane state, and the switches still to come by send slot
+  plane_state_e plane_state = PLANE_ACTIVE;
+  plane_switch_t plane_switches[$];
+  int marker_crc_errors;
+  int marker_crc_ppm;
+
   // statistics
   int unsigned generated;
   int unsigned sent;
   int unsigned bad_updates;
   int unsigned purged;
   int unsigned offered_port[NUM_PORTS];
+  int unsigned markers_sent;
+  int unsigned bad_markers_sent;
 
   function new(int index, rdg_cfg cfg, longint unsigned seed);
     this.index = index;
@@ -196,6 +216,64 @@ class rdg_ingress_model;
     fault_queue.push_back(item);
   endfunction
 
+  // Plane markers
+  // A marker is a good unicast header with an empty bitmap. The group,
+  // class and sub-port fields are ignored, so we fill them at random.
+  function rdg_cell make_marker(bit bad_crc);
+    rdg_cell item = new();
+    item.input_port = index;
+    item.marker = 1;
+    item.credited = 0;
+    item.group = rng.below(NUM_GROUPS);
+    item.bitmap = '0;
+    item.cls = rng.below(NUM_CLASSES);
+    item.subport_field = rng.below(NUM_SUBPORTS);
+    if (bad_crc) item.fault = "marker_bad_crc";
+    return item;
+  endfunction
+
+  // A marker ahead of the queues, in either plane state
+  function void inject_marker(bit bad_crc = 0);
+    fault_queue.push_back(make_marker(bad_crc));
+  endfunction
+
+  // The input goes to the given state from the header it sends in slot
+  // at_slot on; the core sees that header cfg.header_delay slots later.
+  // Switches take effect in the order of their slots.
+  function void switch_plane(plane_state_e state, int at_slot);
+    plane_switch_t entry = '{at_slot, state};
+    int position = plane_switches.size();
+    while (position > 0 && plane_switches[position - 1].slot > at_slot) position--;
+    plane_switches.insert(position, entry);
+  endfunction
+
+  function void set_standby(int at_slot);
+    switch_plane(PLANE_STANDBY, at_slot);
+  endfunction
+
+  function void set_active(int at_slot);
+    switch_plane(PLANE_ACTIVE, at_slot);
+  endfunction
+
+  // State of the header sent in a given slot, switches still to come included
+  function plane_state_e plane_state_at(int slot);
+    plane_state_e state = plane_state;
+    foreach (plane_switches[position]) if (plane_switches[position].slot <= slot) state = plane_switches[position].state;
+    return state;
+  endfunction
+
+  function void apply_plane_switches(int slot);
+    while (plane_switches.size() > 0 && plane_switches[0].slot <= slot) plane_state = plane_switches.pop_front().state;
+  endfunction
+
+  function bit next_marker_bad();
+    if (marker_crc_errors > 0) begin
+      marker_crc_errors--;
+      return 1;
+    end
+    return rng.chance(marker_crc_ppm);
+  endfunction
+
   // Sources
   function int pick_dest_port();
     int candidates[$];
@@ -206,7 +284,7 @@ class rdg_ingress_model;
   endfunction
 
   function void generate_cells(int slot);
-    if (!cfg.port_enable[index]) return;
+    if (!cfg.port_enable[index] || plane_state == PLANE_STANDBY) return;
     case (source)
       SOURCE_UNIFORM: begin
         if (queued < queue_cap && rng.chance(load_ppm)) begin
@@ -326,6 +404,7 @@ class rdg_ingress_model;
   // robin over the domains of a class
   function rdg_cell pick(int slot);
     if (fault_queue.size() > 0) return fault_queue.pop_front();
+    if (plane_state == PLANE_STANDBY) return make_marker(next_marker_bad());
     if (urgent.size() > 0 && credit[urgent[0].domain] > 0) begin
       credit[urgent[0].domain]--;
       queued--;
@@ -349,8 +428,10 @@ class rdg_ingress_model;
   endfunction
 
   function void send(int slot);
-    rdg_cell item = pick(slot);
+    rdg_cell item;
     cell_header_t header;
+    apply_plane_switches(slot);
+    item = pick(slot);
     if (item == null) return;
     header.cell_type = item.multicast ? CELL_MULTICAST : CELL_UNICAST;
     header.group = GROUP_W'(item.group);
@@ -359,7 +440,11 @@ class rdg_ingress_model;
     header.subport = SUBPORT_W'(item.subport_field);
     header.crc = '0;
     header = seal_header(header);
-    if (item.fault == "bad_crc") header.crc ^= 8'h01 << rng.below(8);
+    if (item.fault inside {"bad_crc", "marker_bad_crc"}) header.crc ^= 8'h01 << rng.below(8);
+    if (item.marker) begin
+      markers_sent++;
+      if (item.fault != "") bad_markers_sent++;
+    end
     item.header = header;
     item.send_slot = slot;
     item.core_slot = slot + cfg.header_delay[index];
@@ -369,7 +454,7 @@ class rdg_ingress_model;
       if (!item.credited) excess[item.domain]++;
     end
     header_line.push_back(item);
-    sent++;
+    if (!item.marker) sent++;
   endfunction
 
   // The header that reaches the core in this slot, if any
@@ -408,7 +493,15 @@ class rdg_ingress_model;
     end
   endfunction
 
+  // Markers on the link hold no cell, so a standby input can be idle
+  function int cells_on_link();
+    int count = 0;
+    foreach (header_line[position]) if (!header_line[position].marker) count++;
+    return count;
+  endfunction
+
   function bit idle();
-    return queued == 0 && header_line.size() == 0 && fault_queue.size() == 0 && urgent.size() == 0;
+    foreach (fault_queue[position]) if (!fault_queue[position].marker) return 0;
+    return queued == 0 && cells_on_link() == 0 && urgent.size() == 0;
   endfunction
 endclass

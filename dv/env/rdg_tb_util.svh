@@ -294,6 +294,7 @@ class rdg_cell;
   int unsigned id;
   int input_port;
   bit multicast;
+  bit marker;
   int group;
   logic [BITMAP_W-1:0] bitmap;
   int cls;
@@ -324,6 +325,7 @@ class rdg_cell;
   endfunction
 
   function string describe();
+    if (marker) return $sformatf("plane marker %0d (input %0d)", id, input_port);
     return $sformatf("cell %0d (input %0d, %s port %0d, sub-port %0d, class %0d)", id, input_port,
                      multicast ? "mc group" : "uc", multicast ? group : port, subport, cls);
   endfunction
