@@ -51,6 +51,10 @@ class rdg_apb;
   int end_phase;
   // writes that the sharing model follows, whoever makes them
   rdg_share_model share;
+  // accesses that the plane model checks or follows, and the setup clock
+  // of the last access
+  rdg_plane_model plane;
+  int setup_cycle;
 
   function new(virtual rdg_chip_if vif, longint unsigned seed);
     this.vif = vif;
@@ -86,11 +90,16 @@ class rdg_apb;
     @(posedge vif.clk);
     end_slot = current_slot;
     end_phase = current_phase;
+    setup_cycle = current_cycle - 1;
     if (vif.pready !== 1'b1)
       tb_error($sformatf("APB: pready is %b in the access phase of offset %h", vif.pready, offset));
     read_data = vif.prdata;
     error = vif.pslverr === 1'b1;
     if (write && !error && share != null) share.note_write(group, offset, write_data, strobe, end_slot, end_phase);
+    if (plane != null && !error) begin
+      if (write && strobe[1]) plane.note_write(group, offset, write_data, setup_cycle);
+      if (!write) plane.note_read(group, offset, setup_cycle, vif.prdata);
+    end
     @(negedge vif.clk);
     idle();
     accesses++;
@@ -117,6 +126,7 @@ class rdg_regs;
   rdg_apb apb;
   rdg_cfg cfg;
   rdg_share_model share;
+  rdg_plane_model plane;
 
   function new(rdg_apb apb, rdg_cfg cfg);
     this.apb = apb;
@@ -186,10 +196,12 @@ class rdg_regs;
 
   task set_port_enable(bit [NUM_PORTS-1:0] mask);
     logic [63:0] wide = 64'(mask);
+    if (plane != null) plane.enable_write_start(mask);
     for (int group = 0; group < NUM_GROUPS; group++) begin
       apb.write(group, REG_PORT_EN_HI, wide[63:32]);
       apb.write(group, REG_PORT_EN_LO, wide[31:0]);
     end
+    if (plane != null) plane.enable_write_end(current_slot);
     if (share != null)
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (!mask[port] || cfg.port_enable[port]) continue;

@@ -105,6 +105,32 @@ typedef enum int {
   STROBE_TRAIN
 } strobe_event_e;
 
+// Plane switch-over: every transition of a left and a drained bit, and the
+// paths of the plane tests
+typedef enum int {
+  PLANE_LEFT_SET_MARKER,
+  PLANE_LEFT_CLEAR_IDLE,
+  PLANE_LEFT_CLEAR_CELL,
+  PLANE_LEFT_CLEAR_OTHER_GROUP,
+  PLANE_LEFT_CLEAR_MULTICAST,
+  PLANE_LEFT_HELD_CRC,
+  PLANE_LEFT_HELD_IGNORED,
+  PLANE_LEFT_SET_DISABLED,
+  PLANE_DRAINED_RISE,
+  PLANE_DRAINED_FALL_LEFT,
+  PLANE_DRAINED_FALL_ARRIVAL,
+  PLANE_DRAINED_FENCED_EMPTY,
+  PLANE_DRAINED_DISABLED_INPUT,
+  PLANE_HELD_BY_SHAPER,
+  PLANE_HELD_NO_CREDIT,
+  PLANE_DRAINED_IN_FLUSH,
+  PLANE_DRAINED_IN_DRAIN,
+  PLANE_DRAINED_AFTER_STRETCH,
+  PLANE_RESET_WITH_LEFT,
+  PLANE_IRQ_RISE,
+  PLANE_READ_CHECKED
+} plane_event_e;
+
 class rdg_coverage;
   covergroup grant_cg with function sample(int round_trip, int limit, bit subport_mode, bit resync);
     round_trip_cp: coverpoint round_trip {
@@ -225,6 +251,7 @@ class rdg_coverage;
       bins drain_done = {7};
       bins drain_abort = {8};
       bins context_parity = {9};
+      bins plane_drained = {10};
     }
   endgroup
 
@@ -313,7 +340,34 @@ class rdg_coverage;
     }
   endgroup
 
+  covergroup plane_cg with function sample(int kind);
+    kind_cp: coverpoint kind {
+      bins left_set_marker = {PLANE_LEFT_SET_MARKER};
+      bins left_clear_idle = {PLANE_LEFT_CLEAR_IDLE};
+      bins left_clear_cell = {PLANE_LEFT_CLEAR_CELL};
+      bins left_clear_other_group = {PLANE_LEFT_CLEAR_OTHER_GROUP};
+      bins left_clear_multicast = {PLANE_LEFT_CLEAR_MULTICAST};
+      bins left_held_crc = {PLANE_LEFT_HELD_CRC};
+      bins left_held_ignored = {PLANE_LEFT_HELD_IGNORED};
+      bins left_set_disabled = {PLANE_LEFT_SET_DISABLED};
+      bins drained_rise = {PLANE_DRAINED_RISE};
+      bins drained_fall_left = {PLANE_DRAINED_FALL_LEFT};
+      bins drained_fall_arrival = {PLANE_DRAINED_FALL_ARRIVAL};
+      bins drained_fenced_empty = {PLANE_DRAINED_FENCED_EMPTY};
+      bins drained_disabled_input = {PLANE_DRAINED_DISABLED_INPUT};
+      bins held_by_shaper = {PLANE_HELD_BY_SHAPER};
+      bins held_no_credit = {PLANE_HELD_NO_CREDIT};
+      bins drained_in_flush = {PLANE_DRAINED_IN_FLUSH};
+      bins drained_in_drain = {PLANE_DRAINED_IN_DRAIN};
+      bins drained_after_stretch = {PLANE_DRAINED_AFTER_STRETCH};
+      bins reset_with_left = {PLANE_RESET_WITH_LEFT};
+      bins irq_rise = {PLANE_IRQ_RISE};
+      bins read_checked = {PLANE_READ_CHECKED};
+    }
+  endgroup
+
   function new();
+    plane_cg = new();
     share_cg = new();
     strobe_cg = new();
     mark_cg = new();

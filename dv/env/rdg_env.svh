@@ -67,8 +67,10 @@ class rdg_env;
     end
     apb = new(vif, seed * 1000 + 999);
     apb.share = model.share;
+    apb.plane = model.plane;
     regs = new(apb, cfg);
     regs.share = model.share;
+    regs.plane = model.plane;
     mark_regs = new(apb, model);
     shape_regs = new(apb, model, mark_regs);
     if ($test$plusargs("no_exact_schedule")) model.check_scheduling = 0;
@@ -116,6 +118,8 @@ class rdg_env;
       if (phase == 0) slot++;
       current_slot = slot;
       current_phase = phase;
+      current_cycle = cycle;
+      if (phase < 0) model.plane.note_stretch(slot);
 
       // outputs of this clock first, then the reset request and the inputs
       check_quiet();
@@ -334,6 +338,9 @@ class rdg_env;
       else for (int cause = 0; cause < 10; cause++) if (data[cause]) model.coverage.irq_cg.sample(cause);
       // the plan enables bits 8 to 0
       if (model.irq[group][8:0] != 0) irq_expected = 1;
+      apb.read(group, REG_PLANE_LEFT_LO, data);
+      apb.read(group, REG_PLANE_LEFT_HI, data);
+      apb.read(group, REG_PLANE_DRAINED, data);
       apb.read(group, REG_VIOLATION_CAPTURE, data);
       if (data[31] !== model.violation_capture[group][31] ||
           (data[31] && {data[21:16], data[11:8], data[2:0]} !==
@@ -343,6 +350,15 @@ class rdg_env;
     if ((vif.irq === 1'b1) != irq_expected)
       tb_error($sformatf("irq_o is %b with the interrupt status expected %b %b %b %b", vif.irq,
                          model.irq[3], model.irq[2], model.irq[1], model.irq[0]));
+    check_plane_reads();
+  endtask
+
+  // The plane registers read so far, once the model has passed their clocks
+  task check_plane_reads();
+    wait_slots(2);
+    model.plane.check_reads(cycle);
+    if (model.plane.pending_reads() != 0)
+      tb_error($sformatf("%0d plane register reads left unchecked", model.plane.pending_reads()));
   endtask
 
   // Drain requests and status
@@ -366,6 +382,8 @@ class rdg_env;
     access_slot = slot;
     read_data = vif.prdata;
     error = vif.pslverr === 1'b1;
+    if (!error && !write) model.plane.note_read(group, offset, cycle - 1, read_data);
+    if (!error && write) model.plane.note_write(group, offset, write_data, cycle - 1);
     @(negedge vif.clk);
     apb.idle();
     apb.accesses++;
@@ -540,6 +558,7 @@ class rdg_env;
     if (model.latency_count > 0)
       tb_info($sformatf("latency at an empty crosspoint with credit: min %0d, max %0d slots over %0d cells (target 3)",
                         model.latency_min, model.latency_max, model.latency_count));
+    tb_info(model.plane.summary());
     tb_info($sformatf("largest stored crosspoint value %0d (NUM_INPUTS * 255 is %0d)", model.wrr_peak, NUM_INPUTS * 255));
     if (model.share_count > 0)
       tb_info($sformatf("core share of the credit loop: min %0d, max %0d slots over %0d credits (specified 2)",

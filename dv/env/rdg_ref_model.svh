@@ -93,6 +93,7 @@ class rdg_ref_model;
   bit arrival_valid[RING][NUM_INPUTS];
   int arrival_slot[RING];
   int arrival_class[RING];   // 0 ignored, 1 normal, 2 not predictable
+  int arrival_cycle[RING];
   logic [15:0] field_word[RING][NUM_PORTS];
   store_cmd_t store_seen[RING][NUM_GROUPS * NUM_INPUTS];
 
@@ -121,6 +122,9 @@ class rdg_ref_model;
   rdg_mark_model marks;
   mark_measure_t mark_measure[NUM_PORTS];
   rdg_share_model share;
+  rdg_plane_model plane;
+  int now_cycle = -1;
+  bit fenced_holding[NUM_PORTS];
 
   // coalescer, per input and domain
   int total[NUM_INPUTS][NUM_DOMAINS];
@@ -215,6 +219,7 @@ class rdg_ref_model;
     shape = new(coverage);
     marks = new(coverage);
     share = new(cfg, coverage);
+    plane = new(coverage);
     for (int group = 0; group < NUM_GROUPS; group++) drains[group] = new(group, this);
     classes = new();
     dirty_limit = 2 * NUM_DOMAINS + 8;
@@ -262,6 +267,7 @@ class rdg_ref_model;
     shape.reset();
     marks.reset();
     if (share != null) share.reset();
+    if (plane != null) plane.reset(now_cycle);
     for (int xp = 0; xp < NUM_XP; xp++) begin
       fresh[xp] = -1;
       for (int subport = 0; subport < NUM_SUBPORTS; subport++) uc_occ[xp][subport] = 0;
@@ -353,6 +359,7 @@ class rdg_ref_model;
   // IRQ_STATUS at the end of the clock before has already been applied, so
   // a set due in this clock wins over it.
   function void note_clock(int cycle);
+    now_cycle = cycle;
     while (slot_phase_set_due.size() > 0 && slot_phase_set_due[0] <= cycle) begin
       void'(slot_phase_set_due.pop_front());
       for (int group = 0; group < NUM_GROUPS; group++) irq[group][IRQ_SLOT_PHASE] = 1'b1;
@@ -372,6 +379,7 @@ class rdg_ref_model;
                                 bit valids[NUM_INPUTS], logic [15:0] fields[NUM_PORTS]);
     int ring = slot % RING;
     arrival_slot[ring] = slot;
+    arrival_cycle[ring] = sample_cycle;
     if (in_reset || aligned_slot < 0 || aligned_slot > slot) arrival_class[ring] = 0;
     else if (sample_cycle < release_cycle + XP_DEPTH + 8) arrival_class[ring] = 2;
     else arrival_class[ring] = 1;
@@ -561,6 +569,7 @@ class rdg_ref_model;
     logic [NUM_OUTPUTS-1:0] filtered;
     fanout = '0;
     reason = REASON_ACCEPT;
+    if (rdg_plane_model::is_marker(1, word)) return FATE_NONE;
     if (!cfg.enabled_in(group, row)) begin
       counter[group][CNT_DISABLED_INPUT]++;
       reason = REASON_DISABLED_INPUT;
@@ -576,7 +585,7 @@ class rdg_ref_model;
     end
     if (int'(header.group) != group) return FATE_NONE;
     if ((header.bitmap >> NUM_OUTPUTS) != 0 ||
-        (header.cell_type == CELL_UNICAST && popcount16(header.bitmap) != 1)) begin
+        (header.cell_type == CELL_UNICAST && popcount16(header.bitmap) > 1)) begin
       counter[group][CNT_MALFORMED]++;
       reason = REASON_MALFORMED;
       return FATE_DROP;
@@ -761,6 +770,8 @@ class rdg_ref_model;
     bit disabled_seen[NUM_GROUPS];
     bit multicast_seen[NUM_GROUPS];
     bit decisions_live = aligned_before(core_slot);
+    bit [NUM_OUTPUTS-1:0] column_busy[NUM_GROUPS];
+    bit [NUM_OUTPUTS-1:0] column_doubt[NUM_GROUPS];
 
     for (int group = 0; group < NUM_GROUPS; group++) begin
       if (weight_change_slot[group] < 0 || core_slot < weight_change_slot[group]) continue;
@@ -777,6 +788,9 @@ class rdg_ref_model;
     for (int group = 0; group < NUM_GROUPS; group++) drains[group].slot_start(core_slot);
     for (int port = 0; port < NUM_PORTS; port++)
       classes.output_settings(port, cfg.subport_mode[port], cfg.enabled_in(port / NUM_OUTPUTS, port));
+
+    plane.start_slot();
+    plane_sample(column_busy, column_doubt);
 
     // Decisions of slot u
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -882,6 +896,8 @@ class rdg_ref_model;
       end
     end
 
+    plane_slot(core_slot, ring, column_busy, column_doubt, predicted);
+
     for (int group = 0; group < NUM_GROUPS; group++) begin
       if (multicast_seen[group] && crc_seen[group]) coverage.corner_cg.sample(CORNER_CRC_BESIDE_MC);
       if (multicast_seen[group] && disabled_seen[group]) coverage.corner_cg.sample(CORNER_DISABLED_BESIDE_MC);
@@ -982,6 +998,81 @@ class rdg_ref_model;
     share.slot_end(core_slot, aligned_before(core_slot + 1), uc_occ);
     share.check_bounds(slot, uc_occ);
     check_invariant(slot);
+    plane.check_reads(now_cycle);
+  endfunction
+
+  // Columns at the arbiter's phase 0 sample: busy where a crosspoint that
+  // is not fenced holds a cell, in doubt where a double error may have
+  // fenced a crosspoint that holds one
+  function void plane_sample(output bit [NUM_OUTPUTS-1:0] busy[NUM_GROUPS], output bit [NUM_OUTPUTS-1:0] doubt[NUM_GROUPS]);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      int group = port / NUM_OUTPUTS;
+      int output_index = port % NUM_OUTPUTS;
+      busy[group][output_index] = 0;
+      doubt[group][output_index] = 0;
+      fenced_holding[port] = 0;
+      if (port_queued[port] == 0) continue;
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        int xp = xp_index(port, row);
+        bit holds = 0;
+        for (int queue = 0; queue < XP_QUEUES; queue++) if (xq[xp * XP_QUEUES + queue].size() > 0) holds = 1;
+        if (!holds) continue;
+        if (fenced[xp]) fenced_holding[port] = 1;
+        else if (fence_risk[xp]) doubt[group][output_index] = 1;
+        else busy[group][output_index] = 1;
+      end
+    end
+  endfunction
+
+  // Left bits from the headers of slot u, then the drained bits at its
+  // phase 7, with the enables applied to its headers
+  function void plane_slot(int core_slot, int ring, bit [NUM_OUTPUTS-1:0] busy[NUM_GROUPS],
+                           bit [NUM_OUTPUTS-1:0] doubt[NUM_GROUPS], choice_t predicted[NUM_PORTS]);
+    bit recorded = arrival_slot[ring] == core_slot;
+    int header_class = recorded ? arrival_class[ring] : 0;
+    int phase7_cycle = recorded ? arrival_cycle[ring] + 2 : now_cycle;
+    bit valids[NUM_INPUTS];
+    logic [31:0] words[NUM_INPUTS];
+    for (int row = 0; row < NUM_INPUTS; row++) begin
+      valids[row] = recorded && arrival_valid[ring][row];
+      words[row] = valids[row] ? arrival_word[ring][row] : '0;
+    end
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      bit [NUM_INPUTS-1:0] enables = '0;
+      for (int row = 0; row < NUM_INPUTS; row++) enables[row] = cfg.enabled_in(group, row);
+      plane.take_headers(group, core_slot, header_class, valids, words, enables, phase7_cycle);
+      if (in_reset || aligned_slot < 0 || aligned_slot > core_slot) continue;
+      plane.evaluate(group, core_slot, enables, busy[group], doubt[group], phase7_cycle, header_class == 2);
+      for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++) begin
+        int port = group * NUM_OUTPUTS + output_index;
+        if (!plane.known(port)) continue;
+        if (plane.drained_of(port)) begin
+          if (flush_on[port]) coverage.plane_cg.sample(PLANE_DRAINED_IN_FLUSH);
+          if (!drains[group].idle()) coverage.plane_cg.sample(PLANE_DRAINED_IN_DRAIN);
+          if ((~enables & ~plane.left[group]) != '0) coverage.plane_cg.sample(PLANE_DRAINED_DISABLED_INPUT);
+          if (fenced_holding[port]) coverage.plane_cg.sample(PLANE_DRAINED_FENCED_EMPTY);
+        end else if (busy[group][output_index] && plane.left_and(group, enables) == 1 && !predicted[port].valid &&
+                     !flush_on[port]) begin
+          plane_held(port);
+        end
+      end
+    end
+  endfunction
+
+  // A column that is not drained while its cells wait for egress credit or
+  // for its buckets
+  function void plane_held(int port);
+    bit credit = 0;
+    bit waiting = 0;
+    for (int dest = 0; dest < NUM_AREAS; dest++) begin
+      bit cells = 0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) if (dest_count[port][dest][cls] > 0) cells = 1;
+      if (!cells) continue;
+      waiting = 1;
+      if (area_has_credit(port, dest)) credit = 1;
+    end
+    if (!waiting) return;
+    coverage.plane_cg.sample(credit ? PLANE_HELD_BY_SHAPER : PLANE_HELD_NO_CREDIT);
   endfunction
 
   // Buckets at the phase 0 sample of an output that is not flushing:
@@ -1083,9 +1174,10 @@ class rdg_ref_model;
     mark_measure_t measure = mark_measure[port];
     bit expected, contended, backlogged;
     if (cell_valid !== 1'b1) begin
-      if (header.mark !== 1'b0 || header.cell_type !== CELL_UNICAST || header.cls !== '0 || header.subport !== '0)
-        tb_error($sformatf("port %0d: idle egress header %h has mark %b, type %0d, class %0d, sub-port %0d", port, word,
-                           header.mark, header.cell_type, header.cls, header.subport));
+      if (header.mark !== 1'b0 || header.cls !== '0 || header.subport !== '0)
+        tb_error($sformatf("port %0d: idle egress header %h has mark %b, class %0d, sub-port %0d", port, word,
+                           header.mark, header.cls, header.subport));
+      plane.check_idle_header(port, word);
       return;
     end
     if (!marks.marking_on(port)) begin

@@ -13,6 +13,7 @@ package rdg_tb_pkg;
   `include "rdg_apb_bfm.svh"
   `include "rdg_shape_model.svh"
   `include "rdg_mark_model.svh"
+  `include "rdg_plane_model.svh"
   // A domain held by a running drain waits for its grant
   localparam int GRANT_HOLD = 1 << 30;
   localparam int IRQ_DRAIN_DONE = 7;

@@ -4,6 +4,7 @@
 int unsigned error_count;
 int unsigned error_print_limit = 40;
 int unsigned current_slot;
+int current_cycle;
 // phase of the current clock, -1 in a waiting clock
 int current_phase;
 
