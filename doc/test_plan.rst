@@ -28,6 +28,11 @@ Features and tests
        counters, store commands at their fixed offset
      - ``hdr_rx_*``, ``chip_uc_directed``, ``chip_err_crc``,
        ``chip_err_disabled``, ``chip_err_malformed``
+   * - Plane switch-over
+     - plane markers, left bits, the drained bit of every idle egress
+       header, ``PLANE_LEFT_LO``, ``PLANE_LEFT_HI``, ``PLANE_DRAINED`` and
+       ``IRQ_STATUS.PLANE_DRAINED`` against the plane model
+     - ``plane_*``, and the drained bit in every chip test
    * - Unicast and multicast allocation
      - fresh and freed addresses, area sizes, shared multicast pools and
        their release on the last copy, credit violations and their capture
@@ -501,6 +506,103 @@ pins and from rules of the specification alone:
        recall granted and one dropped, every count the model's
      - recalls granted and dropped
 
+Plane switch-over
+-----------------
+
+The plane tests run one plane, the chip testbench as it is, with the
+ingress models sending markers for the plane that an input does not use.
+Each ingress model has a plane state, active or standby, and a test
+switches an input from one to the other at a send slot of its choosing
+(``set_standby``, ``set_active``). On standby an input sends a marker in
+every slot and holds its queued cells, and a marker with a CRC error can be
+asked for once (``marker_crc_errors``) or injected ahead of the queues in
+either state (``inject_marker``). A two-plane bench builds on the same
+calls.
+
+The plane model (``dv/env/rdg_plane_model.svh``) keeps the left bits of
+every instance from the headers that the environment drove, slot by slot,
+and the drained bits from the reference model's own queues: a column is
+busy at the phase 0 sample when a crosspoint that is not fenced holds a
+cell. With these it predicts
+
+* bit 31 of every idle egress header, which the scoreboard checks on every
+  output in every slot, beside the CRC that it checks on every header;
+* ``PLANE_LEFT_LO``, ``PLANE_LEFT_HI``, ``PLANE_DRAINED`` and bit 10 of
+  ``IRQ_STATUS`` in every clock, so that every read of them, in any test,
+  is checked against the value of its setup clock. ``check_counters`` at
+  the end of every chip test reads all four in each instance.
+
+A bit is unknown, and left unchecked until a later slot decides it, in
+three cases: a header of the first ``XP_DEPTH + 8`` clocks after reset,
+where ``INIT_DONE`` may still be low; a slot in which a ``PORT_EN`` write is
+under way, where the old and the new enables give different drained bits;
+and a column in which a crosspoint holds cells while a double error may have
+fenced it unseen. The model prints how many idle headers it checked and how
+many it could not decide.
+
+Every plane test also checks that its case happened: the outputs it waits
+for drained in the model within a time-out, the drained headers checked,
+the rises of the interrupt, and where it applies the cells held behind a
+fence or a shaper.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - stimulus and check
+   * - ``plane_standby_up``
+     - every input on standby from reset: markers from the first aligned
+       slot and every output drained; then the inputs take traffic one by
+       one and no output stays drained; at the end every input leaves, the
+       plane drains and the interrupt of every instance rises once
+   * - ``plane_busy_drain``
+     - every input leaves a loaded plane while four outputs empty their
+       columns slowly (egress at 15%); every output drains in the slot the
+       model gives, with ``PLANE_DRAINED`` read during the drain
+   * - ``plane_neighbours``
+     - on every input in turn: marker, cell, marker, idle slot, marker,
+       unicast cell, marker, multicast cell, marker in neighbouring slots,
+       with zero-length delay lines
+   * - ``plane_marker_crc``
+     - markers with a CRC error on inputs on standby (the left bit holds,
+       ``CNT_CRC_ERROR`` and ``CNT_CRC_INPUT`` count, the resync runs), and
+       injected good and bad markers between the cells of active inputs
+   * - ``plane_disabled``
+     - markers from three disabled inputs set their left bits and count
+       nowhere; a disabled input with idle slots does not hold the drained
+       bits back; a silent input is disabled by a drain request and the
+       plane drains; an enabled input then holds it back until it leaves
+   * - ``plane_fence``
+     - a crosspoint fenced by an injected double error while it holds cells;
+       its input leaves and the plane drains with the cells still there,
+       then the resync drain removes them
+   * - ``plane_held``
+     - one output held by a shaping bucket and one with no egress credit,
+       each with cells waiting: neither drained until released
+   * - ``plane_flush``
+     - an output with cells and no egress credit is disabled while every
+       input has left; its flush empties the column and the plane drains
+   * - ``plane_mode_resize``
+     - a mode change and a multicast resize run while the plane drains
+   * - ``plane_recall``
+     - an input with loans at a sharing output leaves, its domains go idle
+       and their loans are recalled; the sharing counters are checked
+   * - ``plane_stretch``
+     - strobe edges out of phase while the plane drains, with reads of the
+       plane registers back to back through the waiting clocks
+   * - ``plane_reset_mid``
+     - a reset in mid-traffic with half the inputs on standby, reads of
+       ``PLANE_DRAINED``, ``PLANE_LEFT_LO`` and ``IRQ_STATUS`` in the first
+       clock after it, and a plane that drains again after the bring-up
+   * - ``plane_irq``
+     - ``IRQ_STATUS.PLANE_DRAINED`` set by a rise, cleared by a write of 1
+       and set by ``IRQ_TEST``, and ``irq_o`` with the bit enabled
+
+The chip tests that came before keep their names. A unicast header with an
+empty bitmap is now a marker rather than malformed, and every idle header
+carries the drained bit, which the scoreboard checks in all of them.
+
 Cover points
 ------------
 
@@ -551,9 +653,27 @@ no crosses: combinations that can happen are named bins of one value.
      - ``chip_err_ram_single``
    * - ``irq_cg``
      - ``IRQ_STATUS`` bits 0 to 9 read as the model expects them (bit 9,
-       ``CONTEXT_PARITY``, through ``ERR_INJECT[3]``)
+       ``CONTEXT_PARITY``, through ``ERR_INJECT[3]``), and bit 10,
+       ``PLANE_DRAINED``, read set as the plane model expects it
      - ``chip_err_*``, ``drain_fence``, ``drain_timeout``, ``cover_errors``,
-       ``class_context_parity``
+       ``class_context_parity``, ``plane_standby_up``, ``plane_irq``
+   * - ``plane_cg`` left bits
+     - a left bit set by a marker from an enabled and from a disabled
+       input; cleared by an idle slot, by a cell header of this group, by
+       one of another group and by a multicast header; held on a CRC error
+       and on a marker while the headers are ignored
+     - ``plane_neighbours``, ``plane_disabled``, ``plane_marker_crc``,
+       ``plane_standby_up``, ``plane_reset_mid``
+   * - ``plane_cg`` drained bits
+     - a rise; a fall by a left bit cleared and by an arrival; drained with
+       a fenced crosspoint holding cells and with a disabled input's left
+       bit clear; not drained while cells wait behind a shaper or for egress
+       credit; drained during a flush, during a running drain and in a
+       stretched slot; a reset with left bits set; an interrupt rise; a
+       plane register read checked
+     - ``plane_standby_up``, ``plane_fence``, ``plane_disabled``,
+       ``plane_held``, ``plane_flush``, ``plane_mode_resize``,
+       ``plane_stretch``, ``plane_reset_mid``
    * - ``event_cg``, ``reset_first_apb``, ``reset_first_header``
      - a reset with cells queued; an APB setup phase and a valid header in
        the first clock after reset; a strobe out of phase, a blocked output,

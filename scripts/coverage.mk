@@ -13,7 +13,7 @@ mc_err_free_list,mc_err_egress_overflow,mc_err_pointer,review_first_strobe,shape
 mark_commit,mark_reset_mid,strobe_phase_1,strobe_phase_3,strobe_phase_5,strobe_phase_6,strobe_stuck_high,strobe_train,\
 chip_share_lone_flow,chip_share_four_subports,chip_share_regrowth,chip_share_resize_mode_loans,chip_share_resync_loans,\
 chip_share_recall_drains,chip_share_case1,chip_share_case3,chip_share_case5,chip_share_fence_reinit,chip_share_reset_mid,\
-chip_share_mode_only,chip_share_recall_sparse,chip_share_mc_shape_mark
+chip_share_mode_only,chip_share_recall_sparse,chip_share_mc_shape_mark,plane_*
 
 COVERAGE_JOBS ?= $(JOBS)
 COVERAGE_MIN ?= 90
