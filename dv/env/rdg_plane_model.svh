@@ -55,6 +55,7 @@ class rdg_plane_model;
   localparam int LEFT_EVENTS = 0;
   localparam int DRAINED_EVENTS = 1;
   localparam int IRQ_EVENTS = 2;
+  localparam int NO_EVENT = -(1 << 30);
   plane_event_t events[3][NUM_GROUPS][$];
   plane_read_t reads[$];
   int reset_cycle = -1;
@@ -105,7 +106,7 @@ class rdg_plane_model;
   endfunction
 
   function plane_event_t value_at(int stream, int group, int cycle);
-    plane_event_t found = '{-1, '0, '1};
+    plane_event_t found = '{NO_EVENT, '0, '1};
     foreach (events[stream][group][position])
       if (events[stream][group][position].cycle <= cycle) found = events[stream][group][position];
     return found;
@@ -291,7 +292,7 @@ class rdg_plane_model;
         unknown |= ~(32'h1 << IRQ_PLANE_DRAINED);
       end
     endcase
-    if (state.cycle < 0) unknown = '1;
+    if (state.cycle == NO_EVENT) unknown = '1;
   endfunction
 
   function void check_reads(int known_cycle);

@@ -477,6 +477,109 @@ module rdg_tb_selftest;
       end
     end
 
+
+    // Plane switch-over: the examples of the specification, the marker
+    // rule, left and drained bits and register reads by clock
+    begin
+      rdg_plane_model plane = new(model.coverage);
+      bit valids[NUM_INPUTS];
+      logic [31:0] words[NUM_INPUTS];
+      logic [31:0] marker_word = 32'h0000_002B;
+      logic [31:0] cell_word;
+      cell_header_t cell_header;
+      int errors_before;
+      expect_int("egress CRC of an idle header", egress_crc_of(25'h0_02A5_40), 'h63);
+      expect_int("egress CRC of a drained idle header", egress_crc_of(25'h0_82A5_40), 'h68);
+      expect_int("marker example", rdg_plane_model::is_marker(1, marker_word), 1);
+      expect_int("marker with a group field", rdg_plane_model::is_marker(1, seal_header(32'h6000_0000)), 1);
+      expect_int("marker with a bad CRC", rdg_plane_model::is_marker(1, marker_word ^ 32'h1), 0);
+      expect_int("multicast with no bit", rdg_plane_model::is_marker(1, seal_header(32'h8000_0000)), 0);
+      expect_int("marker not valid", rdg_plane_model::is_marker(0, marker_word), 0);
+
+      // a marker counts nowhere, from an enabled or a disabled input
+      for (int index = 0; index < NUM_COUNTERS; index++) model.counter[1][index] = 0;
+      cfg.port_enable = '1;
+      expect_int("marker at an enabled input", model.evaluate(1, 4, marker_word, fanout), FATE_NONE);
+      cfg.port_enable[4] = 1'b0;
+      expect_int("marker at a disabled input", model.evaluate(1, 4, marker_word, fanout), FATE_NONE);
+      expect_int("bad marker at a disabled input", model.evaluate(1, 4, marker_word ^ 32'h1, fanout), FATE_DROP);
+      expect_int("disabled count of the bad marker", model.counter[1][CNT_DISABLED_INPUT], 1);
+      cfg.port_enable = '1;
+      expect_int("bad marker at an enabled input", model.evaluate(1, 4, marker_word ^ 32'h1, fanout), FATE_DROP);
+      expect_int("CRC count of the bad marker", model.counter[1][CNT_CRC_ERROR], 1);
+      expect_int("no malformed count", model.counter[1][CNT_MALFORMED], 0);
+
+      // slot 10: input 0 marker, input 1 idle, input 2 a cell of group 3,
+      // input 3 a marker with a CRC error
+      cell_header = '0;
+      cell_header.group = 3;
+      cell_header.bitmap[0] = 1'b1;
+      cell_header = seal_header(cell_header);
+      cell_word = cell_header;
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        valids[row] = 1;
+        words[row] = marker_word;
+      end
+      plane.take_headers(0, 9, 1, valids, words, '1, 70);
+      expect_int("left after markers", plane.left[0], (1 << NUM_INPUTS) - 1);
+      valids[1] = 0;
+      words[2] = cell_word;
+      words[3] = marker_word ^ 32'h100;
+      plane.take_headers(0, 10, 1, valids, words, '1, 78);
+      expect_int("marker sets, idle and a cell clear, a CRC error holds", plane.left[0], ((1 << NUM_INPUTS) - 1) & ~32'h6);
+      plane.take_headers(0, 11, 0, valids, words, '1, 86);
+      expect_int("ignored slot holds", plane.left[0], ((1 << NUM_INPUTS) - 1) & ~32'h6);
+      plane.take_headers(0, 12, 2, valids, words, '1, 94);
+      expect_int("uncertain slot marks the changed bits unknown", plane.left_unknown[0], 0);
+      valids[1] = 1;
+      plane.take_headers(0, 13, 2, valids, words, '1, 102);
+      expect_int("uncertain slot with a change", plane.left_unknown[0], 32'h2);
+
+      // drained: inputs 1 and 2 enabled with their bits clear, then disabled
+      plane.evaluate(0, 13, '1, '0, '0, 102, 0);
+      expect_int("drained with enabled inputs left clear", plane.drained[0], 0);
+      plane.evaluate(0, 14, ~16'h6, 4'b0010, '0, 110, 0);
+      expect_int("drained with those inputs disabled and column 1 busy", plane.drained[0], (1 << NUM_OUTPUTS) - 1 & ~4'b0010);
+      expect_int("no rise with a column busy", plane.rises[0], 0);
+      plane.evaluate(0, 15, ~16'h6, 4'b0000, '0, 118, 0);
+      expect_int("rise of every drained bit", plane.rises[0], 1);
+      plane.evaluate(0, 16, ~16'h6, 4'b0000, 4'b0001, 126, 0);
+      expect_int("a column in doubt is unknown", plane.drained_unknown[0], 1);
+
+      // reads by setup clock: the drained bits and the status from the
+      // clock after phase 7, the left bits from phase 7
+      plane.note_read(0, REG_PLANE_DRAINED, 118, 32'((1 << NUM_OUTPUTS) - 1) & ~32'h2);
+      plane.note_read(0, REG_PLANE_DRAINED, 119, 32'((1 << NUM_OUTPUTS) - 1));
+      plane.note_read(0, REG_PLANE_LEFT_LO, 77, 32'((1 << NUM_INPUTS) - 1));
+      plane.note_read(0, REG_PLANE_LEFT_LO, 78, 32'((1 << NUM_INPUTS) - 1) & ~32'h6);
+      plane.note_read(0, REG_PLANE_LEFT_HI, 78, 32'h0);
+      plane.note_read(0, REG_IRQ_STATUS, 118, 32'h0);
+      plane.note_read(0, REG_IRQ_STATUS, 119, 32'h400);
+      plane.note_write(0, REG_IRQ_STATUS, 32'h400, 130);
+      plane.note_read(0, REG_IRQ_STATUS, 131, 32'h400);
+      plane.note_read(0, REG_IRQ_STATUS, 132, 32'h0);
+      plane.check_reads(200);
+      expect_int("reads checked", plane.reads_checked, 9);
+      expect_int("reads wrong", plane.wrong, 0);
+      quiet_begin();
+      plane.note_read(0, REG_PLANE_DRAINED, 118, 32'((1 << NUM_OUTPUTS) - 1));
+      plane.note_read(0, REG_IRQ_STATUS, 118, 32'h400);
+      plane.check_reads(200);
+      expect_int("errors of early reads", quiet_end(), 2);
+
+      // bit 31 of the idle headers of the next slot
+      plane.start_slot();
+      plane.evaluate(0, 17, ~16'h6, 4'b0100, '0, 134, 0);
+      quiet_begin();
+      plane.check_idle_header(0, seal_egress(33'h0_8000_0000 | update_word(3, 4, 0)));
+      plane.check_idle_header(2, update_word(3, 4, 0));
+      expect_int("checks of good idle headers", quiet_end(), 0);
+      quiet_begin();
+      plane.check_idle_header(1, update_word(3, 4, 0));
+      plane.check_idle_header(2, seal_egress(33'h0_8000_0000 | update_word(3, 4, 0)));
+      expect_int("errors of wrong drained bits", quiet_end(), 2);
+    end
+
     if (error_count == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", error_count);
     $finish;
