@@ -107,7 +107,7 @@ class rdg_plane_model;
 
   function plane_event_t value_at(int stream, int group, int cycle);
     plane_event_t found = '{NO_EVENT, '0, '1};
-    foreach (events[stream][group][position])
+    for (int position = 0; position < events[stream][group].size(); position++)
       if (events[stream][group][position].cycle <= cycle) found = events[stream][group][position];
     return found;
   endfunction

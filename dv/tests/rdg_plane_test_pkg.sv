@@ -243,7 +243,8 @@ package rdg_plane_test_pkg;
         int row = rng.below(NUM_INPUTS);
         env.ingress[row].marker_crc_errors = 1;
         rows.push_back(row);
-        env.wait_slots(rng.range(2, 5));
+        // the marker reaches the core before the drains are polled
+        env.wait_slots(env.cfg.header_delay[row] + rng.range(3, 5));
         read_plane(rng.below(NUM_GROUPS));
         env.wait_drains_idle(drain_wait);
       end
@@ -384,6 +385,7 @@ package rdg_plane_test_pkg;
       int stopped = 10;
       set_modes("port");
       set_delays(2, 6);
+      plan.eg_limit[stopped][0] = 2;
       bring_up();
       env.shape_regs.set(shaped, PORT_BUCKET, 1, 2000, 1);
       env.shape_regs.commit();
