@@ -220,6 +220,19 @@ Design limits found
        with sharing (``make synth_unit UNIT=icrd``, +20.0 ps), while the
        logic added is a second increment bit per unicast domain and the
        sharing grant. The growth was not broken down by module.
+   * - Plane switch-over at chip level
+     - The plane model leaves a left or drained bit unchecked where it cannot
+       tell it: for headers of the first ``XP_DEPTH + 8`` clocks after
+       reset (``INIT_DONE`` may still be low), in slots where a ``PORT_EN``
+       write is under way and the old and new enables disagree, and in a
+       column where a double error may have fenced a crosspoint that holds
+       cells. Enable changes by a drain request are taken in the slot that
+       the drain model gives, with no such window. The model shows
+       ``IRQ_STATUS.PLANE_DRAINED`` from the clock after phase 7, the clock
+       in which ``PLANE_DRAINED`` changes, so a read in that clock decides
+       the reading of the specification. The plane tests run one plane: the
+       order of cells across two planes is left to a two-plane bench, and
+       each plane test runs with one seed.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
        are tested in the exchange's own testbench. An injected context parity
