@@ -382,6 +382,26 @@ class rdg_coverage;
     corner_cg = new();
   endfunction
 
+  // Plane events are counted too, so that a run in the simulator can show
+  // which bins it reached
+  int unsigned plane_hits[plane_event_e];
+
+  function void plane_event(plane_event_e kind);
+    plane_cg.sample(kind);
+    plane_hits[kind]++;
+  endfunction
+
+  function string plane_report();
+    string text = "";
+    plane_event_e kind = kind.first();
+    forever begin
+      text = {text, $sformatf(" %s=%0d", kind.name(), plane_hits.exists(kind) ? plane_hits[kind] : 0)};
+      if (kind == kind.last()) break;
+      kind = kind.next();
+    end
+    return text;
+  endfunction
+
   function void drain_outcome(int op, int value, bit hardware, drain_outcome_e outcome);
     drain_cg.sample(4 * request_kind(op, value, hardware) + outcome);
   endfunction

@@ -559,6 +559,7 @@ class rdg_env;
       tb_info($sformatf("latency at an empty crosspoint with credit: min %0d, max %0d slots over %0d cells (target 3)",
                         model.latency_min, model.latency_max, model.latency_count));
     tb_info(model.plane.summary());
+    tb_info({"plane events:", model.coverage.plane_report()});
     tb_info($sformatf("largest stored crosspoint value %0d (NUM_INPUTS * 255 is %0d)", model.wrr_peak, NUM_INPUTS * 255));
     if (model.share_count > 0)
       tb_info($sformatf("core share of the credit loop: min %0d, max %0d slots over %0d credits (specified 2)",

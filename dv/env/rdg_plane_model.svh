@@ -79,7 +79,7 @@ class rdg_plane_model;
   // Reset: left bits clear, drained bits set, status clear
   function void reset(int cycle);
     for (int group = 0; group < NUM_GROUPS; group++) begin
-      if (cycle >= 0 && left[group] != '0) coverage.plane_cg.sample(PLANE_RESET_WITH_LEFT);
+      if (cycle >= 0 && left[group] != '0) coverage.plane_event(PLANE_RESET_WITH_LEFT);
       left[group] = '0;
       left_unknown[group] = '0;
       drained[group] = '1;
@@ -131,11 +131,11 @@ class rdg_plane_model;
       bit crc_error = valid && !header_crc_good(words[row]);
       bit next = marker;
       if (header_class == 0) begin
-        if (marker) coverage.plane_cg.sample(PLANE_LEFT_HELD_IGNORED);
+        if (marker) coverage.plane_event(PLANE_LEFT_HELD_IGNORED);
         continue;
       end
       if (crc_error) begin
-        if (left[group][row] && !left_unknown[group][row]) coverage.plane_cg.sample(PLANE_LEFT_HELD_CRC);
+        if (left[group][row] && !left_unknown[group][row]) coverage.plane_event(PLANE_LEFT_HELD_CRC);
         continue;
       end
       if (header_class == 2) begin
@@ -145,13 +145,13 @@ class rdg_plane_model;
       if (!left_unknown[group][row] && left[group][row] != next) begin
         if (next) begin
           left_sets++;
-          coverage.plane_cg.sample(enables[row] ? PLANE_LEFT_SET_MARKER : PLANE_LEFT_SET_DISABLED);
+          coverage.plane_event(enables[row] ? PLANE_LEFT_SET_MARKER : PLANE_LEFT_SET_DISABLED);
         end else begin
           left_clears++;
-          if (!valid) coverage.plane_cg.sample(PLANE_LEFT_CLEAR_IDLE);
-          else if (header.cell_type == CELL_MULTICAST) coverage.plane_cg.sample(PLANE_LEFT_CLEAR_MULTICAST);
-          else if (int'(header.group) != group) coverage.plane_cg.sample(PLANE_LEFT_CLEAR_OTHER_GROUP);
-          else coverage.plane_cg.sample(PLANE_LEFT_CLEAR_CELL);
+          if (!valid) coverage.plane_event(PLANE_LEFT_CLEAR_IDLE);
+          else if (header.cell_type == CELL_MULTICAST) coverage.plane_event(PLANE_LEFT_CLEAR_MULTICAST);
+          else if (int'(header.group) != group) coverage.plane_event(PLANE_LEFT_CLEAR_OTHER_GROUP);
+          else coverage.plane_event(PLANE_LEFT_CLEAR_CELL);
         end
       end
       left[group][row] = next;
@@ -226,9 +226,9 @@ class rdg_plane_model;
         drained_unknown[group][output_index] = inputs < 0 || doubt[output_index];
       end
       if (was_unknown[output_index] || drained_unknown[group][output_index]) continue;
-      if (!was[output_index] && drained[group][output_index]) coverage.plane_cg.sample(PLANE_DRAINED_RISE);
+      if (!was[output_index] && drained[group][output_index]) coverage.plane_event(PLANE_DRAINED_RISE);
       if (was[output_index] && !drained[group][output_index])
-        coverage.plane_cg.sample(busy[output_index] ? PLANE_DRAINED_FALL_ARRIVAL : PLANE_DRAINED_FALL_LEFT);
+        coverage.plane_event(busy[output_index] ? PLANE_DRAINED_FALL_ARRIVAL : PLANE_DRAINED_FALL_LEFT);
     end
     header_drained[group] = drained[group];
     header_unknown[group] = drained_unknown[group];
@@ -241,13 +241,13 @@ class rdg_plane_model;
       int all_now = and_of(group);
       if (all_before == 0 && all_now == 1) begin
         rises[group]++;
-        coverage.plane_cg.sample(PLANE_IRQ_RISE);
+        coverage.plane_event(PLANE_IRQ_RISE);
         push(IRQ_EVENTS, group, phase7_cycle + irq_offset, 1, 0);
       end else if (all_before != 1 && all_now != 0 && (all_before < 0 || all_now < 0)) begin
         push(IRQ_EVENTS, group, phase7_cycle + irq_offset, 0, 1);
       end
     end
-    if (drained[group] != '0 && u == stretch_slot) coverage.plane_cg.sample(PLANE_DRAINED_AFTER_STRETCH);
+    if (drained[group] != '0 && u == stretch_slot) coverage.plane_event(PLANE_DRAINED_AFTER_STRETCH);
   endfunction
 
   // Writes to IRQ_STATUS clear bit 10 at the end of their access phase, and
@@ -311,7 +311,9 @@ class rdg_plane_model;
                            entry.offset == REG_IRQ_STATUS ? value[IRQ_PLANE_DRAINED] : value,
                            unknown != '0 && entry.offset != REG_IRQ_STATUS ? $sformatf(" (bits %h not known)", unknown) : ""));
       end else begin
-        coverage.plane_cg.sample(PLANE_READ_CHECKED);
+        coverage.plane_event(PLANE_READ_CHECKED);
+        if (entry.offset == REG_IRQ_STATUS && entry.data[IRQ_PLANE_DRAINED] === 1'b1 && unknown[IRQ_PLANE_DRAINED] == 1'b0)
+          coverage.irq_cg.sample(IRQ_PLANE_DRAINED);
       end
     end
   endfunction

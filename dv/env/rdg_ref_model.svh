@@ -1047,10 +1047,10 @@ class rdg_ref_model;
         int port = group * NUM_OUTPUTS + output_index;
         if (!plane.known(port)) continue;
         if (plane.drained_of(port)) begin
-          if (flush_on[port]) coverage.plane_cg.sample(PLANE_DRAINED_IN_FLUSH);
-          if (!drains[group].idle()) coverage.plane_cg.sample(PLANE_DRAINED_IN_DRAIN);
-          if ((~enables & ~plane.left[group]) != '0) coverage.plane_cg.sample(PLANE_DRAINED_DISABLED_INPUT);
-          if (fenced_holding[port]) coverage.plane_cg.sample(PLANE_DRAINED_FENCED_EMPTY);
+          if (flush_on[port]) coverage.plane_event(PLANE_DRAINED_IN_FLUSH);
+          if (!drains[group].idle()) coverage.plane_event(PLANE_DRAINED_IN_DRAIN);
+          if ((~enables & ~plane.left[group]) != '0) coverage.plane_event(PLANE_DRAINED_DISABLED_INPUT);
+          if (fenced_holding[port]) coverage.plane_event(PLANE_DRAINED_FENCED_EMPTY);
         end else if (busy[group][output_index] && plane.left_and(group, enables) == 1 && !predicted[port].valid &&
                      !flush_on[port]) begin
           plane_held(port);
@@ -1072,7 +1072,7 @@ class rdg_ref_model;
       if (area_has_credit(port, dest)) credit = 1;
     end
     if (!waiting) return;
-    coverage.plane_cg.sample(credit ? PLANE_HELD_BY_SHAPER : PLANE_HELD_NO_CREDIT);
+    coverage.plane_event(credit ? PLANE_HELD_BY_SHAPER : PLANE_HELD_NO_CREDIT);
   endfunction
 
   // Buckets at the phase 0 sample of an output that is not flushing:
