@@ -55,6 +55,35 @@ package rdg_plane_test_pkg;
       for (int group = 0; group < NUM_GROUPS; group++) read_plane(group);
     endtask
 
+    // A read whose setup phase is in the given clock, checked by the model
+    // like any other
+    task read_at(int group, int offset, int setup_cycle, output logic [31:0] data);
+      env.apb.lock.get();
+      while (env.cycle < setup_cycle - 1) @(posedge env.vif.clk);
+      @(negedge env.vif.clk);
+      env.vif.psel = 1'b1;
+      env.vif.penable = 1'b0;
+      env.vif.pwrite = 1'b0;
+      env.vif.paddr = {2'(group), 16'(offset)};
+      env.vif.pstrb = 4'h0;
+      @(negedge env.vif.clk);
+      env.vif.penable = 1'b1;
+      @(posedge env.vif.clk);
+      data = env.vif.prdata;
+      if (env.vif.pslverr === 1'b1) tb_error($sformatf("read of offset %h in clock %0d gave pslverr", offset, setup_cycle));
+      @(negedge env.vif.clk);
+      env.apb.idle();
+      env.apb.lock.put();
+      env.model.plane.note_read(group, offset, setup_cycle, data);
+    endtask
+
+    // Clock of phase 7 of a later slot, with no strobe edge out of phase
+    function int phase7_cycle(int slot);
+      int next = env.next_cycle_in_phase(SLOT_CYCLES - 1);
+      int next_slot = env.phase == SLOT_CYCLES - 1 ? env.slot + 1 : env.slot;
+      return next + SLOT_CYCLES * (slot - next_slot);
+    endfunction
+
     task clear_plane_irq();
       for (int group = 0; group < NUM_GROUPS; group++)
         env.apb.write(group, REG_IRQ_STATUS, 32'h1 << IRQ_PLANE_DRAINED);
@@ -606,6 +635,27 @@ package rdg_plane_test_pkg;
       for (int group = 0; group < NUM_GROUPS; group++) expect_rise(group, rises[group], "second switch-over");
       read_plane_all();
       clear_plane_irq();
+
+      // PLANE_DRAINED and the status bit read in the clocks around a rise:
+      // the marker sent in slot s reaches the core in s + d, and the plane
+      // drains at the end of its phase 7
+      for (int offset = -1; offset <= 2; offset++) begin
+        int row = 4;
+        int rise_slot;
+        int edge_cycle;
+        env.ingress[row].set_active(env.slot + 1);
+        env.wait_slots(4);
+        env.ingress[row].set_standby(env.slot + 2);
+        rise_slot = env.slot + 2 + env.cfg.header_delay[row];
+        edge_cycle = phase7_cycle(rise_slot);
+        read_at(2, REG_PLANE_DRAINED, edge_cycle + offset, data);
+        read_at(2, REG_IRQ_STATUS, edge_cycle + offset + 2, data);
+        read_at(3, REG_IRQ_STATUS, edge_cycle + offset + 4, data);
+        env.wait_slots(3);
+        tb_info($sformatf("rise at the end of clock %0d, reads from clock %0d", edge_cycle, edge_cycle + offset));
+        clear_plane_irq();
+        read_plane_all();
+      end
     endtask
   endclass
 
