@@ -597,7 +597,10 @@ fence or a shaper.
        clock after it, and a plane that drains again after the bring-up
    * - ``plane_irq``
      - ``IRQ_STATUS.PLANE_DRAINED`` set by a rise, cleared by a write of 1
-       and set by ``IRQ_TEST``, and ``irq_o`` with the bit enabled
+       and set by ``IRQ_TEST``, and ``irq_o`` with the bit enabled; over four
+       rises, ``PLANE_DRAINED`` read with its setup in each clock from the
+       phase 7 clock before the rise to two clocks after it, and the status
+       bit in each clock from the one after the rise on
 
 The chip tests that came before keep their names. A unicast header with an
 empty bitmap is now a marker rather than malformed, and every idle header
