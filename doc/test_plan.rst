@@ -598,9 +598,9 @@ fence or a shaper.
    * - ``plane_irq``
      - ``IRQ_STATUS.PLANE_DRAINED`` set by a rise, cleared by a write of 1
        and set by ``IRQ_TEST``, and ``irq_o`` with the bit enabled; over four
-       rises, ``PLANE_DRAINED`` read with its setup in each clock from the
-       phase 7 clock before the rise to two clocks after it, and the status
-       bit in each clock from the one after the rise on
+       rises, ``PLANE_DRAINED`` read with its setup in each clock from phase
+       6 of the slot that drains to two clocks after its phase 7, and the
+       status bit in each of the six clocks after that phase 7
 
 The chip tests that came before keep their names. A unicast header with an
 empty bitmap is now a marker rather than malformed, and every idle header
