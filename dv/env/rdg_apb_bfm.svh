@@ -196,7 +196,12 @@ class rdg_regs;
 
   task set_port_enable(bit [NUM_PORTS-1:0] mask);
     logic [63:0] wide = 64'(mask);
-    if (plane != null) plane.enable_write_start(mask);
+    if (plane != null) begin
+      bit [NUM_PORTS-1:0] old[NUM_GROUPS];
+      for (int group = 0; group < NUM_GROUPS; group++)
+        for (int port = 0; port < NUM_PORTS; port++) old[group][port] = cfg.enabled_in(group, port);
+      plane.enable_write_start(mask, old);
+    end
     for (int group = 0; group < NUM_GROUPS; group++) begin
       apb.write(group, REG_PORT_EN_HI, wide[63:32]);
       apb.write(group, REG_PORT_EN_LO, wide[31:0]);

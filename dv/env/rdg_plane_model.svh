@@ -42,9 +42,11 @@ class rdg_plane_model;
   bit [NUM_OUTPUTS-1:0] header_unknown[NUM_GROUPS];
   bit header_valid[NUM_GROUPS];
 
-  // enable writes on their way: the mask being written, live until a slot
+  // enable writes on their way: the masks before and being written, either
+  // of which may apply until a slot
   bit enable_writing;
   bit [NUM_PORTS-1:0] enable_target;
+  bit [NUM_PORTS-1:0] enable_old[NUM_GROUPS];
   int enable_doubt_until = -1;
 
   // the last slot with a waiting clock before its phase 0
@@ -183,9 +185,10 @@ class rdg_plane_model;
   endfunction
 
   // Enable writes
-  function void enable_write_start(bit [NUM_PORTS-1:0] mask);
+  function void enable_write_start(bit [NUM_PORTS-1:0] mask, bit [NUM_PORTS-1:0] old[NUM_GROUPS]);
     enable_writing = 1;
     enable_target = mask;
+    enable_old = old;
   endfunction
 
   function void enable_write_end(int slot);
@@ -209,9 +212,13 @@ class rdg_plane_model;
     int all_before = and_of(group);
     int inputs = left_and(group, enables);
     if (enable_writing || u <= enable_doubt_until) begin
-      bit [NUM_INPUTS-1:0] other = '0;
-      for (int row = 0; row < NUM_INPUTS; row++) other[row] = enable_target[row];
-      if (left_and(group, other) != inputs) inputs = -1;
+      bit [NUM_INPUTS-1:0] written = '0;
+      bit [NUM_INPUTS-1:0] old = '0;
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        written[row] = enable_target[row];
+        old[row] = enable_old[group][row];
+      end
+      if (left_and(group, written) != inputs || left_and(group, old) != inputs) inputs = -1;
     end
     if (init_doubt && enables != '0 && inputs != 1) inputs = -1;
     for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++) begin
