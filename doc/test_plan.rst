@@ -668,14 +668,17 @@ no crosses: combinations that can happen are named bins of one value.
      - ``plane_neighbours``, ``plane_disabled``, ``plane_marker_crc``,
        ``plane_standby_up``, ``plane_reset_mid``
    * - ``plane_cg`` drained bits
-     - a rise; a fall by a left bit cleared and by an arrival; drained with
-       a fenced crosspoint holding cells and with a disabled input's left
-       bit clear; not drained while cells wait behind a shaper or for egress
+     - a rise; a fall by a left bit cleared; kept clear by an arrival, with
+       every left bit set again and a cell in the column that its sample
+       before did not hold (a cell header clears its input's bit in its own
+       slot, so an arrival alone never makes the bit fall); drained with a
+       fenced crosspoint holding cells and with a disabled input's left bit
+       clear; not drained while cells wait behind a shaper or for egress
        credit; drained during a flush, during a running drain and in a
        stretched slot; a reset with left bits set; an interrupt rise; a
        plane register read checked
-     - ``plane_standby_up``, ``plane_fence``, ``plane_disabled``,
-       ``plane_held``, ``plane_flush``, ``plane_mode_resize``,
+     - ``plane_standby_up``, ``plane_neighbours``, ``plane_fence``,
+       ``plane_disabled``, ``plane_held``, ``plane_flush``, ``plane_mode_resize``,
        ``plane_stretch``, ``plane_reset_mid``
    * - ``event_cg``, ``reset_first_apb``, ``reset_first_header``
      - a reset with cells queued; an APB setup phase and a valid header in

@@ -118,7 +118,7 @@ typedef enum int {
   PLANE_LEFT_SET_DISABLED,
   PLANE_DRAINED_RISE,
   PLANE_DRAINED_FALL_LEFT,
-  PLANE_DRAINED_FALL_ARRIVAL,
+  PLANE_DRAINED_HELD_ARRIVAL,
   PLANE_DRAINED_FENCED_EMPTY,
   PLANE_DRAINED_DISABLED_INPUT,
   PLANE_HELD_BY_SHAPER,
@@ -352,7 +352,7 @@ class rdg_coverage;
       bins left_set_disabled = {PLANE_LEFT_SET_DISABLED};
       bins drained_rise = {PLANE_DRAINED_RISE};
       bins drained_fall_left = {PLANE_DRAINED_FALL_LEFT};
-      bins drained_fall_arrival = {PLANE_DRAINED_FALL_ARRIVAL};
+      bins drained_held_arrival = {PLANE_DRAINED_HELD_ARRIVAL};
       bins drained_fenced_empty = {PLANE_DRAINED_FENCED_EMPTY};
       bins drained_disabled_input = {PLANE_DRAINED_DISABLED_INPUT};
       bins held_by_shaper = {PLANE_HELD_BY_SHAPER};

@@ -41,6 +41,7 @@ class rdg_plane_model;
   bit [NUM_OUTPUTS-1:0] header_drained[NUM_GROUPS];
   bit [NUM_OUTPUTS-1:0] header_unknown[NUM_GROUPS];
   bit header_valid[NUM_GROUPS];
+  bit [NUM_OUTPUTS-1:0] busy_last[NUM_GROUPS];
 
   // enable writes on their way: the masks before and being written, either
   // of which may apply until a slot
@@ -234,9 +235,13 @@ class rdg_plane_model;
       end
       if (was_unknown[output_index] || drained_unknown[group][output_index]) continue;
       if (!was[output_index] && drained[group][output_index]) coverage.plane_event(PLANE_DRAINED_RISE);
-      if (was[output_index] && !drained[group][output_index])
-        coverage.plane_event(busy[output_index] ? PLANE_DRAINED_FALL_ARRIVAL : PLANE_DRAINED_FALL_LEFT);
+      if (was[output_index] && !drained[group][output_index]) coverage.plane_event(PLANE_DRAINED_FALL_LEFT);
+      // A cell header clears its input's bit in its own slot, so an arrival
+      // can only keep the bit clear once the inputs have left again
+      if (inputs == 1 && busy[output_index] && !busy_last[group][output_index] && !doubt[output_index])
+        coverage.plane_event(PLANE_DRAINED_HELD_ARRIVAL);
     end
+    busy_last[group] = busy;
     header_drained[group] = drained[group];
     header_unknown[group] = drained_unknown[group];
     header_valid[group] = 1;
