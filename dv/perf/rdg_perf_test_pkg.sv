@@ -231,6 +231,27 @@ package rdg_perf_test_pkg;
     int subport_at[int];
     int last_departure[NUM_SUBPORTS] = '{default: -1};
 
+    // Plane switch-over: each input stops sending cells from its own slot
+    // and its headers then reach the core as plane markers
+    localparam int NEVER = 1 << 30;
+    virtual rdg_chip_if pins;
+    virtual rdg_plane_if plane;
+    int plane_spread = 200;
+    int plane_hold = 40;
+    int quiet_from[NUM_INPUTS] = '{default: NEVER};
+    int marker_from[NUM_INPUTS] = '{default: NEVER};
+    bit left[NUM_INPUTS];
+    int check_from = NEVER;
+    int column_cells[NUM_PORTS];
+    bit [NUM_PORTS-1:0] empty_at_sample[int];
+    bit [NUM_PORTS-1:0] expected_drained[int];
+    int drained_slot[NUM_PORTS] = '{default: -1};
+    int drained_seen[NUM_PORTS] = '{default: -1};
+    int drained_wrong[NUM_PORTS];
+    int markers_sent;
+    int cells_seen;
+    int cells_departed;
+
     function new(virtual rdg_chip_if vif, longint unsigned seed);
       super.new(vif, seed);
       void'($value$plusargs("warm=%d", warm_slots));
@@ -274,6 +295,7 @@ package rdg_perf_test_pkg;
         "perf_share_lone": test_share_lone();
         "perf_share_four": test_share_four();
         "perf_share_move": test_share_move();
+        "perf_plane_switch": test_plane_switch();
         default: $fatal(1, "unknown test %s", name);
       endcase
       finish();
@@ -291,6 +313,11 @@ package rdg_perf_test_pkg;
 
     function void generate_slot(int slot);
       for (int row = 0; row < NUM_INPUTS; row++) begin
+        if (slot >= quiet_from[row]) begin
+          if (slot == quiet_from[row]) plane_purge(row);
+          in_burst[row] = 0;
+          continue;
+        end
         if (!in_burst[row] && rng.chance(start_ppm)) begin
           in_burst[row] = 1;
           burst_port[row] = rng.below(NUM_PORTS);
@@ -740,6 +767,204 @@ package rdg_perf_test_pkg;
                              xp.fixed_limit(), tail * xp.fixed_limit() / round_trip));
       end
       share_finish();
+    endtask
+
+    // Plane switch-over
+    // Cells still queued at an input when it switches go to the other plane,
+    // so they leave the model's queues unsent
+    function void plane_purge(int row);
+      rdg_ingress_model source = env.ingress[row];
+      foreach (source.voq[index]) source.voq[index].delete();
+      for (int cls = 0; cls < NUM_CLASSES; cls++) source.active[cls].delete();
+      source.purged += source.queued;
+      source.queued = 0;
+    endfunction
+
+    function cell_header_t plane_marker();
+      cell_header_t header = '0;
+      header.cell_type = CELL_UNICAST;
+      header.group = GROUP_W'(rng.below(NUM_GROUPS));
+      header.cls = CLASS_W'(rng.below(NUM_CLASSES));
+      header.subport = SUBPORT_W'(rng.below(NUM_SUBPORTS));
+      return seal_header(header);
+    endfunction
+
+    function bit is_marker(logic valid, cell_header_t header);
+      return valid === 1'b1 && header_crc_good(header) && header.cell_type == CELL_UNICAST && header.bitmap == '0;
+    endfunction
+
+    // Markers go on the pins for the clock of phase PH_HEADER, beside the
+    // environment's headers. The phase is read at the edge that opens that
+    // clock, where the environment has already counted the clock before it.
+    task drive_markers();
+      forever begin
+        @(posedge env.vif.clk);
+        if (env.phase == PH_HEADER - 1) begin
+          int slot = env.slot;
+          @(negedge env.vif.clk);
+          for (int row = 0; row < NUM_INPUTS; row++) begin
+            if (slot < marker_from[row]) continue;
+            plane.marker[row] = plane_marker();
+            plane.marker_valid[row] = 1'b1;
+            plane.hide_drained = 1'b1;
+            markers_sent++;
+          end
+          @(negedge env.vif.clk);
+          plane.marker_valid = '0;
+        end
+      end
+    endtask
+
+    // The pins as the chip sees them, at the edge that closes each phase
+    task watch_plane();
+      forever begin
+        @(posedge env.vif.clk);
+        if (env.vif.rst_n !== 1'b1 || !env.model.aligned_before(env.slot)) continue;
+        if (env.phase == PH_EGRESS) plane_egress(env.slot);
+        if (env.phase == PH_HEADER) plane_headers(env.slot);
+      end
+    endtask
+
+    // Egress headers of slot s: the decisions of s - 1, and the drained bits
+    // of s - 1 in the idle headers. What is left gives the columns at the
+    // phase 0 sample of slot s.
+    function void plane_egress(int slot);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        logic valid = pins.egress_valid[port];
+        logic [32:0] word = pins.egress_hdr[port];
+        egress_header_t header = word;
+        if (slot - 1 >= check_from) begin
+          bit expected = expected_drained.exists(slot - 1) && expected_drained[slot - 1][port];
+          bit seen = valid !== 1'b1 && header.cell_type === CELL_MULTICAST;
+          if (!egress_crc_good(word))
+            tb_error($sformatf("output %0d: egress header %h of slot %0d has a bad CRC", port, word, slot));
+          if (valid === 1'b1 && expected)
+            tb_error($sformatf("output %0d: a cell departs in slot %0d from a column empty at its sample", port,
+                               slot - 1));
+          if (seen != expected) begin
+            drained_wrong[port]++;
+            tb_error($sformatf("output %0d: idle header %h of slot %0d carries drained %0d, expected %0d", port, word,
+                               slot, seen, expected));
+          end
+          if (seen && drained_seen[port] < 0) drained_seen[port] = slot;
+        end
+        if (valid === 1'b1) begin
+          cells_departed++;
+          column_cells[port]--;
+          if (column_cells[port] < 0)
+            tb_error($sformatf("output %0d: departure in slot %0d from a column that holds no cell", port, slot - 1));
+        end
+      end
+      for (int port = 0; port < NUM_PORTS; port++) empty_at_sample[slot][port] = column_cells[port] <= 0;
+      empty_at_sample.delete(slot - 2);
+      expected_drained.delete(slot - 2);
+    endfunction
+
+    // Headers of slot t: the left bits after them, the drained bits of t,
+    // and then the cells that slot t queues
+    function void plane_headers(int slot);
+      bit all_left = 1;
+      int arrivals[NUM_PORTS];
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        logic valid = pins.hdr_valid[row];
+        cell_header_t header = pins.hdr[row];
+        if (slot >= marker_from[row] && env.vif.hdr_valid[row] === 1'b1)
+          tb_error($sformatf("input %0d sends a cell in slot %0d, after its switch-over in slot %0d", row, slot,
+                             marker_from[row]));
+        if (valid !== 1'b1) left[row] = 0;
+        else if (header_crc_good(header)) left[row] = is_marker(valid, header);
+        if (env.cfg.port_enable[row] && !left[row]) all_left = 0;
+        if (valid === 1'b1 && !is_marker(valid, header)) begin
+          int hits = 0;
+          for (int index = 0; index < NUM_OUTPUTS; index++)
+            if (header.bitmap[index]) begin
+              arrivals[int'(header.group) * NUM_OUTPUTS + index]++;
+              hits++;
+            end
+          if (header.cell_type != CELL_UNICAST || hits != 1)
+            tb_error($sformatf("input %0d sends header %h, where only unicast cells go", row, header));
+          cells_seen++;
+        end
+      end
+      if (!empty_at_sample.exists(slot))
+        tb_error($sformatf("columns at the sample of slot %0d not known", slot));
+      expected_drained[slot] = all_left ? empty_at_sample[slot] : '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (slot >= check_from && expected_drained[slot][port] && drained_slot[port] < 0) drained_slot[port] = slot;
+        column_cells[port] += arrivals[port];
+      end
+    endfunction
+
+    function bit plane_all_seen();
+      for (int port = 0; port < NUM_PORTS; port++) if (drained_seen[port] < 0) return 0;
+      return 1;
+    endfunction
+
+    // Every port in port mode at 90% bursty load, then the inputs switch
+    // away one by one over plane_spread slots
+    task test_plane_switch();
+      int first_quiet = NEVER;
+      int last_marker = 0;
+      int matched = 0;
+      int expected_low = NEVER;
+      int expected_high = 0;
+      string differences = "";
+      set_modes("port");
+      set_delays(2, 64);
+      drain_timeout = 8000;
+      fork
+        drive_markers();
+        watch_plane();
+      join_none
+      bring_up();
+
+      check_from = env.slot + 1;
+      start_ppm = burst_start_ppm(load_ppm);
+      bursting = 1;
+      env.wait_slots(warm_slots);
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        quiet_from[row] = env.slot + 2 + rng.below(plane_spread);
+        marker_from[row] = quiet_from[row] + env.cfg.header_delay[row];
+        if (quiet_from[row] < first_quiet) first_quiet = quiet_from[row];
+        if (marker_from[row] > last_marker) last_marker = marker_from[row];
+      end
+      tb_info($sformatf("inputs stop sending from slot %0d on, the last marker run starts in slot %0d", first_quiet,
+                        last_marker));
+      while (env.slot < last_marker + 2 || (!plane_all_seen() && env.slot < last_marker + drain_timeout))
+        env.wait_slots(1);
+      env.wait_slots(plane_hold);
+      bursting = 0;
+
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        int difference = drained_seen[port] - (drained_slot[port] + 1);
+        if (drained_slot[port] < 0) begin
+          tb_error($sformatf("output %0d: its column never drained in the test's tracking", port));
+          continue;
+        end
+        if (drained_slot[port] < expected_low) expected_low = drained_slot[port];
+        if (drained_slot[port] > expected_high) expected_high = drained_slot[port];
+        if (drained_seen[port] < 0) begin
+          tb_error($sformatf("output %0d: no drained bit, expected in the idle header of slot %0d", port,
+                             drained_slot[port] + 1));
+          differences = {differences, $sformatf(" %0d:none", port)};
+        end else if (difference != 0) begin
+          tb_error($sformatf("output %0d: drained bit first in slot %0d, expected in slot %0d", port,
+                             drained_seen[port], drained_slot[port] + 1));
+          differences = {differences, $sformatf(" %0d:%0d", port, difference)};
+        end else begin
+          matched++;
+        end
+      end
+      figure($sformatf("plane switch-over at load %.1f%%, inputs switching from slot %0d to %0d: drained bit in the idle header of slot t + 1 on %0d of %0d outputs (target every output, difference 0)",
+                       load_ppm / 10000.0, first_quiet, last_marker, matched, NUM_PORTS));
+      figure($sformatf("difference of the first drained bit to t + 1 per output (output:slots): %s",
+                       matched == NUM_PORTS ? "0 on every output" : differences));
+      figure($sformatf("t from slot %0d to %0d, %0d to %0d slots after the last input switched; %0d cells tracked through the columns, %0d markers sent",
+                       expected_low, expected_high, expected_low - last_marker, expected_high - last_marker,
+                       cells_seen, markers_sent));
+      for (int port = 0; port < NUM_PORTS; port++)
+        if (drained_wrong[port] > 0)
+          tb_info($sformatf("output %0d: drained bit wrong in %0d slots", port, drained_wrong[port]));
     endtask
   endclass
 endpackage
