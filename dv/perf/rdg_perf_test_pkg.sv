@@ -238,8 +238,10 @@ package rdg_perf_test_pkg;
     virtual rdg_plane_if plane;
     int plane_spread = 200;
     int plane_hold = 40;
+    int plane_wait = 2000;
     int quiet_from[NUM_INPUTS] = '{default: NEVER};
     int marker_from[NUM_INPUTS] = '{default: NEVER};
+    bit quiet[NUM_INPUTS];
     bit left[NUM_INPUTS];
     int check_from = NEVER;
     int column_cells[NUM_PORTS];
@@ -314,7 +316,7 @@ package rdg_perf_test_pkg;
     function void generate_slot(int slot);
       for (int row = 0; row < NUM_INPUTS; row++) begin
         if (slot >= quiet_from[row]) begin
-          if (slot == quiet_from[row]) plane_purge(row);
+          if (!quiet[row]) plane_purge(row);
           in_burst[row] = 0;
           continue;
         end
@@ -778,6 +780,7 @@ package rdg_perf_test_pkg;
       for (int cls = 0; cls < NUM_CLASSES; cls++) source.active[cls].delete();
       source.purged += source.queued;
       source.queued = 0;
+      quiet[row] = 1;
     endfunction
 
     function cell_header_t plane_marker();
@@ -841,10 +844,12 @@ package rdg_perf_test_pkg;
           if (valid === 1'b1 && expected)
             tb_error($sformatf("output %0d: a cell departs in slot %0d from a column empty at its sample", port,
                                slot - 1));
+          // The first wrong slot of each output is printed, the others counted
           if (seen != expected) begin
+            if (drained_wrong[port] == 0)
+              tb_error($sformatf("output %0d: idle header %h of slot %0d carries drained %0d, expected %0d", port,
+                                 word, slot, seen, expected));
             drained_wrong[port]++;
-            tb_error($sformatf("output %0d: idle header %h of slot %0d carries drained %0d, expected %0d", port, word,
-                               slot, seen, expected));
           end
           if (seen && drained_seen[port] < 0) drained_seen[port] = slot;
         end
@@ -930,7 +935,7 @@ package rdg_perf_test_pkg;
       end
       tb_info($sformatf("inputs stop sending from slot %0d on, the last marker run starts in slot %0d", first_quiet,
                         last_marker));
-      while (env.slot < last_marker + 2 || (!plane_all_seen() && env.slot < last_marker + drain_timeout))
+      while (env.slot < last_marker + 2 || (!plane_all_seen() && env.slot < last_marker + plane_wait))
         env.wait_slots(1);
       env.wait_slots(plane_hold);
       bursting = 0;
@@ -964,7 +969,7 @@ package rdg_perf_test_pkg;
                        cells_seen, markers_sent));
       for (int port = 0; port < NUM_PORTS; port++)
         if (drained_wrong[port] > 0)
-          tb_info($sformatf("output %0d: drained bit wrong in %0d slots", port, drained_wrong[port]));
+          tb_error($sformatf("output %0d: drained bit wrong in %0d slots", port, drained_wrong[port]));
     endtask
   endclass
 endpackage
