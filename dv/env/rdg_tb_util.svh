@@ -4,6 +4,7 @@
 int unsigned error_count;
 int unsigned error_print_limit = 40;
 int unsigned current_slot;
+int current_cycle;
 // phase of the current clock, -1 in a waiting clock
 int current_phase;
 
@@ -294,6 +295,7 @@ class rdg_cell;
   int unsigned id;
   int input_port;
   bit multicast;
+  bit marker;
   int group;
   logic [BITMAP_W-1:0] bitmap;
   int cls;
@@ -324,6 +326,7 @@ class rdg_cell;
   endfunction
 
   function string describe();
+    if (marker) return $sformatf("plane marker %0d (input %0d)", id, input_port);
     return $sformatf("cell %0d (input %0d, %s port %0d, sub-port %0d, class %0d)", id, input_port,
                      multicast ? "mc group" : "uc", multicast ? group : port, subport, cls);
   endfunction
