@@ -2,7 +2,6 @@
 -f rtl/rdg_chip.f
 +incdir+dv/env
 dv/env/rdg_chip_if.sv
-dv/perf/rdg_plane_if.sv
 dv/env/rdg_tb_pkg.sv
 dv/tests/rdg_chip_test_pkg.sv
 dv/perf/rdg_perf_test_pkg.sv

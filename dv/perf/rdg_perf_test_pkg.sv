@@ -234,8 +234,6 @@ package rdg_perf_test_pkg;
     // Plane switch-over: each input stops sending cells from its own slot
     // and its headers then reach the core as plane markers
     localparam int NEVER = 1 << 30;
-    virtual rdg_chip_if pins;
-    virtual rdg_plane_if plane;
     int plane_spread = 200;
     int plane_hold = 40;
     int plane_wait = 2000;
@@ -250,7 +248,7 @@ package rdg_perf_test_pkg;
     int drained_slot[NUM_PORTS] = '{default: -1};
     int drained_seen[NUM_PORTS] = '{default: -1};
     int drained_wrong[NUM_PORTS];
-    int markers_sent;
+    int markers_seen;
     int cells_seen;
     int cells_departed;
 
@@ -783,42 +781,11 @@ package rdg_perf_test_pkg;
       quiet[row] = 1;
     endfunction
 
-    function cell_header_t plane_marker();
-      cell_header_t header = '0;
-      header.cell_type = CELL_UNICAST;
-      header.group = GROUP_W'(rng.below(NUM_GROUPS));
-      header.cls = CLASS_W'(rng.below(NUM_CLASSES));
-      header.subport = SUBPORT_W'(rng.below(NUM_SUBPORTS));
-      return seal_header(header);
-    endfunction
-
     function bit is_marker(logic valid, cell_header_t header);
       return valid === 1'b1 && header_crc_good(header) && header.cell_type == CELL_UNICAST && header.bitmap == '0;
     endfunction
 
-    // Markers go on the pins for the clock of phase PH_HEADER, beside the
-    // environment's headers. The phase is read at the edge that opens that
-    // clock, where the environment has already counted the clock before it.
-    task drive_markers();
-      forever begin
-        @(posedge env.vif.clk);
-        if (env.phase == PH_HEADER - 1) begin
-          int slot = env.slot;
-          @(negedge env.vif.clk);
-          for (int row = 0; row < NUM_INPUTS; row++) begin
-            if (slot < marker_from[row]) continue;
-            plane.marker[row] = plane_marker();
-            plane.marker_valid[row] = 1'b1;
-            plane.hide_drained = 1'b1;
-            markers_sent++;
-          end
-          @(negedge env.vif.clk);
-          plane.marker_valid = '0;
-        end
-      end
-    endtask
-
-    // The pins as the chip sees them, at the edge that closes each phase
+    // The pins at the edge that closes each phase
     task watch_plane();
       forever begin
         @(posedge env.vif.clk);
@@ -833,8 +800,8 @@ package rdg_perf_test_pkg;
     // phase 0 sample of slot s.
     function void plane_egress(int slot);
       for (int port = 0; port < NUM_PORTS; port++) begin
-        logic valid = pins.egress_valid[port];
-        logic [32:0] word = pins.egress_hdr[port];
+        logic valid = env.vif.egress_valid[port];
+        logic [32:0] word = env.vif.egress_hdr[port];
         egress_header_t header = word;
         if (slot - 1 >= check_from) begin
           bit expected = expected_drained.exists(slot - 1) && expected_drained[slot - 1][port];
@@ -871,11 +838,12 @@ package rdg_perf_test_pkg;
       bit all_left = 1;
       int arrivals[NUM_PORTS];
       for (int row = 0; row < NUM_INPUTS; row++) begin
-        logic valid = pins.hdr_valid[row];
-        cell_header_t header = pins.hdr[row];
-        if (slot >= marker_from[row] && env.vif.hdr_valid[row] === 1'b1)
-          tb_error($sformatf("input %0d sends a cell in slot %0d, after its switch-over in slot %0d", row, slot,
-                             marker_from[row]));
+        logic valid = env.vif.hdr_valid[row];
+        cell_header_t header = env.vif.hdr[row];
+        if (slot >= marker_from[row] && !is_marker(valid, header))
+          tb_error($sformatf("input %0d sends header %h (valid %b) in slot %0d, after its switch-over in slot %0d", row,
+                             header, valid, slot, marker_from[row]));
+        if (is_marker(valid, header)) markers_seen++;
         if (valid !== 1'b1) left[row] = 0;
         else if (header_crc_good(header)) left[row] = is_marker(valid, header);
         if (env.cfg.port_enable[row] && !left[row]) all_left = 0;
@@ -900,6 +868,33 @@ package rdg_perf_test_pkg;
       end
     endfunction
 
+    // Before the switch-over no input has left and the interrupt bit has
+    // not risen since reset; after it every input has left and every
+    // output is drained
+    task plane_registers(bit after);
+      logic [63:0] inputs = (64'd1 << NUM_INPUTS) - 1;
+      logic [31:0] outputs = (32'd1 << NUM_OUTPUTS) - 1;
+      logic [31:0] data;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        env.apb.read(group, REG_PLANE_LEFT_LO, data);
+        if (data !== (after ? inputs[31:0] : 32'd0))
+          tb_error($sformatf("instance %0d PLANE_LEFT_LO reads %h %s the switch-over", group, data,
+                             after ? "after" : "before"));
+        env.apb.read(group, REG_PLANE_LEFT_HI, data);
+        if (data !== (after ? inputs[63:32] : 32'd0))
+          tb_error($sformatf("instance %0d PLANE_LEFT_HI reads %h %s the switch-over", group, data,
+                             after ? "after" : "before"));
+        env.apb.read(group, REG_PLANE_DRAINED, data);
+        if (data !== (after ? outputs : 32'd0))
+          tb_error($sformatf("instance %0d PLANE_DRAINED reads %h %s the switch-over", group, data,
+                             after ? "after" : "before"));
+        env.apb.read(group, REG_IRQ_STATUS, data);
+        if (data[IRQ_PLANE_DRAINED] !== after)
+          tb_error($sformatf("instance %0d IRQ_STATUS reads %h %s the switch-over", group, data,
+                             after ? "after" : "before"));
+      end
+    endtask
+
     function bit plane_all_seen();
       for (int port = 0; port < NUM_PORTS; port++) if (drained_seen[port] < 0) return 0;
       return 1;
@@ -918,18 +913,19 @@ package rdg_perf_test_pkg;
       set_delays(2, 64);
       drain_timeout = 8000;
       fork
-        drive_markers();
         watch_plane();
       join_none
       bring_up();
 
       check_from = env.slot + 1;
+      plane_registers(0);
       start_ppm = burst_start_ppm(load_ppm);
       bursting = 1;
       env.wait_slots(warm_slots);
       for (int row = 0; row < NUM_INPUTS; row++) begin
         quiet_from[row] = env.slot + 2 + rng.below(plane_spread);
         marker_from[row] = quiet_from[row] + env.cfg.header_delay[row];
+        env.ingress[row].set_standby(quiet_from[row]);
         if (quiet_from[row] < first_quiet) first_quiet = quiet_from[row];
         if (marker_from[row] > last_marker) last_marker = marker_from[row];
       end
@@ -964,9 +960,10 @@ package rdg_perf_test_pkg;
                        load_ppm / 10000.0, first_quiet, last_marker, matched, NUM_PORTS));
       figure($sformatf("difference of the first drained bit to t + 1 per output (output:slots): %s",
                        matched == NUM_PORTS ? "0 on every output" : differences));
-      figure($sformatf("t from slot %0d to %0d, %0d to %0d slots after the last input switched; %0d cells tracked through the columns, %0d markers sent",
+      figure($sformatf("t from slot %0d to %0d, %0d to %0d slots after the last input switched; %0d cells tracked through the columns, %0d markers seen",
                        expected_low, expected_high, expected_low - last_marker, expected_high - last_marker,
-                       cells_seen, markers_sent));
+                       cells_seen, markers_seen));
+      plane_registers(1);
       for (int port = 0; port < NUM_PORTS; port++)
         if (drained_wrong[port] > 0)
           tb_error($sformatf("output %0d: drained bit wrong in %0d slots", port, drained_wrong[port]));
