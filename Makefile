@@ -121,13 +121,15 @@ model:
 	@MODEL_BUILD=$(abspath $(BUILD_DIR))/model sh model/run.sh
 
 # Full-size performance runs, outside CI
-# The load points of dv/perf/perf.list run four at a time. A run passes only
+# The load points of dv/perf/perf.list run two at a time. A run passes only
 # when its log ends in TEST PASSED and holds its figures. make perf-share runs
 # the points of dynamic sharing in dv/perf/perf_share.list the same way, into
-# a folder of its own.
+# a folder of its own. A full-size run holds 6 to 7 GB at its peak, and
+# three at once beside other work on the 23 GB machine were ended by the
+# kernel's out-of-memory killer, so the default is two.
 PERF_LIST ?= dv/perf/perf.list
 PERF_SHARE_LIST ?= dv/perf/perf_share.list
-PERF_JOBS ?= 4
+PERF_JOBS ?= 2
 PERF_TIMEOUT ?= 7200
 # PERF_WARM and PERF_WINDOW, in slots, replace the list's warm-up and window
 # of every point run, for example for a long run of the throughput points.
