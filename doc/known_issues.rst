@@ -54,21 +54,50 @@ at the top level. These checks were run in part or not at all:
        netlists, from unknown state rather than the random state of the
        test list, whose trial mode took 50 minutes to reach the first slot.
    * - Full-size performance points
-     - On the RTL with sharing (every enable clear) only ``perf_throughput_50``
-       and ``perf_work_rtt64`` of ``make perf`` were run again, and both
-       gave their earlier figures. ``perf_latency`` was started and stopped
-       after the simulator reported internal faults and restarted itself, so
-       it has no result on that RTL. The sharing points of ``make
-       perf-share`` ran before the picker's rule for ``RECALL_IDLE`` 0
-       (README). Every point of ``make perf`` ran on the RTL with output rate shaping,
-       with every bucket disabled, and was not run again with congestion
-       marking or with the slot stretch. With strobes in phase, as in every
-       perf point, the stretch adds no waiting clock and changes no
-       decision, and every chip test passes on it. With every ``MARK`` at 0 the marking logic changes no
-       decision, credit or order: every arbiter unit test at full size
-       printed the same log as before, and every earlier chip test passes.
-       No full-size point runs with a bucket enabled or with marking on, so
-       the shaping and marking figures come from the chip-test size.
+     - No point of ``make perf`` or ``make perf-share`` has a result on
+       main's RTL with sharing and before plane switch-over. Every point was
+       queued on it (sharing off for the release-1.0 points), but the
+       machine ran at a load average of about 50 with 0 to 8 GB of memory
+       free, and a full-size run holds 6 to 7 GB at its peak. The kernel's
+       out-of-memory killer ended ``perf_throughput_98`` after 4 minutes,
+       ``perf_latency`` after 7 and ``perf_throughput_95`` after 35, each
+       beside one or two other full-size runs and the other jobs of the
+       machine. A second ``perf_throughput_98`` was stopped after 54
+       minutes, because a slot then took up to about 1.2 s (30 to 50 ms on
+       a quieter machine) and its 125,600 slots would have run for many
+       hours. The points at 50, 80 and 90% load, ``perf_shares``,
+       ``perf_mc_perm``, the three ``perf_work_*`` points and the six
+       sharing points were not started again. ``make perf`` now runs two
+       points at a time.
+
+       The README's figures of these points therefore stand from earlier
+       RTL. Every point of ``make perf`` ran on the RTL with output rate
+       shaping, every bucket disabled, and ``perf_throughput_50`` and
+       ``perf_work_rtt64`` again on the RTL with sharing, every enable
+       clear, with the same figures. The sharing points ran before the
+       picker's rule for ``RECALL_IDLE`` 0 (README). With strobes in phase,
+       as in every perf point, the slot stretch adds no waiting clock and
+       changes no decision, and with every ``MARK`` at 0 the marking logic
+       changes no decision, credit or order: every arbiter unit test at
+       full size printed the same log as before. No full-size point runs
+       with a bucket enabled or with marking on, so the shaping and marking
+       figures come from the chip-test size.
+   * - Latency point in the simulator
+     - ``perf_latency`` met an internal fault of the simulator early in the
+       run, with one other full-size run beside it, 3 to 7 GB of memory free
+       and 3.2 GB held by the run, and the simulator then started the run
+       anew at a slower level (``tools/README.rst``). The other full-size
+       points did not show it. The earlier attempt stopped the same way, so
+       the cause lies in the simulator with this test and its options, not
+       in parallel runs or memory alone. No testbench change avoids it yet.
+       The restarted run was still going at hand-in, so the point has no
+       result on the current RTL, and its figure (2 slots over 1,792 cells)
+       is from the RTL with output rate shaping.
+   * - Plane switch-over at full size
+     - ``perf_plane_switch`` ran at full size on main's RTL with the plane
+       switch-over RTL merged and passed, with one seed and one load, every
+       input enabled, and no marker with a CRC error, disabled input or
+       fence. Those cases run only at the chip-test size (``plane_*``).
    * - Bounded proofs
      - The queue bank, the credit invariant, the release records of the
        multicast pool and the drain time bound are proven only to the depths
