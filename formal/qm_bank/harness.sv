@@ -16,55 +16,20 @@ module formal_qm_bank
 
   localparam int unsigned LastPhase = SLOT_CYCLES - 1;
 
-  // Reset in the first clock only, then aligned from phase 0. After phase 7 the free input
-  // wait_i may hold the counter in waiting clocks with no phase, for as long as it asks.
-  // The bounded proof does not reach its depth in time with a wait after every slot, so
-  // there (FORMAL_FEW_WAITS) it may wait up to three clocks after the first and the third
-  // slot only.
-  logic first_q = 1'b1;
+  // Reset, phases and waiting clocks
+  logic first;
   logic rst_n;
-
-  always_ff @(posedge clk_i) first_q <= 1'b0;
-  assign rst_n = !first_q;
-
-  logic [PHASE_W-1:0] phase_count_q;
   logic [SLOT_CYCLES-1:0] phase;
+  logic waiting;
 
-  logic waiting_q;
-  logic wait_allowed;
-
-`ifdef FORMAL_FEW_WAITS
-  logic [2:0] slots_q;
-  logic [1:0] wait_length_q;
-
-  always_ff @(posedge clk_i) begin
-    if (first_q) begin
-      slots_q       <= '0;
-      wait_length_q <= '0;
-    end else begin
-      if (phase[LastPhase] && slots_q != '1) slots_q <= slots_q + 3'd1;
-      wait_length_q <= waiting_q ? wait_length_q + 2'd1 : '0;
-    end
-  end
-
-  assign wait_allowed = (slots_q == 3'd1 || slots_q == 3'd3) && wait_length_q < 2'd2;
-`else
-  assign wait_allowed = 1'b1;
-`endif
-
-  always_ff @(posedge clk_i) begin
-    if (first_q) begin
-      phase_count_q <= '0;
-      waiting_q <= 1'b0;
-    end else if (wait_i && wait_allowed && phase_count_q == PHASE_W'(LastPhase)) begin
-      waiting_q <= 1'b1;
-    end else begin
-      phase_count_q <= phase_count_q + PHASE_W'(1);
-      waiting_q <= 1'b0;
-    end
-  end
-
-  assign phase = waiting_q ? '0 : SLOT_CYCLES'(1) << phase_count_q;
+  formal_slots u_slots (
+      .clk_i    (clk_i),
+      .wait_i   (wait_i),
+      .first_o  (first),
+      .rst_no   (rst_n),
+      .phase_o  (phase),
+      .waiting_o(waiting)
+  );
 
   // Settings held for the whole run: flops with a free start value and no reset
   port_mode_e mode;
@@ -158,7 +123,7 @@ module formal_qm_bank
   logic [BANK_ROWS-1:0][XP_DEPTH-1:0] mc_live_q;
 
   always_ff @(posedge clk_i) begin
-    if (first_q) begin
+    if (first) begin
       mc_live_q <= '0;
     end else begin
       for (int row = 0; row < BANK_ROWS; row++) begin
@@ -199,7 +164,7 @@ module formal_qm_bank
   always_ff @(posedge clk_i) begin
     mark_cfg_q <= mark_cfg_i;
     if (phase[4]) contended_q <= decision_i.contended;
-    uc_count_q <= first_q ? '0 : uc_count_d;
+    uc_count_q <= first ? '0 : uc_count_d;
   end
 
   logic [COUNT_W-1:0] departing_count;
@@ -221,10 +186,10 @@ module formal_qm_bank
   logic waited_q;
 
   always_ff @(posedge clk_i) begin
-    waited_q <= waiting_q;
-    if (first_q) scrub_due_q <= 1'b0;
+    waited_q <= waiting;
+    if (first) scrub_due_q <= 1'b0;
     else if (phase[LastPhase]) scrub_due_q <= scrub_enable && init_done;
-    else if (!waiting_q) scrub_due_q <= 1'b0;
+    else if (!waiting) scrub_due_q <= 1'b0;
   end
 
   a_scrub_after_wait : assert property (@(posedge clk_i) !rst_n || !(phase[0] && scrub_due_q)
@@ -262,7 +227,7 @@ module formal_qm_bank
     assume (decision_ok);
     assume (reinit_ok == '1);
     // The marking settings change only at the start of a phase 0 clock
-    assume (first_q || phase[0] || mark_cfg_i == mark_cfg_q);
+    assume (first || phase[0] || mark_cfg_i == mark_cfg_q);
     for (int row = 0; row < BANK_ROWS; row++) begin
       assume (COUNT_W'(mc_area[row]) <= COUNT_W'(MC_AREA_MAX));
     end

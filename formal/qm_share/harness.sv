@@ -19,51 +19,20 @@ module formal_qm_share
   localparam int unsigned LastPhase = SLOT_CYCLES - 1;
   localparam int unsigned SumW = ALLOC_W + 2;
 
-  // Reset in the first clock only, then aligned from phase 0, with free waiting clocks
-  // after phase 7 (up to three after the first and third slot in the bounded tasks)
-  logic first_q = 1'b1;
+  // Reset, phases and waiting clocks
+  logic first;
   logic rst_n;
-
-  always_ff @(posedge clk_i) first_q <= 1'b0;
-  assign rst_n = !first_q;
-
-  logic [PHASE_W-1:0] phase_count_q;
   logic [SLOT_CYCLES-1:0] phase;
-  logic waiting_q;
-  logic wait_allowed;
+  logic waiting;
 
-`ifdef FORMAL_FEW_WAITS
-  logic [2:0] slots_q;
-  logic [1:0] wait_length_q;
-
-  always_ff @(posedge clk_i) begin
-    if (first_q) begin
-      slots_q       <= '0;
-      wait_length_q <= '0;
-    end else begin
-      if (phase[LastPhase] && slots_q != '1) slots_q <= slots_q + 3'd1;
-      wait_length_q <= waiting_q ? wait_length_q + 2'd1 : '0;
-    end
-  end
-
-  assign wait_allowed = (slots_q == 3'd1 || slots_q == 3'd3) && wait_length_q < 2'd2;
-`else
-  assign wait_allowed = 1'b1;
-`endif
-
-  always_ff @(posedge clk_i) begin
-    if (first_q) begin
-      phase_count_q <= '0;
-      waiting_q <= 1'b0;
-    end else if (wait_i && wait_allowed && phase_count_q == PHASE_W'(LastPhase)) begin
-      waiting_q <= 1'b1;
-    end else begin
-      phase_count_q <= phase_count_q + PHASE_W'(1);
-      waiting_q <= 1'b0;
-    end
-  end
-
-  assign phase = waiting_q ? '0 : SLOT_CYCLES'(1) << phase_count_q;
+  formal_slots u_slots (
+      .clk_i    (clk_i),
+      .wait_i   (wait_i),
+      .first_o  (first),
+      .rst_no   (rst_n),
+      .phase_o  (phase),
+      .waiting_o(waiting)
+  );
 
   // Mode and multicast areas held for the whole run: flops with a free start value
   port_mode_e mode;
@@ -137,7 +106,7 @@ module formal_qm_share
   assign moved = share_cfg_i != cfg_q || uc_limit_i != limit_q || !init_done;
 
   always_ff @(posedge clk_i) begin
-    if (first_q) begin
+    if (first) begin
       cfg_q   <= '0;
       limit_q <= '0;
       moved_q <= 1'b1;
@@ -188,7 +157,7 @@ module formal_qm_share
   logic [BANK_ROWS-1:0][XP_DEPTH-1:0] mc_live_q;
 
   always_ff @(posedge clk_i) begin
-    if (first_q) begin
+    if (first) begin
       mc_live_q <= '0;
     end else begin
       for (int row = 0; row < BANK_ROWS; row++) begin
@@ -254,7 +223,7 @@ module formal_qm_share
     assume (share_cfg_i.guarantee >= GUARANTEE_W'(1)
             && share_cfg_i.guarantee <= GUARANTEE_W'(GUARANTEE_MAX));
     assume (uc_limit_i != '0);
-    assume (first_q || (share_cfg_i == cfg_q && uc_limit_i == limit_q) || nonempty == '0);
+    assume (first || (share_cfg_i == cfg_q && uc_limit_i == limit_q) || nonempty == '0);
     for (int row = 0; row < BANK_ROWS; row++) begin
       assume (!(moved || moved_q || late_before_q) || !arrival_i[row].valid
               || !arrival_i[row].fanout[0]);

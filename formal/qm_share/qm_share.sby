@@ -21,10 +21,10 @@ chiptest_bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -D FORMAL_FEW_WAITS -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_qm_share rdg_pkg.sv rdg_secded_stub.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_qm_pkg.sv rdg_ucam.sv rdg_qm_inject.sv rdg_qm_report.sv rdg_qm_mem.sv rdg_qm_memories.sv rdg_qm_share.sv rdg_qm_bank.sv harness.sv
-prove: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_qm_share rdg_pkg.sv rdg_secded_stub.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_qm_pkg.sv rdg_ucam.sv rdg_qm_inject.sv rdg_qm_report.sv rdg_qm_mem.sv rdg_qm_memories.sv rdg_qm_share.sv rdg_qm_bank.sv harness.sv
-chiptest_bmc: read_slang -D FORMAL_FEW_WAITS -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_qm_share rdg_pkg.sv rdg_secded_stub.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_qm_pkg.sv rdg_ucam.sv rdg_qm_inject.sv rdg_qm_report.sv rdg_qm_mem.sv rdg_qm_memories.sv rdg_qm_share.sv rdg_qm_bank.sv harness.sv
-cover: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_qm_share rdg_pkg.sv rdg_secded_stub.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_qm_pkg.sv rdg_ucam.sv rdg_qm_inject.sv rdg_qm_report.sv rdg_qm_mem.sv rdg_qm_memories.sv rdg_qm_share.sv rdg_qm_bank.sv harness.sv
+bmc: read_slang -D FORMAL_FEW_WAITS -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_qm_share rdg_pkg.sv rdg_secded_stub.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_qm_pkg.sv rdg_ucam.sv rdg_qm_inject.sv rdg_qm_report.sv rdg_qm_mem.sv rdg_qm_memories.sv rdg_qm_share.sv rdg_qm_bank.sv formal_slots.sv harness.sv
+prove: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_qm_share rdg_pkg.sv rdg_secded_stub.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_qm_pkg.sv rdg_ucam.sv rdg_qm_inject.sv rdg_qm_report.sv rdg_qm_mem.sv rdg_qm_memories.sv rdg_qm_share.sv rdg_qm_bank.sv formal_slots.sv harness.sv
+chiptest_bmc: read_slang -D FORMAL_FEW_WAITS -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_qm_share rdg_pkg.sv rdg_secded_stub.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_qm_pkg.sv rdg_ucam.sv rdg_qm_inject.sv rdg_qm_report.sv rdg_qm_mem.sv rdg_qm_memories.sv rdg_qm_share.sv rdg_qm_bank.sv formal_slots.sv harness.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_qm_share rdg_pkg.sv rdg_secded_stub.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_qm_pkg.sv rdg_ucam.sv rdg_qm_inject.sv rdg_qm_report.sv rdg_qm_mem.sv rdg_qm_memories.sv rdg_qm_share.sv rdg_qm_bank.sv formal_slots.sv harness.sv
 prep -top formal_qm_share
 # The init sweep only writes valid code words. We start its counter at the last word, so
 # the memories start with any content, which the bank must never read before writing.
@@ -51,4 +51,5 @@ cd ..
 ../../rtl/qm/rdg_qm_memories.sv
 ../../rtl/qm/rdg_qm_share.sv
 ../../rtl/qm/rdg_qm_bank.sv
+../common/formal_slots.sv
 harness.sv
