@@ -115,7 +115,6 @@ module formal_drain
   recall_t recall_offer;
   logic recall_taken;
   logic [NUM_OUTPUTS-1:0] recall_started;
-  drain_scope_t props_recall;
 
   // Recall offers come from a register and are valid during phase 0 only
   always_comb begin
@@ -181,22 +180,6 @@ module formal_drain
 
   assign grant_busy = grant_busy_i && (grant_left_q != '0 || grant_set.valid);
 
-  // A recall ends in the slot of its grant without done_o
-  logic recall_done;
-  assign recall_done = u_drain.u_seq.recall_q && u_drain.u_seq.tick && u_drain.u_seq.finishing;
-
-  // Domain of the recall that starts in this clock or runs
-  always_comb begin
-    props_recall = '0;
-    if (recall_taken || u_drain.u_seq.recall_q) begin
-      props_recall.valid = 1'b1;
-      props_recall.scope = SCOPE_DOMAIN;
-      props_recall.row = recall_taken ? recall_offer.row : u_drain.u_seq.row_q;
-      props_recall.output_index = recall_taken ? recall_offer.output_index : u_drain.u_seq.column_q;
-      props_recall.subport = recall_taken ? recall_offer.subport : u_drain.u_seq.subport_q;
-    end
-  end
-
   rdg_drain_props #(
       .SLOT_COUNT_W(6)
   ) u_props (
@@ -208,14 +191,15 @@ module formal_drain
       .drain_timeout_i(drain_timeout),
       .grant_slots_i  (6'(GrantSlots)),
       .busy_i         (busy),
-      .done_i         (done || recall_done),
+      .finishing_i    (u_drain.u_seq.finishing),
       .work_i         (queued != '0 || resync_pending),
       .op_i           (u_drain.u_seq.op_q),
       .row_i          (u_drain.u_seq.row_q),
       .column_i       (u_drain.u_seq.column_q),
       .cover_row_i    (u_drain.u_seq.cover_row_q),
       .cover_column_i (u_drain.u_seq.cover_column_q),
-      .recall_i       (props_recall),
+      .recall_offer_i (recall_offer),
+      .recall_taken_i (recall_taken),
       .revoke_i       (revoke),
       .grant_i        (grant_set),
       .flush_i        (flush),

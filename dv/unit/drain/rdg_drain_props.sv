@@ -4,8 +4,8 @@
 // slots plus the slots its grants take (grant_slots_i, the time the ingress credit manager
 // is given to send a grant set), and a free sequencer starts a waiting request at the next
 // slot. Flushes, reinits, revokes and grant sets touch only the row and the column that
-// the running request covers, or the one domain of a recall. Each property comes as a one-expression assertion for the
-// proof (FORMAL) and as concurrent SVA for the simulator.
+// the running request covers, or the one domain of a recall. Each property comes as a
+// one-expression assertion for the proof (FORMAL) and as concurrent SVA for the simulator.
 
 module rdg_drain_props
   import rdg_pkg::*;
@@ -20,14 +20,15 @@ module rdg_drain_props
     input logic         [rdg_drain_pkg::DRAIN_TIMEOUT_W-1:0] drain_timeout_i,
     input logic         [SLOT_COUNT_W-1:0]          grant_slots_i,
     input logic                                     busy_i,
-    input logic                                     done_i,
+    input logic                                     finishing_i,
     input logic                                     work_i,
     input drain_op_e                                op_i,
     input logic         [    INPUT_W-1:0]           row_i,
     input logic         [   OUTPUT_W-1:0]           column_i,
     input logic                                     cover_row_i,
     input logic                                     cover_column_i,
-    input drain_scope_t                             recall_i,
+    input recall_t                                  recall_offer_i,
+    input logic                                     recall_taken_i,
     input drain_scope_t                             revoke_i,
     input drain_scope_t                             grant_i,
     input logic         [NUM_OUTPUTS-1:0]           flush_i,
@@ -38,6 +39,11 @@ module rdg_drain_props
   logic tick;
   assign tick = aligned_i && phase_i[SLOT_CYCLES-1];
 
+  // The running request or recall ends at a slot end that finds the sequencer finishing. A
+  // recall sets no done, so the bound counts from each start of either.
+  logic finish;
+  assign finish = tick && finishing_i;
+
   // Slots the running request has held the sequencer, counted at each slot end
   logic [SLOT_COUNT_W-1:0] held_q;
   logic [SLOT_COUNT_W-1:0] bound;
@@ -47,7 +53,7 @@ module rdg_drain_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) held_q <= '0;
-    else if (tick) held_q <= (busy_i && !done_i) ? held_q + 1'b1 : '0;
+    else if (tick) held_q <= (busy_i && !finish) ? held_q + 1'b1 : '0;
   end
 
   // A request waiting at phase 5 while the sequencer is free starts at that slot's end
@@ -88,13 +94,42 @@ module rdg_drain_props
     end
   end
 
-  // recall_i names the domain of a recall that starts in this clock or runs
+  // Domain of the recall that starts in this clock or runs. A recall starts on an offer
+  // that the sequencer takes in phase 0 and runs until the slot end that finishes it.
+  drain_scope_t recall_held_q;
+  drain_scope_t recall;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recall_held_q <= '0;
+    end else if (recall_taken_i) begin
+      recall_held_q.valid <= 1'b1;
+      recall_held_q.scope <= SCOPE_DOMAIN;
+      recall_held_q.row <= recall_offer_i.row;
+      recall_held_q.output_index <= recall_offer_i.output_index;
+      recall_held_q.subport <= recall_offer_i.subport;
+    end else if (finish) begin
+      recall_held_q <= '0;
+    end
+  end
+
+  always_comb begin
+    recall = recall_held_q;
+    if (recall_taken_i) begin
+      recall.valid = 1'b1;
+      recall.scope = SCOPE_DOMAIN;
+      recall.row = recall_offer_i.row;
+      recall.output_index = recall_offer_i.output_index;
+      recall.subport = recall_offer_i.subport;
+    end
+  end
+
   function automatic logic same_domain(drain_scope_t a, drain_scope_t b);
     return a.valid && b.valid && a.scope == SCOPE_DOMAIN && b.scope == SCOPE_DOMAIN &&
         a.row == b.row && a.output_index == b.output_index && a.subport == b.subport;
   endfunction
 
-  assign revoke_in_scope = !revoke_i.valid || same_domain(revoke_i, recall_i)
+  assign revoke_in_scope = !revoke_i.valid || same_domain(revoke_i, recall)
       || (revoke_i.scope == SCOPE_INPUT && cover_row_i && revoke_i.row == row_i)
       || (revoke_i.scope == SCOPE_OUTPUT && cover_column_i && revoke_i.output_index == column_i);
   // The output grant set of a disable goes out in the slot after the request finished, and
@@ -119,7 +154,7 @@ module rdg_drain_props
     end
   end
 
-  assign grant_in_scope = !grant_i.valid || same_domain(grant_i, recall_i)
+  assign grant_in_scope = !grant_i.valid || same_domain(grant_i, recall)
       || (grant_i.scope == SCOPE_INPUT && cover_row_i && grant_i.row == row_i)
       || (grant_i.scope == SCOPE_OUTPUT && cover_column_i && grant_i.output_index == column_i)
       || (grant_i.scope == SCOPE_OUTPUT && cover_column_q && grant_i.output_index == column_q);

@@ -1966,23 +1966,6 @@ module tb_rdg_drain;
   // per domain of a row and of an output, after an enable wait of up to four slots.
   localparam int unsigned PropGrantSlots = NO * NUM_SUBPORTS + 1 + NI * NUM_SUBPORTS + 8;
 
-  // A recall finishes without done, and the bound counts from each start
-  drain_scope_t props_recall;
-  logic         recall_done;
-
-  assign recall_done = dut.u_seq.recall_q && dut.u_seq.tick && dut.u_seq.finishing;
-
-  always_comb begin
-    props_recall = '0;
-    if (recall_taken || dut.u_seq.recall_q) begin
-      props_recall.valid = 1'b1;
-      props_recall.scope = SCOPE_DOMAIN;
-      props_recall.row = recall_taken ? recall.row : dut.u_seq.row_q;
-      props_recall.output_index = recall_taken ? recall.output_index : dut.u_seq.column_q;
-      props_recall.subport = recall_taken ? recall.subport : dut.u_seq.subport_q;
-    end
-  end
-
   rdg_drain_props u_props (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -1992,14 +1975,15 @@ module tb_rdg_drain;
       .drain_timeout_i(drain_timeout),
       .grant_slots_i  (26'(PropGrantSlots)),
       .busy_i         (busy),
-      .done_i         (done || recall_done),
+      .finishing_i    (dut.u_seq.finishing),
       .work_i         (queued != '0 || resync_pending),
       .op_i           (dut.u_seq.op_q),
       .row_i          (dut.u_seq.row_q),
       .column_i       (dut.u_seq.column_q),
       .cover_row_i    (dut.u_seq.cover_row_q),
       .cover_column_i (dut.u_seq.cover_column_q),
-      .recall_i       (props_recall),
+      .recall_offer_i (recall),
+      .recall_taken_i (recall_taken),
       .revoke_i       (revoke),
       .grant_i        (grant),
       .flush_i        (flush),
