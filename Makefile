@@ -183,7 +183,7 @@ include scripts/coverage.mk
 
 # Equivalence proofs of the mutants that no test can kill, outside CI
 mutant-proofs:
-	@EQY_BUILD=$(BUILD_DIR)/eqy bash dv/mutants/eqy/proofs.sh
+	@EQY_BUILD=$(BUILD_DIR)/eqy IDS=$(IDS) bash dv/mutants/eqy/proofs.sh
 
 mutant-draw:
 	@$(if $(and $(UNITS),$(COUNT)),,echo "error: give UNITS and COUNT, for example make mutant-draw UNITS=common COUNT=4"; exit 1)

@@ -1,9 +1,14 @@
 #!/usr/bin/env bash
 # usage: prove.sh ID HARNESS "FILES" NOMATCH... ; run from the repository root
 # A harness of - proves the module TOP alone (eq_harness otherwise). EQY_JOBS sets the eqy jobs,
-# and BLACKBOX names modules that both sides keep as black boxes.
+# EQY_TIMEOUT its limit in seconds, and BLACKBOX names modules that both sides keep as black
+# boxes. IDS, for example IDS=m030, keeps only the rows it names.
 set -euo pipefail
 id=$1; harness=$2; files=$3; shift 3
+if [ -n "${IDS:-}" ] && [[ ",$IDS," != *",$id,"* ]]; then
+  echo "$id: not among IDS, not run"
+  exit 0
+fi
 top=${TOP:-eq_harness}
 root=$(pwd)
 dir=$(realpath -m ${EQY_BUILD:-build/eqy})/$id
@@ -64,4 +69,4 @@ for m in ${BLACKBOX:-}; do read_opts="$read_opts --blackboxed-module $m"; done
   echo "engine abc pdr"
   echo "depth 20"
 } > $dir/$id.eqy
-cd $dir && timeout 1200 eqy -f -j ${EQY_JOBS:-8} $id.eqy
+cd $dir && timeout ${EQY_TIMEOUT:-1200} eqy -f -j ${EQY_JOBS:-8} $id.eqy
