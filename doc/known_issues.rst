@@ -46,7 +46,8 @@ at the top level. These checks were run in part or not at all:
        routed netlists passed, and that of the ingress credit manager was
        still running at hand-in, so it has no result (``pnr/README.rst``). The recall
        picker sits between the banks and the instance and is laid out with
-       no unit.
+       no unit. It was synthesized alone (``make synth_unit UNIT=qm_recall``)
+       and meets the clock.
    * - Gate-level runs
      - On the RTL with sharing ``make gate`` ran ``chip_uc_perm_rtt2`` and,
        by ``GATE_TEST``, ``chip_share_recall_drains`` on the netlists, and
@@ -204,12 +205,6 @@ Design limits found
        the others). The chip-test crosspoint holds 32 locations, so port
        mode at ``UC_LIMIT`` 128 (design review row 48) runs with a limit of
        32, and the bank's full-size rows (U = 128) are unit tests.
-   * - Marks cleared by a grant or an apply
-     - The specification clears a recall mark at a grant or an apply that
-       covers its domain, and the bank does so, but every grant and apply
-       follows a revoke of the same domains, which clears the mark first.
-       No test, at chip or unit level, makes a grant or an apply meet a
-       standing mark, so those two clearing paths are not exercised.
    * - Sharing registers in the queue bank
      - The bank stores each allocation less one in 7 bits (1 to 128), so a
        domain holds 12 bits of sharing state, 49,152 at full size, and each
@@ -263,13 +258,13 @@ in proportion to their number: ten in the queue manager, four in the drain
 sequencer, three in the register block, two in the ingress credit manager
 and one in the arbiter. Each runs the sharing test of its unit, except that
 the recall sequencer's rows run ``qm_recall_chiptest`` and the row of the
-queue manager's bank wiring runs ``qm_random``. Seventeen of them are
+queue manager's bank wiring runs ``qm_random``. Eighteen of them are
 killed. Seven rows left the table because their lines or files were
 rewritten (m006, m011, m012, m034, m009 of the old slot timer's error line,
 m073 of the drain's reinit mask and m031 of the drain's request decode, which
 now reads the request that a recall hands back).
 
-Nine survive and are listed in ``dv/known_failures.txt``. Seven are proven
+Eight survive and are listed in ``dv/known_failures.txt``. Seven are proven
 equivalent by ``make mutant-proofs``. m007, m023, m030, m077 and m087 were
 proven on the RTL with the stretch, and m077 and m087 change only checker
 logic under ``ifndef SYNTHESIS`` (the draw no longer takes such lines). m023
@@ -296,21 +291,13 @@ One is waived:
   first slot strobe, when every pool is empty and no decision comes, so the
   lookup answers zero either way. It was not proven.
 
-One is a gap of the queue bank's testbench:
-
-* m100 makes the phase 1 clear of the bank's apply evaluator set every row.
-  Since every active phase 7 reloads the evaluator, the fault shows only in
-  a second phase 1 with no active phase 7 since the first, which happens
-  only before the bank is first active (the init sweep, or slots before the
-  first strobe). That phase 1 then writes the closed-form lend flags of
-  every sharing crosspoint, where the design keeps them clear until the
-  phase 1 after the first apply. No decision reads them in that window, so
-  the chip is not affected, but the bank's flags break their rule. The bank
-  test turns sharing on only after the init sweep, and it skips the flags of
-  a crosspoint whose settings are pending. A test that enables sharing in
-  sub-port mode during the init sweep, with a guarantee below a quarter of
-  the unicast area and below the limit, and checks that every flag stays
-  clear until the phase 1 after the first active phase 7, kills it.
+m100 makes the phase 1 clear of the bank's apply evaluator set every row, so
+a phase 1 with no active phase 7 since the last one writes the closed-form
+lend flags. That happens only before the bank is first active. The bank's
+sharing tests have sharing on through the init sweep, and they now check
+that every flag stays clear until the phase 1 after the first active phase
+7, so ``qm_bank_share_g1_k3`` kills it in the sweep (``make mutants
+UNITS=qm IDS=m100``).
 
 m024, the reset value of the grant walker's domain valid flag, used to be
 waived. Its reset value shows only when the init sweep ends before any
