@@ -51,9 +51,12 @@ export SIM_RANDOM_INIT_FORMAT SIM_ERROR_PATTERN
 CHECK_ERROR_PATTERN := ^%(Error|Warning)|: error:|^ERROR|^Error
 export CHECK_ERROR_PATTERN
 
+# Measured times of the jobs, which order a run from a clean clone
+CI_TIMES ?= .ci/times.tsv
+
 RUNNER = $(PYTHON) scripts/run_tests.py --build $(BUILD_DIR) -j $(JOBS) \
 	--known $(KNOWN_FAILURES) --timeout $(TEST_TIMEOUT) --check-timeout $(CHECK_TIMEOUT) \
-	--log-limit-mb $(LOG_LIMIT_MB)
+	--log-limit-mb $(LOG_LIMIT_MB) --times $(CI_TIMES)
 TEST_ARGS = --list $(TEST_LIST) $(if $(TESTS),--tests '$(TESTS)')
 
 # Inputs that a build needs
@@ -93,17 +96,21 @@ endef
 LINT_CHECKS = $(foreach build,$(BUILDS),--check lint/$(build) '$(call lint_cmd,$(build))')
 ELAB_CHECKS = $(foreach build,$(BUILDS),--check elab/$(build) '$(call elab_cmd,$(build))')
 
-.PHONY: ci lint test elab model perf perf-share mutants mutant-draw mutant-proofs check-tools clean
+.PHONY: ci ci-times lint test elab model perf perf-share mutants mutant-draw mutant-proofs check-tools clean
 
-# Coverage goes first, because it is the longest check, and runs half as many
-# jobs as the runner, beside it. Once the runner has started its last job,
-# coverage takes the runner's idle slots too, up to JOBS.
-ci: COVERAGE_JOBS = $(or $(filter-out 0,$(shell expr $(JOBS) / 2)),1)
+# Every check is a job of one runner, which starts the longest chain first:
+# the coverage build, then the coverage runs and the longest tests, proofs
+# and mutants (README, Building and testing).
 ci:
 	@rm -rf $(BUILD_DIR)/mutants/base
-	@$(RUNNER) --results $(BUILD_DIR)/ci/results.json --spare-file $(BUILD_DIR)/ci/spare_jobs \
+	@$(RUNNER) --results $(BUILD_DIR)/ci/results.json \
 	  $(COVERAGE_CHECKS) $(LINT_CHECKS) $(TEST_ARGS) $(ELAB_CHECKS) $(FORMAL_CHECKS) \
 	  $(call mutant_checks,$(CI_MUTANT_UNITS))
+
+# The table of measured times from the last runs in BUILD_DIR, for example
+# after a make ci on the idle machine
+ci-times:
+	@$(PYTHON) scripts/run_tests.py --write-times $(CI_TIMES) --build $(BUILD_DIR)
 
 lint:
 	@$(RUNNER) $(LINT_CHECKS)

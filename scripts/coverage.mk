@@ -15,7 +15,6 @@ chip_share_lone_flow,chip_share_four_subports,chip_share_regrowth,chip_share_res
 chip_share_recall_drains,chip_share_case1,chip_share_case3,chip_share_case5,chip_share_fence_reinit,chip_share_reset_mid,\
 chip_share_mode_only,chip_share_recall_sparse,chip_share_mc_shape_mark
 
-COVERAGE_JOBS ?= $(JOBS)
 COVERAGE_MIN ?= 90
 COVERAGE_TIMEOUT ?= 3600
 COVERAGE_TEST_TIMEOUT ?= 1200
@@ -30,13 +29,25 @@ COVERAGE_REQUIRED ?= rdg_chip_tb*c_*_scrub_fix
 COVERAGE_LIBRARY ?= rdg_cicq=rtl/macros.f,rtl/rdg_cicq.f
 COVERAGE_MAKE_FLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0
 
-coverage_cmd = $(PYTHON) scripts/coverage.py --build $(BUILD_DIR)/coverage -j $(COVERAGE_JOBS) \
-  --list $(TEST_LIST) --tests "$(COVERAGE_TESTS)" --known $(KNOWN_FAILURES) \
-  --exclusions $(COVERAGE_EXCLUSIONS) --min $(COVERAGE_MIN) --timeout $(COVERAGE_TEST_TIMEOUT) \
+# The build heads the longest chain of the run, so it holds every job slot
+# of the runner while it lasts.
+COVERAGE_BUILD_JOBS ?= $(JOBS)
+
+coverage_args = --build $(BUILD_DIR)/coverage --list $(TEST_LIST) --tests "$(COVERAGE_TESTS)" \
+  --known $(KNOWN_FAILURES) --exclusions $(COVERAGE_EXCLUSIONS) --min $(COVERAGE_MIN) \
   --library $(COVERAGE_LIBRARY) --make-flags "$(COVERAGE_MAKE_FLAGS)" \
   $(foreach pattern,$(COVERAGE_REQUIRED),--require-cover "$(pattern)")
 
-COVERAGE_CHECKS = --check coverage '$(coverage_cmd)'
+# Three steps as jobs of the test runner: the build, one run of each test,
+# each an ordinary job after the build, and the merge and verdict after
+# every run.
+COVERAGE_CHECKS = --check coverage/build '$(PYTHON) scripts/coverage.py build $(coverage_args)' \
+  --width coverage/build $(COVERAGE_BUILD_JOBS) \
+  --each "$(COVERAGE_TESTS)" coverage/run/ '$(PYTHON) scripts/coverage.py run --run {name} $(coverage_args)' \
+  --each-list $(TEST_LIST) --each-timeout $(COVERAGE_TEST_TIMEOUT) \
+  --after 'coverage/run/*' coverage/build \
+  --check coverage '$(PYTHON) scripts/coverage.py merge $(coverage_args)' \
+  --after coverage coverage/build --after coverage 'coverage/run/*'
 
 .PHONY: coverage coverage-report
 
@@ -45,6 +56,4 @@ coverage:
 
 # The figures of the last run again, for example after an exclusion changed
 coverage-report:
-	@$(PYTHON) scripts/coverage.py --build $(BUILD_DIR)/coverage --tests "$(COVERAGE_TESTS)" \
-	  --exclusions $(COVERAGE_EXCLUSIONS) --min $(COVERAGE_MIN) --report-only \
-	  $(foreach pattern,$(COVERAGE_REQUIRED),--require-cover "$(pattern)")
+	@$(PYTHON) scripts/coverage.py report $(coverage_args)

@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
-"""Build the listed tests in Verilator with coverage, run them, merge their data and judge the figures."""
+"""Coverage in Verilator, in three steps that the test runner schedules:
+build the selected tests, run one test, and merge the data and judge it."""
 
 import argparse
 import concurrent.futures
 import fnmatch
 import hashlib
-import json
 import os
 import re
 import signal
@@ -24,29 +24,17 @@ FAIL_LINE = "TEST FAILED"
 
 
 class Tokens:
-    """Cores shared by the builds and the runs; a waiting build goes first,
-    and among the runs the one of the highest rank."""
+    """Cores shared by the builds."""
 
     def __init__(self, count):
         self.free = count
         self.total = count
-        self.builds_waiting = 0
-        self.ranks = []
         self.condition = threading.Condition()
 
-    def take(self, count, build=False, rank=0.0):
+    def take(self, count):
         with self.condition:
-            if build:
-                self.builds_waiting += 1
-                self.condition.wait_for(lambda: self.free >= min(count, self.total))
-                self.builds_waiting -= 1
-            else:
-                self.ranks.append(rank)
-                self.condition.wait_for(lambda: self.free >= min(count, self.total)
-                                        and self.builds_waiting == 0 and rank >= max(self.ranks))
-                self.ranks.remove(rank)
-                self.condition.notify_all()
             count = min(count, self.total)
+            self.condition.wait_for(lambda: self.free >= count)
             self.free -= count
         return count
 
@@ -54,26 +42,6 @@ class Tokens:
         with self.condition:
             self.free += count
             self.condition.notify_all()
-
-    def grow(self, count):
-        with self.condition:
-            if count > self.total:
-                self.free += count - self.total
-                self.total = count
-                self.condition.notify_all()
-
-
-def follow_spare(tokens, path, base, done):
-    """Take the runner's idle job slots, one of which is our own, once its
-    other jobs have all started."""
-    while not done.wait(2.0):
-        try:
-            spare = int(path.read_text().split()[0])
-        except (OSError, IndexError, ValueError):
-            continue
-        if spare + 1 > tokens.total:
-            say(f"coverage: the runner has {spare} idle job slots, so {spare + 1} cores from now")
-        tokens.grow(max(base, spare + 1))
 
 
 running = set()
@@ -334,7 +302,7 @@ def do_build(build, settings, tokens):
     if build.library:
         do_build_on_library(build, settings, tokens)
         return
-    jobs = tokens.take(settings.build_jobs, build=True)
+    jobs = tokens.take(settings.build_jobs)
     start = time.monotonic()
     try:
         command = build.command(settings, jobs)
@@ -387,7 +355,7 @@ def do_build_on_library(build, settings, tokens):
             build.ok, build.reason = False, f"library {library.name} failed"
             return
         if code == 0:
-            jobs = tokens.take(settings.build_jobs, build=True)
+            jobs = tokens.take(settings.build_jobs)
             code, more = compile_objects(build, settings, jobs, build.top)
             cpu += more
         judge_build(build, settings, code, cpu, stamp, digest)
@@ -398,20 +366,6 @@ def do_build_on_library(build, settings, tokens):
 
 
 # Runs
-
-class Run:
-    def __init__(self, test, build, folder):
-        self.test = test
-        self.name = test["name"]
-        self.build = build
-        self.log = folder / "test" / f"{self.name}.log"
-        self.data = folder / "data" / f"{self.name}.dat"
-        self.status = None
-        self.reason = ""
-        self.seconds = 0.0
-        self.cpu = 0.0
-        self.rank = 0.0
-
 
 def judge_log(path, error_re):
     passed = False
@@ -427,59 +381,48 @@ def judge_log(path, error_re):
     return passed, first_error
 
 
-def do_run(run, settings, tokens):
-    run.build.done.wait()
-    if not run.build.ok:
-        run.status, run.reason = "failed", f"build {run.build.name} failed"
-        report_run(run, settings)
-        return run
-    tokens.take(1, rank=run.rank)
-    start = time.monotonic()
-    try:
-        run.data.parent.mkdir(parents=True, exist_ok=True)
-        run.data.unlink(missing_ok=True)
-        seed = run.test["seed"]
-        # A run ends at its 20th error, as in make test
-        command = [str(run.build.binary.resolve()), f"+verilator+seed+{seed}", "+verilator+error+limit+20"]
-        if run.test["random_init"]:
-            command.append("+verilator+rand+reset+2")
-        command += run.test["plusargs"] + [f"+verilator+coverage+file+{run.data.resolve()}"]
-        # The list's limits are set for the simulator, so a run here gets
-        # the larger of its own limit and the list's
-        timeout = max(run.test["timeout"] or 0, settings.timeout)
-        code, run.cpu = run_logged(command, run.log, timeout, settings.root, "run")
-    finally:
-        run.seconds = time.monotonic() - start
-        tokens.give(1)
-    if code is None:
-        run.status, run.reason = "failed", f"wall-clock limit of {timeout} s reached"
-    else:
-        passed, first_error = judge_log(run.log, settings.error_re)
-        if code != 0:
-            run.status, run.reason = "failed", f"exit code {code}" + (f": {first_error[:140]}" if first_error else "")
-        elif first_error:
-            run.status, run.reason = "failed", f"error line: {first_error[:140]}"
-        elif not passed:
-            run.status, run.reason = "failed", f"no '{PASS_LINE}' line"
-        else:
-            run.status = "passed"
-    if run.status == "passed" and not run.data.exists():
-        run.status, run.reason = "failed", "no coverage data written"
-    if run.status == "failed" and run.name in settings.known:
-        run.status = "known"
-        run.reason = f"{settings.known[run.name]} ({run.reason})"
-    report_run(run, settings)
-    return run
+def data_path(settings, name):
+    return settings.build / "data" / f"{name}.dat"
 
 
-def report_run(run, settings):
-    word = {"passed": "PASS", "failed": "FAIL", "known": "KNOWN"}[run.status]
-    text = f"{word:<6} {run.name:<48} {run.seconds:7.1f} s  {run.cpu:7.1f} s cpu"
-    if run.reason:
-        text += f"  {run.reason}"
-    if run.status != "passed" and run.log.exists():
-        text += f"  [{run.log}]"
-    say(text)
+def run_one(settings, name):
+    """Run one test on its build; its data stays only when it passed."""
+    tests, problems = select_tests(settings)
+    test = next((test for test in tests if test["name"] == name), None)
+    if test is None:
+        say(f"coverage: {name} is not among the selected tests")
+        return 1
+    build = Build(build_name(test), test, settings.build / "builds" / build_name(test))
+    stamp = build.folder / "stamp"
+    if not (build.binary.exists() and stamp.exists()):
+        say(f"coverage: build {build.name} is missing or failed, so {name} cannot run")
+        return 1
+    data = data_path(settings, name)
+    data.parent.mkdir(parents=True, exist_ok=True)
+    data.unlink(missing_ok=True)
+    # A run ends at its 20th error, as in make test
+    command = [str(build.binary.resolve()), f"+verilator+seed+{test['seed']}", "+verilator+error+limit+20"]
+    if test["random_init"]:
+        command.append("+verilator+rand+reset+2")
+    command += test["plusargs"] + [f"+verilator+coverage+file+{data.resolve()}"]
+    log = settings.build / "test" / f"{name}.log"
+    code, cpu = run_logged(command, log, None, settings.root, "run")
+    passed, first_error = judge_log(log, settings.error_re)
+    reason = None
+    if code != 0:
+        reason = f"exit code {code}" + (f": {first_error[:140]}" if first_error else "")
+    elif first_error:
+        reason = f"error line: {first_error[:140]}"
+    elif not passed:
+        reason = f"no '{PASS_LINE}' line"
+    elif not data.exists():
+        reason = "no coverage data written"
+    if reason:
+        data.unlink(missing_ok=True)
+        say(f"coverage: {name} failed, {reason} [{log}]")
+        return 1
+    say(f"coverage: {name} passed, {cpu:.1f} s of processor time")
+    return 0
 
 
 def select_tests(settings):
@@ -500,17 +443,98 @@ def stop(number, frame):
     sys.exit(128 + number)
 
 
+def build_all(settings, tests):
+    """Build every build that the selected tests need, the libraries first."""
+    builds = {}
+    for test in tests:
+        name = build_name(test)
+        if name not in builds:
+            builds[name] = Build(name, test, settings.build / "builds" / name)
+            if settings.library and uses_list(settings.root, test["files"], settings.library.files):
+                library_name = settings.library.top + "-" + name
+                if library_name not in builds:
+                    builds[library_name] = Build(library_name, test, settings.build / "builds" / library_name,
+                                                 settings.library)
+                builds[name].library = builds[library_name]
+
+    # Data of earlier runs must not count
+    for old in (settings.build / "data").glob("*.dat"):
+        old.unlink()
+
+    start = time.monotonic()
+    tokens = Tokens(max(1, settings.jobs))
+    order = sorted(builds.values(), key=lambda build: not build.library_of)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(order)) as pool:
+        try:
+            list(pool.map(lambda build: do_build(build, settings, tokens), order))
+        except KeyboardInterrupt:
+            with running_lock:
+                for process in running:
+                    kill_tree(process.pid)
+            raise
+    failed = [build for build in order if not build.ok]
+    say(f"coverage builds: {len(order) - len(failed)} of {len(order)} built in {time.monotonic() - start:.0f} s "
+        f"on {settings.jobs} cores, {cpu_seconds['build']:.0f} s of processor time")
+    return 1 if failed else 0
+
+
+def merge_and_judge(settings, tests):
+    """Merge the data of every selected run and judge the figures. A run
+    without data fails the step, unless it is a known failure."""
+    merged = settings.build / "merged.dat"
+    status = 0
+    data = []
+    for test in tests:
+        path = data_path(settings, test["name"])
+        if path.exists():
+            data.append(str(path))
+        elif test["name"] in settings.known:
+            say(f"coverage: {test['name']} is a known failure and wrote no data: {settings.known[test['name']]}")
+        else:
+            say(f"coverage: {test['name']} wrote no data, so its run failed or did not run")
+            status = 1
+    merged.unlink(missing_ok=True)
+    if not data:
+        say("coverage failed: no run wrote coverage data")
+        return 1
+    code, _ = run_logged(["verilator_coverage", "-write", str(merged)] + data,
+                         settings.build / "merge.log", 600, settings.root)
+    if code != 0 or not merged.exists():
+        say(f"coverage failed: verilator_coverage could not merge the data [{settings.build / 'merge.log'}]")
+        return 1
+    say(f"coverage: merged the data of {len(data)} of {len(tests)} runs")
+    verdict = judge(settings)
+    if status:
+        say("coverage failed: a selected run wrote no data")
+    return 1 if status or not verdict else 0
+
+
+def judge(settings):
+    merged = settings.build / "merged.dat"
+    if not merged.exists():
+        say(f"coverage failed: {merged} is missing")
+        return False
+    return coverage_report.report(merged, settings.root, settings.root / settings.exclusions, settings.min,
+                                  settings.build / "report.txt", say, settings.require_cover)
+
+
 def main():
     signal.signal(signal.SIGTERM, stop)
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("step", choices=("build", "run", "merge", "report"),
+                        help="build the selected tests, run the one --run names, merge and judge the data "
+                             "of every selected run, or judge the merged data of the last run again")
+    parser.add_argument("--run", help="test that the run step runs")
     parser.add_argument("--list", dest="test_list", default="dv/tests.list")
-    parser.add_argument("--tests", required=True, help="comma-separated names or patterns of the tests to run")
+    parser.add_argument("--tests", required=True, help="comma-separated names or patterns of the selected tests")
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--build", default="build/coverage")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--build-jobs", type=int, default=4, help="compiler jobs of one build")
-    parser.add_argument("--timeout", type=int, default=900, help="seconds a test")
+    parser.add_argument("-j", "--jobs", type=int,
+                        default=int(os.environ.get("JOB_SLOTS", "0")) or os.cpu_count() or 1,
+                        help="cores of the build step, by default the runner's JOB_SLOTS")
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="compiler jobs of one build, by default every core of the step")
     parser.add_argument("--build-timeout", type=int, default=1800, help="seconds a build")
     parser.add_argument("--verilator-flags", default="", help="further Verilator options")
     parser.add_argument("--make-flags", default="", help="variables for the make of each build")
@@ -519,7 +543,6 @@ def main():
                              "file list includes the last LIST")
     parser.add_argument("--error-pattern", default=r"^%(Error|Fatal)|^(ERROR|FATAL)\b|: error:")
     parser.add_argument("--min", type=float, default=90.0, help="least percentage of lines and branches")
-    parser.add_argument("--report-only", action="store_true", help="judge the merged data of the last run")
     parser.add_argument("--require-cover", action="append", default=[],
                         help="pattern of RTL cover properties (instance.label) of which one must be hit")
     settings = parser.parse_args()
@@ -530,101 +553,25 @@ def main():
     settings.library = Library(settings.library) if settings.library else None
     settings.known = run_tests.read_known_failures(settings.root / settings.known)
     settings.error_re = re.compile(settings.error_pattern)
-    merged = settings.build / "merged.dat"
-    start = time.monotonic()
-    status = 0
+    settings.build_jobs = settings.build_jobs or settings.jobs
 
-    if not settings.report_only:
-        tests, problems = select_tests(settings)
-        for where, problem in problems:
-            say(f"FAIL   {where}: {problem}")
-        if problems or not tests:
-            say("coverage failed: the test selection does not read")
-            return 1
+    if settings.step == "report":
+        return 0 if judge(settings) else 1
 
-        # data of earlier runs must not count
-        for old in (settings.build / "data").glob("*.dat"):
-            old.unlink()
-        builds = {}
-        runs = []
-        for test in tests:
-            name = build_name(test)
-            if name not in builds:
-                builds[name] = Build(name, test, settings.build / "builds" / name)
-                if settings.library and uses_list(settings.root, test["files"], settings.library.files):
-                    library_name = settings.library.top + "-" + name
-                    if library_name not in builds:
-                        builds[library_name] = Build(library_name, test, settings.build / "builds" / library_name,
-                                                     settings.library)
-                    builds[name].library = builds[library_name]
-            runs.append(Run(test, builds[name], settings.build))
-
-        # Runs start longest first by the times of the last run, or else in
-        # the order of the selection.
-        history_path = settings.build / "durations.json"
-        try:
-            history = json.loads(history_path.read_text())
-        except (OSError, ValueError):
-            history = {}
-        for position, run in enumerate(runs):
-            run.rank = history.get(run.name, -position / len(runs))
-
-        # The builds take several cores each and go first, the largest
-        # first; each run waits for its own build.
-        tokens = Tokens(max(1, settings.jobs))
-        spare_done = threading.Event()
-        if os.environ.get("SPARE_JOBS_FILE"):
-            threading.Thread(target=follow_spare, daemon=True,
-                             args=(tokens, Path(os.environ["SPARE_JOBS_FILE"]), max(1, settings.jobs),
-                                   spare_done)).start()
-        order = sorted(builds.values(), key=lambda build: (not build.library_of,
-                                                           -sum(run.build is build for run in runs)))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=len(order) + len(runs)) as pool:
-            try:
-                for build in order:
-                    pool.submit(do_build, build, settings, tokens)
-                results = list(pool.map(lambda run: do_run(run, settings, tokens), runs))
-            except KeyboardInterrupt:
-                with running_lock:
-                    for process in running:
-                        kill_tree(process.pid)
-                raise
-            finally:
-                spare_done.set()
-
-        for run in results:
-            if run.status == "passed":
-                history[run.name] = round(run.seconds, 1)
-        history_path.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
-
-        failed = [run for run in results if run.status == "failed"]
-        known = [run for run in results if run.status == "known"]
-        say(f"coverage runs: {len(results) - len(failed) - len(known)} passed, {len(failed)} failed, "
-            f"{len(known)} known failures, builds and runs took {time.monotonic() - start:.0f} s "
-            f"with {cpu_seconds['build']:.0f} s of processor time in the builds and "
-            f"{cpu_seconds['run']:.0f} s in the runs")
-        if failed:
-            status = 1
-
-        data = [str(run.data) for run in results if run.data.exists()]
-        merged.unlink(missing_ok=True)
-        if not data:
-            say("coverage failed: no run wrote coverage data")
-            return 1
-        code, _ = run_logged(["verilator_coverage", "-write", str(merged)] + data,
-                             settings.build / "merge.log", 600, settings.root)
-        if code != 0 or not merged.exists():
-            say(f"coverage failed: verilator_coverage could not merge the data [{settings.build / 'merge.log'}]")
-            return 1
-
-    if not merged.exists():
-        say(f"coverage failed: {merged} is missing")
+    tests, problems = select_tests(settings)
+    for where, problem in problems:
+        say(f"FAIL   {where}: {problem}")
+    if problems or not tests:
+        say("coverage failed: the test selection does not read")
         return 1
-    verdict = coverage_report.report(merged, settings.root, settings.root / settings.exclusions, settings.min,
-                                     settings.build / "report.txt", say, settings.require_cover)
-    if status:
-        say("coverage failed: a test failed in the coverage runs")
-    return 1 if status or not verdict else 0
+    if settings.step == "build":
+        return build_all(settings, tests)
+    if settings.step == "run":
+        if not settings.run:
+            say("coverage: the run step needs --run TEST")
+            return 1
+        return run_one(settings, settings.run)
+    return merge_and_judge(settings, tests)
 
 
 if __name__ == "__main__":

@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
-"""Run the testbenches and flow checks in parallel and count the results."""
+"""Run the testbenches and flow checks in parallel and count the results.
+
+Jobs start by the longest chain of expected time that they head, so that a
+long build and the runs that wait for it start first and everything ends
+together. A job may hold several job slots and may wait for other jobs."""
 
 import argparse
-import concurrent.futures
 import fnmatch
 import json
 import os
@@ -33,6 +36,13 @@ class Job:
         self.category = None
         self.reason = ""
         self.seconds = 0.0
+        self.width = 1
+        self.after = []
+        self.needs = []
+        self.known_names = [name]
+        self.expected = 0.0
+        self.rank = 0.0
+        self.ended = False
 
 
 # Test list
@@ -167,49 +177,17 @@ running_lock = threading.Lock()
 print_lock = threading.Lock()
 
 
-class Slots:
-    """Job slots of the runner that stand idle once every job has started.
-
-    A check that can use more cores, such as coverage, reads the count from
-    a file and grows into the slots that the tests leave free at the end."""
-
-    def __init__(self, path, jobs, pending):
-        self.path = path
-        self.jobs = jobs
-        self.pending = pending
-        self.active = 0
-        self.lock = threading.Lock()
-        self.write()
-
-    def write(self):
-        if not self.path:
-            return
-        spare = self.jobs - self.active if self.pending == 0 else 0
-        part = self.path.with_name(self.path.name + ".part")
-        part.write_text(f"{max(0, spare)}\n")
-        part.replace(self.path)
-
-    def start(self):
-        with self.lock:
-            self.pending -= 1
-            self.active += 1
-            self.write()
-
-    def end(self):
-        with self.lock:
-            self.active -= 1
-            self.write()
-
-
 def run_command(job, root, log_limit):
     job.log.parent.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
+    # A job that holds several slots learns how many from JOB_SLOTS
+    environment = dict(os.environ, JOB_SLOTS=str(job.width))
     with open(job.log, "wb") as log:
         log.write(f"# {job.command}\n".encode())
         log.flush()
         process = subprocess.Popen(["bash", "-c", job.command], cwd=root, stdout=log,
                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                   start_new_session=True)
+                                   start_new_session=True, env=environment)
         with running_lock:
             running.add(process)
         stopped = None
@@ -274,7 +252,9 @@ def judge(job, returncode, stopped, settings):
 
 
 def execute(job, settings):
-    settings.slots.start()
+    failed_needs = [other.name for other in job.needs if other.status == "failed"]
+    if failed_needs and not job.setup_error:
+        job.setup_error = f"waits for {failed_needs[0]}, which failed"
     if job.setup_error:
         job.category, job.reason = "setup", job.setup_error
     else:
@@ -283,8 +263,7 @@ def execute(job, settings):
             job.category, job.reason = judge(job, returncode, stopped, settings)
         except OSError as problem:
             job.category, job.reason = "setup", f"cannot run: {problem}"
-    settings.slots.end()
-    known = settings.known.get(job.name)
+    known = next((settings.known[name] for name in job.known_names if name in settings.known), None)
     if job.category is None:
         if known is not None:
             job.status = "failed"
@@ -325,13 +304,40 @@ def build_jobs(settings):
         names.add(job.name)
         jobs.append(job)
 
-    # Checks go first because a fresh build has no durations to order by, and
-    # the lint of the full build is the longest job.
     for name, command in settings.check:
         job = Job(name, "check", settings.build / f"{name}.log")
         job.command = command
         job.timeout = settings.check_timeout
         add(job)
+
+    # A check of each selected test of a list, such as its coverage run
+    for patterns, prefix, template in settings.each:
+        list_path = settings.root / settings.each_list
+        if not list_path.exists():
+            job = Job(prefix + "list", "check", settings.build / f"{prefix}list.log")
+            job.setup_error = f"test list {settings.each_list} is missing"
+            add(job)
+            continue
+        tests, errors = read_test_list(list_path)
+        for where, problem in errors:
+            job = Job(prefix + where, "check", settings.build / f"{prefix}list.log")
+            job.setup_error = problem
+            add(job)
+        picked = []
+        for pattern in [word.strip() for word in patterns.split(",") if word.strip()]:
+            hits = [test for test in tests if fnmatch.fnmatchcase(test["name"], pattern)]
+            if not hits:
+                job = Job(prefix + pattern, "check", settings.build / f"{prefix}list.log")
+                job.setup_error = f"no test in {settings.each_list} is named {pattern}"
+                add(job)
+            picked += [test for test in hits if test not in picked]
+        for test in picked:
+            name = prefix + test["name"]
+            job = Job(name, "check", settings.build / f"{name}.log")
+            job.command = template.replace("{name}", test["name"])
+            job.timeout = max(test["timeout"] or 0, settings.each_timeout)
+            job.known_names.append(test["name"])
+            add(job)
 
     if settings.test_list:
         list_path = Path(settings.test_list)
@@ -387,18 +393,151 @@ def build_jobs(settings):
     return jobs
 
 
-def order_by_history(jobs, history):
-    # Longest first, so that a slow test does not start last. Without the time
-    # of an earlier run, a check goes first and a test ranks by its limit,
-    # which is some four times its time.
-    def expected(job):
-        if job.name in history:
-            return history[job.name]
-        if job.kind == "check" or not job.timeout:
-            return float("inf")
-        return job.timeout / 4
+def link_jobs(jobs, settings):
+    """Widths and waits of the jobs, with a setup error for a wait that
+    names no job or closes a loop."""
+    for pattern, width in settings.width:
+        for job in jobs:
+            if fnmatch.fnmatchcase(job.name, pattern):
+                job.width = max(1, min(width, settings.jobs))
+    for pattern, needed in settings.after:
+        waiting = [job for job in jobs if fnmatch.fnmatchcase(job.name, pattern)]
+        needs = [job for job in jobs if fnmatch.fnmatchcase(job.name, needed)]
+        for job in waiting:
+            if not needs:
+                job.setup_error = job.setup_error or f"waits for {needed}, which names no job of this run"
+            job.needs += [other for other in needs if other is not job and other not in job.needs]
+    state = {}
 
-    return sorted(jobs, key=lambda job: -expected(job))
+    def visit(job):
+        if state.get(job.name) == "done":
+            return True
+        if state.get(job.name) == "open":
+            return False
+        state[job.name] = "open"
+        ok = all(visit(other) for other in job.needs)
+        if not ok:
+            job.setup_error = job.setup_error or "its waits close a loop"
+        state[job.name] = "done"
+        return ok
+
+    for job in jobs:
+        visit(job)
+    for job in jobs:
+        if job.setup_error and job.needs:
+            job.needs = []
+
+
+def rank_jobs(jobs, history, table):
+    """Expected seconds of each job and the longest chain it heads.
+
+    The time of the last run in this build folder comes first, then the
+    table of measured times, then a quarter of the job's limit, which is some
+    four times its time."""
+    for job in jobs:
+        if job.name in history:
+            job.expected = history[job.name]
+        elif job.name in table:
+            job.expected = table[job.name]
+        else:
+            job.expected = (job.timeout or 600) / 4
+    waiters = {job.name: [] for job in jobs}
+    for job in jobs:
+        for other in job.needs:
+            waiters[other.name].append(job)
+    done = {}
+
+    def chain(job):
+        if job.name not in done:
+            done[job.name] = job.expected + max((chain(other) for other in waiters[job.name]), default=0.0)
+        return done[job.name]
+
+    for job in jobs:
+        job.rank = chain(job)
+
+
+def read_times(path):
+    """Table of measured seconds: a job name and its time on each line."""
+    table = {}
+    if not path or not path.exists():
+        return table
+    for text in path.read_text().splitlines():
+        words = text.split("#", 1)[0].split()
+        if len(words) >= 2:
+            try:
+                table[words[0]] = float(words[1])
+            except ValueError:
+                pass
+    return table
+
+
+def write_times(history_path, table_path):
+    try:
+        history = json.loads(history_path.read_text())
+    except (OSError, ValueError) as problem:
+        print(f"error: no times to write: {problem}")
+        return 1
+    lines = ["# Seconds of each job in the last runs of the test runner (make ci-times)"]
+    lines += [f"{name} {seconds}" for name, seconds in sorted(history.items(), key=lambda item: (-item[1], item[0]))]
+    table_path.write_text("\n".join(lines) + "\n")
+    print(f"wrote the times of {len(history)} jobs to {table_path}")
+    return 0
+
+
+def schedule(jobs, settings):
+    """Start every job once the jobs it waits for have ended, the longest
+    chain first, each when its slots are free.
+
+    A job that does not fit holds back the jobs behind it, except those
+    expected to end before it can start, so that a wide build is not starved
+    and its slots do not stand idle meanwhile."""
+    total = max(1, settings.jobs)
+    pending = sorted(jobs, key=lambda job: -job.rank)
+    running = {}
+    condition = threading.Condition()
+    free = total
+
+    def work(job):
+        try:
+            execute(job, settings)
+        except Exception as problem:  # a fault of the runner itself fails the job
+            job.status, job.category, job.reason = "failed", "setup", f"runner error: {problem!r}"
+            report(job)
+        finally:
+            with condition:
+                job.ended = True
+                condition.notify_all()
+
+    with condition:
+        while pending or running:
+            now = time.monotonic()
+            for job in [job for job in running if job.ended]:
+                free += running.pop(job)[1]
+            blocked_until = None
+            for job in list(pending):
+                if not all(other.ended for other in job.needs):
+                    continue
+                width = job.width
+                if blocked_until is not None and now + job.expected > blocked_until:
+                    continue
+                if width > free:
+                    if blocked_until is None:
+                        # When enough running jobs should have ended for this one
+                        slots = free
+                        blocked_until = now
+                        for end, held in sorted((start + other.expected, held)
+                                                for other, (start, held) in running.items()):
+                            if slots >= width:
+                                break
+                            slots += held
+                            blocked_until = max(now, end)
+                    continue
+                pending.remove(job)
+                free -= width
+                running[job] = (now, width)
+                threading.Thread(target=work, args=(job,), daemon=True).start()
+            if pending or running:
+                condition.wait(timeout=5.0)
 
 
 def main():
@@ -423,10 +562,26 @@ def main():
     parser.add_argument("--results", help="JSON file for the results")
     parser.add_argument("--show-last-line", action="store_true",
                         help="print the last log line of a check that passes")
-    parser.add_argument("--spare-file",
-                        help="file that holds the number of idle job slots once every job has started; "
-                             "its path reaches the checks as SPARE_JOBS_FILE")
+    parser.add_argument("--each", nargs=3, action="append", default=[], metavar=("TESTS", "PREFIX", "COMMAND"),
+                        help="a check named PREFIX+test for each test of --each-list that the comma-separated "
+                             "patterns TESTS select; {name} in COMMAND is the test's name")
+    parser.add_argument("--each-list", default="dv/tests.list", help="test list of --each")
+    parser.add_argument("--each-timeout", type=int, default=0,
+                        help="least limit in seconds of a check of --each, which has the test's own if larger")
+    parser.add_argument("--width", nargs=2, action="append", default=[], metavar=("JOBS", "SLOTS"),
+                        help="jobs whose names match JOBS hold SLOTS job slots (at most -j), given to them "
+                             "as JOB_SLOTS")
+    parser.add_argument("--after", nargs=2, action="append", default=[], metavar=("JOBS", "NEEDED"),
+                        help="jobs whose names match JOBS start after every job that NEEDED matches has "
+                             "ended, and fail unrun when one of them failed")
+    parser.add_argument("--times", help="table of measured seconds of each job, to order a run that has no "
+                                        "times of its own")
+    parser.add_argument("--write-times", metavar="TABLE",
+                        help="write the times of the last runs in --build as the table and stop")
     args = parser.parse_args()
+
+    if args.write_times:
+        return write_times(Path(args.build) / "test" / "durations.json", Path(args.write_times))
 
     args.root = Path(args.root).resolve()
     args.build = Path(args.build)
@@ -441,6 +596,11 @@ def main():
     args.check_error_re = re.compile(check_pattern) if check_pattern else None
     args.known_path = args.known
     args.known = read_known_failures(args.root / args.known)
+    args.jobs = max(1, args.jobs)
+    try:
+        args.width = [(pattern, int(slots)) for pattern, slots in args.width]
+    except ValueError:
+        parser.error("--width takes a number of slots")
 
     jobs = build_jobs(args)
     for job in jobs:
@@ -453,16 +613,11 @@ def main():
     except (OSError, ValueError):
         history = {}
 
-    spare_path = None
-    if args.spare_file:
-        spare_path = Path(args.spare_file).resolve()
-        spare_path.parent.mkdir(parents=True, exist_ok=True)
-        os.environ["SPARE_JOBS_FILE"] = str(spare_path)
-    args.slots = Slots(spare_path, max(1, args.jobs), len(jobs))
+    link_jobs(jobs, args)
+    rank_jobs(jobs, history, read_times(args.root / args.times if args.times else None))
 
     try:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            list(pool.map(lambda job: execute(job, args), order_by_history(jobs, history)))
+        schedule(jobs, args)
     except KeyboardInterrupt:
         with running_lock:
             for process in running:
