@@ -82,12 +82,16 @@ at the top level. These checks were run in part or not at all:
        taking free waits. The prove, count and cover tasks of the queue bank,
        the multicast address manager and the drain take free waits. The
        sharing allocations of the queue bank (``qm_share``) are proven for
-       every depth at the formal size, where the four domains of a
-       4-location crosspoint all sit at G = 1 and no loan can happen, so the
-       bounds with loans and take-backs are proven only to 32 clocks (4
-       slots) at the chip-test size (``qm_share/chiptest_bmc``), and a loan
-       is reached in the cover task at step 22. The prove task took 21
-       minutes on a loaded machine.
+       every depth only at the formal size, where the four domains of a
+       4-location crosspoint all sit at G = 1 and no loan can happen. With
+       loans and take-backs they are bounded: on the whole bank to 32 clocks
+       (4 slots) at the chip-test size (``qm_share/chiptest_bmc``), and on
+       the sharing state alone, with unicast areas of 4 to 16 locations, to
+       the depth of ``qm_share/unit_bmc`` in ``formal/README.rst``. Two runs
+       of ``qm_share/unit_prove`` with abc pdr, one with every G and U of 4
+       to 16 (stopped after 23 minutes) and one with G = 1 and U of 8 or 16
+       (stopped after 14 minutes), both on the loaded machine, gave no
+       result, so that task is not in ``FORMAL_TASKS``.
    * - Coverage of the unit testbenches
      - ``make coverage`` measures the chip tests only. The unit testbenches
        are not built for coverage, because each would be a Verilator build
@@ -96,15 +100,19 @@ at the top level. These checks were run in part or not at all:
      - The requirements aim ``make ci`` at half an hour. Before congestion
        marking a run of ``.ci/run`` from a clean clone on the idle 8-core
        machine took about 27 minutes for 317 checks, and with marking 35.7
-       minutes for 375, so the aim was missed by 5.7 minutes then. With the
-       slot stretch and dynamic sharing (523 checks) no run was made on the
-       idle machine. A run beside other builds and simulations took 65
-       minutes for the 434 checks before sharing, and a second, with
-       sharing, was stopped after 56 minutes with coverage still running
-       (477 checks passed). Coverage sets the time, because it waits for the
-       Verilator build of the instance library and the chip testbench while
-       the other checks hold most cores, and sharing added 14 chip tests to
-       it. No check was shortened or dropped to meet the aim.
+       minutes for 375. With sharing, a run from a clean clone on the idle
+       machine took 42.0 minutes (514 passed, 9 known), and coverage, then
+       one check that began with half the cores and waited for its own
+       Verilator build, took 2,511 s of it. The runner now starts every job
+       by the longest chain it heads, with the coverage build first at full
+       width and each coverage run as an ordinary job (README, Building and
+       testing). That scheduling was run end to end only on a reduced list
+       (five tests, two coverage runs, one lint and elaboration build, two
+       proofs and one mutant), and no whole ``make ci`` was timed with it,
+       because the machine was shared. ``.ci/times.tsv`` holds times taken
+       on the loaded machine for 175 of the jobs, and the others rank by a
+       quarter of their limit until ``make ci-times`` writes the times of an
+       idle run. No check was shortened or dropped.
    * - Proofs of the shaping buckets
      - The count bound, the update arithmetic and the conformance of the
        shaper are proven for every depth by induction at the formal size,
@@ -281,8 +289,10 @@ the sharing rows are proven on the one module they change:
 Sharing changed the queue bank and the register block. m087's proof passes
 again on the sharing RTL, where its line has moved, and the proof script now
 finds a moved line as the mutant runner does. m030's harness now connects
-the bank's sharing ports, but its proof has not been run again on the
-sharing RTL.
+the bank's sharing ports. Its proof was started again on the RTL with
+sharing (``make mutant-proofs IDS=m030`` with one eqy job on the loaded
+machine) and stopped after 6 minutes, when 643 of its 28,452 partitions had
+been proven and none had failed, so it still has no result on that RTL.
 
 One is waived:
 
