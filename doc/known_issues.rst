@@ -84,14 +84,16 @@ at the top level. These checks were run in part or not at all:
        sharing allocations of the queue bank (``qm_share``) are proven for
        every depth only at the formal size, where the four domains of a
        4-location crosspoint all sit at G = 1 and no loan can happen. With
-       loans and take-backs they are bounded: on the whole bank to 32 clocks
-       (4 slots) at the chip-test size (``qm_share/chiptest_bmc``), and on
-       the sharing state alone, with unicast areas of 4 to 16 locations, to
-       the depth of ``qm_share/unit_bmc`` in ``formal/README.rst``. Two runs
-       of ``qm_share/unit_prove`` with abc pdr, one with every G and U of 4
-       to 16 (stopped after 23 minutes) and one with G = 1 and U of 8 or 16
-       (stopped after 14 minutes), both on the loaded machine, gave no
-       result, so that task is not in ``FORMAL_TASKS``.
+       loans and take-backs they are proven only on the whole bank to 32
+       clocks (4 slots) at the chip-test size (``qm_share/chiptest_bmc``).
+       The tasks on the sharing state alone, at unicast areas of 8 or 16
+       locations with G = 1, have no result yet on the loaded machine:
+       ``qm_share/unit_bmc`` had checked 34 of its 40 steps after 16
+       minutes, two runs of ``qm_share/unit_prove`` with abc pdr were
+       stopped after 23 and 14 minutes, and ``qm_share/unit_cover`` has not
+       reached a take-back (``formal/README.rst``). None of them is in
+       ``FORMAL_TASKS``. The formal-size ``qm_share/prove`` was not run
+       again to a result after its harness took the shared phase generator.
    * - Coverage of the unit testbenches
      - ``make coverage`` measures the chip tests only. The unit testbenches
        are not built for coverage, because each would be a Verilator build
