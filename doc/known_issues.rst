@@ -86,10 +86,9 @@ at the top level. These checks were run in part or not at all:
        4-location crosspoint all sit at G = 1 and no loan can happen. With
        loans and take-backs they are proven only on the whole bank to 32
        clocks (4 slots) at the chip-test size (``qm_share/chiptest_bmc``).
-       The tasks on the sharing state alone, at unicast areas of 8 or 16
-       locations with G = 1, have no result yet on the loaded machine:
-       ``qm_share/unit_bmc`` had checked 34 of its 40 steps after 16
-       minutes, two runs of ``qm_share/unit_prove`` with abc pdr were
+       On the sharing state alone, at unicast areas of 8 or 16 locations
+       with G = 1, ``qm_share/unit_bmc`` passes to 40 clocks (5 slots) in 31
+       minutes on the loaded machine, two runs of ``qm_share/unit_prove`` with abc pdr were
        stopped after 23 and 14 minutes, and ``qm_share/unit_cover`` has not
        reached a take-back (``formal/README.rst``). None of them is in
        ``FORMAL_TASKS``. The formal-size ``qm_share/prove`` was not run
