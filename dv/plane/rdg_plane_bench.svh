@@ -10,13 +10,6 @@ class rdg_plane_bench;
   int switch_slot[NUM_INPUTS];
   int switch_to[NUM_INPUTS];
   int prepared_slot = -1;
-  bit markers_on = 1;
-  int marker_line[2][NUM_INPUTS][$];
-  // a marker with a CRC error, once, per plane and input
-  bit spoil_marker[2][NUM_INPUTS];
-  int spoiled_markers;
-  // group, class and sub-port fields of markers, which the instance ignores
-  bit vary_marker_fields;
   // readers follow our prediction instead of the headers, to run the bench
   // on a core without the drained bit
   bit follow_prediction;
@@ -106,6 +99,8 @@ class rdg_plane_bench;
     prepared_slot = slot;
     for (int row = 0; row < NUM_INPUTS; row++) begin
       if (switch_slot[row] < 0 || switch_slot[row] > slot) continue;
+      planes[active[row]].ingress[row].set_standby(slot);
+      planes[switch_to[row]].ingress[row].set_active(slot);
       move_queues(planes[active[row]].ingress[row], planes[switch_to[row]].ingress[row]);
       active[row] = switch_to[row];
       switch_slot[row] = -1;
@@ -129,40 +124,6 @@ class rdg_plane_bench;
       end
       from.active[cls].delete();
     end
-  endfunction
-
-  function void send_marker(int plane, int row, int slot);
-    if (markers_on) marker_line[plane][row].push_back(slot + planes[plane].cfg.header_delay[row]);
-  endfunction
-
-  function rdg_cell marker_arriving(int plane, int row, int slot);
-    cell_header_t header;
-    rdg_cell item;
-    while (marker_line[plane][row].size() > 0 && marker_line[plane][row][0] < slot) void'(marker_line[plane][row].pop_front());
-    if (marker_line[plane][row].size() == 0 || marker_line[plane][row][0] != slot) return null;
-    void'(marker_line[plane][row].pop_front());
-    header = '0;
-    if (vary_marker_fields) begin
-      header.group = GROUP_W'(rng.below(NUM_GROUPS));
-      header.cls = CLASS_W'(rng.below(NUM_CLASSES));
-      header.subport = SUBPORT_W'(rng.below(NUM_SUBPORTS));
-    end
-    header = seal_header(header);
-    item = new();
-    item.input_port = row;
-    item.fault = "marker";
-    item.credited = 0;
-    item.domain = -1;
-    if (spoil_marker[plane][row]) begin
-      spoil_marker[plane][row] = 0;
-      header.crc ^= 8'h01 << rng.below(8);
-      item.fault = "bad_crc";
-      spoiled_markers++;
-    end
-    item.header = header;
-    item.send_slot = slot - planes[plane].cfg.header_delay[row];
-    item.core_slot = slot;
-    return item;
   endfunction
 
   function void generate_cells(int row, int slot);

@@ -12,6 +12,8 @@ class rdg_plane_env extends rdg_env;
     super.new(vif, seed);
     this.plane = plane;
     label = plane == 0 ? "plane X" : "plane Y";
+    // plane Y starts as the standby plane of every input
+    if (plane != 0) for (int row = 0; row < NUM_INPUTS; row++) ingress[row].plane_state = PLANE_STANDBY;
   endfunction
 
   // One clock of the pin loop, called by the bench at every falling edge
@@ -26,6 +28,8 @@ class rdg_plane_env extends rdg_env;
     if (phase == 0) slot++;
     current_slot = slot;
     current_phase = phase;
+    current_cycle = cycle;
+    if (phase < 0) model.plane.note_stretch(slot);
 
     check_quiet();
     plane_work(phase);
@@ -107,17 +111,13 @@ class rdg_plane_env extends rdg_env;
     logic [15:0] fields[NUM_PORTS];
     bench.prepare_slot(slot);
     for (int row = 0; row < NUM_INPUTS; row++) begin
-      if (bench.silent[row]) begin
-      end else if (bench.active[row] == plane) begin
+      if (!bench.silent[row]) begin
         int sent_before = ingress[row].sent;
-        if (sources_on) bench.generate_cells(row, slot);
+        if (sources_on && bench.active[row] == plane) bench.generate_cells(row, slot);
         ingress[row].send(slot);
         if (ingress[row].sent != sent_before) bench.note_sent(plane, ingress[row].header_line[$]);
-      end else begin
-        bench.send_marker(plane, row, slot);
       end
       cells[row] = ingress[row].arriving(slot);
-      if (cells[row] == null) cells[row] = bench.marker_arriving(plane, row, slot);
       valids[row] = cells[row] != null;
       words[row] = valids[row] ? cells[row].header : '0;
       vif.hdr_valid[row] = valids[row];

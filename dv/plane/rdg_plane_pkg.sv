@@ -4,10 +4,6 @@ package rdg_plane_pkg;
   import rdg_pkg::*;
   import rdg_tb_pkg::*;
 
-  localparam int REG_PLANE_LEFT_LO = 'h060;
-  localparam int REG_PLANE_LEFT_HI = 'h064;
-  localparam int REG_PLANE_DRAINED = 'h068;
-  localparam int IRQ_PLANE_DRAINED = 10;
   localparam int PLANE_X = 0;
   localparam int PLANE_Y = 1;
 
@@ -126,8 +122,8 @@ package rdg_plane_pkg;
       foreach (planes[plane]) begin
         tb_info($sformatf("%s:", planes[plane].label));
         planes[plane].model.final_check();
-        planes[plane].check_counters();
         check_plane_regs(plane);
+        planes[plane].check_counters();
         planes[plane].report();
       end
       bench.final_check(excused);
@@ -262,17 +258,18 @@ package rdg_plane_pkg;
       warm_up();
       victims[0] = rng.below(NUM_INPUTS);
       victims[1] = (victims[0] + 1 + rng.below(NUM_INPUTS - 1)) % NUM_INPUTS;
-      bench.spoil_marker[PLANE_Y][victims[0]] = 1;
+      planes[PLANE_Y].ingress[victims[0]].marker_crc_errors = 1;
       wait_slots(300);
       fork
         switch_over(PLANE_Y);
         begin
           wait_slots(switch_window + 4);
-          bench.spoil_marker[PLANE_X][victims[1]] = 1;
+          planes[PLANE_X].ingress[victims[1]].marker_crc_errors = 1;
         end
       join
       wait_slots(300);
-      if (bench.spoiled_markers != 2) tb_error($sformatf("%0d markers spoiled, 2 planned", bench.spoiled_markers));
+      if (planes[PLANE_Y].ingress[victims[0]].bad_markers_sent + planes[PLANE_X].ingress[victims[1]].bad_markers_sent != 2)
+        tb_error("the two markers with a CRC error were not both sent");
       switch_over(PLANE_X);
     endtask
 
@@ -284,7 +281,6 @@ package rdg_plane_pkg;
       bring_up();
       bench.load_ppm = 1000000;
       bench.mean_burst = 4;
-      bench.vary_marker_fields = 1;
       warm_up(100);
       for (int index = 0; index < 4; index++) begin
         int to = 1 - bench.target;
@@ -309,10 +305,10 @@ package rdg_plane_pkg;
         for (int row = 0; row < NUM_INPUTS; row++) begin
           rdg_cell item = planes[from].model.arrival_cell[planes[from].slot % RING][row];
           rdg_cell previous = planes[from].model.arrival_cell[(planes[from].slot + RING - 1) % RING][row];
-          if (seen[row] || item == null || item.fault != "marker") continue;
+          if (seen[row] || item == null || !item.marker) continue;
           seen[row] = 1;
           done++;
-          if (previous != null && previous.fault == "" && previous.core_slot == planes[from].slot - 1) count++;
+          if (previous != null && !previous.marker && previous.fault == "" && previous.core_slot == planes[from].slot - 1) count++;
         end
       end
     endtask
