@@ -501,6 +501,128 @@ pins and from rules of the specification alone:
        recall granted and one dropped, every count the model's
      - recalls granted and dropped
 
+Two planes
+----------
+
+The two-plane testbench in ``dv/plane`` runs two chips at the chip-test
+size as planes X and Y on one clock. Plane Y takes the slot strobe that the
+bench drives for plane X, so both planes see the same edges, and each plane
+has its own pin interface, reset and register bus. Each plane has a whole
+chip environment of its own (``rdg_plane_env``, built on ``rdg_env``) with
+its own reference model, ingress models, egress models and data slices.
+That model checks its plane slot by slot as in the single-plane tests:
+every store command, departure and credit update, the credit invariant of
+every domain, the counters, and the left and drained bits with the idle
+headers that carry them. The ingress models hold the credits of their own
+plane, and the egress models the buffer areas and egress credit fields of
+theirs.
+
+On top of the two environments the bench (``rdg_plane_bench``) plays the
+line cards:
+
+* One source per input makes bursts of unicast or multicast cells (mean
+  12 cells, load 90% by default) and queues them at the ingress model of the
+  plane that the input uses. The other plane's ingress model is on standby
+  and sends a marker in every slot.
+* A switch-over gives every input its own send slot, drawn within 64 slots
+  of the start. In that slot the input's queued cells move, in order, to the
+  new plane's ingress model, which turns active, and the old one turns to
+  standby. Cells already on the old link stay in the old plane.
+* The egress reader of each output reads only one plane's buffers. It
+  watches the old plane's egress headers, delayed by the link like the
+  cells, and at the first idle header with the drained bit set it empties
+  the old plane's buffers and then moves to the new plane. A switch-over is
+  complete when every input has switched and every reader has moved. The
+  next one starts only then, so a plane is never entered again before it
+  showed drained on every output.
+* The scoreboard takes every credited cell as it is sent and every copy as
+  the reader takes it from a buffer. It fails a copy read twice, at a port
+  outside the cell's fan-out, or behind a later cell of its flow (input,
+  port, unicast or multicast, sub-port and class; the cell numbers rise in
+  the order the source made them). At the end every copy must have been
+  read, except those that the plane's model marks lost to a reset or
+  flushed, and no lost cell may be read.
+* The bench predicts the drained bits itself, from the rule alone: the left
+  bit of every input from the headers that the bench drove in each slot
+  whose headers the instance takes, and the column of each output as empty
+  when the data slices of that plane hold no cell for it outside fenced
+  crosspoints after the slot's egress headers. Every idle header of slot
+  t + 1 must carry the predicted drained(o, t), and a cell header there with
+  drained(o, t) set fails. At the end it reads ``PLANE_LEFT_LO``,
+  ``PLANE_LEFT_HI``, ``PLANE_DRAINED`` and ``IRQ_STATUS.PLANE_DRAINED`` of
+  every instance of both planes against its own prediction. Where a header
+  slot near a reset leaves a left bit in doubt, the bits that depend on it
+  go unchecked until a later slot decides them.
+
+The tests are rows of ``dv/tests.list`` with the file list
+``dv/plane/plane.f`` and the top ``rdg_plane_tb``. Each draws its link delays
+per plane and input (round trips of 2 to 16 slots), uses random sub-port
+modes, multicast areas of 8 and egress limits of 32, and ends when both
+planes and all buffers have drained.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - stimulus and what it adds to the checks above
+   * - ``plane2_switch20``
+     - twenty switch-overs back and forth under bursty unicast and multicast
+       traffic at 90% load, each input switching at its own slot within 64
+       slots
+   * - ``plane2_idle_input``
+     - one input idle through the first switch-over starts sending on the
+       new plane and switches last (slot 63 of the window) on the way back,
+       so the old plane's drained bits wait for its markers
+   * - ``plane2_marker_crc``
+     - a marker with a CRC error on the standby plane, and one on the old
+       plane after its inputs switched; each counts and resyncs as a header
+       CRC error in its plane's model
+   * - ``plane2_neighbours``
+     - full load with short bursts, so a cell and a marker of one input come
+       in neighbouring slots on both planes at nearly every switch; fails
+       when fewer than 90% of the switches had the cell in the slot before
+       the marker
+   * - ``plane2_mc_all``
+     - multicast to every output of a group, queued at each of four
+       switch-overs
+   * - ``plane2_shaper_credit``
+     - one output held by a port bucket (rate 4,096, depth 2) and one
+       without egress credit for 214 slots through a switch-over
+   * - ``plane2_mode_resize``
+     - a sub-port mode change and a multicast area resize requested on both
+       planes in the middle of a switch-over
+   * - ``plane2_share_recall``
+     - sub-port mode with sharing on every output (G = 2, k = 2) and
+       ``RECALL_IDLE`` 6, four switch-overs
+   * - ``plane2_strobe_phase``
+     - a strobe edge out of phase in the middle of a switch-over
+   * - ``plane2_reset_standby``
+     - a reset of the standby plane in mid-traffic, a read of
+       ``PLANE_DRAINED`` in the first clock after it (all ones), then a
+       switch-over to it and back
+   * - ``plane2_reset_old``
+     - every input leaves plane X within 8 slots, then X is reset while it
+       holds cells; the scoreboard expects exactly the cells that X's model
+       marks lost, and the readers move when X shows drained after the reset
+   * - ``plane2_disable_silent``
+     - an input goes silent (idle slots on both planes) before a switch-over;
+       no reader may leave plane X until the input is disabled there, and
+       the disable completes with its row empty
+   * - ``plane2_disable_abort``
+     - after a switch-over to Y, an input with 12 cells held behind an
+       output without egress credit is disabled on Y with ``DRAIN_TIMEOUT``
+       150; the disable aborts and the input stays enabled
+   * - ``plane2_fence``
+     - a double error fences crosspoints of plane X that hold cells; the
+       switch-over to Y completes with them counted as empty, and the
+       recovery drain of X loses exactly their cells
+
+The coverage build can take the two-plane top, because it builds each top
+and file list of its tests on its own and shares the instance library, but
+the plane2 tests are not in ``scripts/coverage.mk``: their Verilator build
+was not run.
+
 Cover points
 ------------
 

@@ -320,6 +320,7 @@ class rdg_plane_bench;
   // Left bits after the headers of slot t, then drained(o, t)
   function void note_headers(int plane, int slot, logic [31:0] words[NUM_INPUTS], bit valids[NUM_INPUTS], int arrival_class);
     rdg_plane_env env = planes[plane];
+    bit enable_doubt;
     for (int row = 0; row < NUM_INPUTS; row++) begin
       int next = left[plane][row];
       if (!valids[row]) next = 0;
@@ -329,14 +330,17 @@ class rdg_plane_bench;
       else if (arrival_class == 2 && next != left[plane][row]) left[plane][row] = -1;
     end
     if (env.model.in_reset || env.model.aligned_slot < 0 || env.model.aligned_slot > slot) return;
+    // an enable write reaches the four instances over several slots
+    enable_doubt = env.model.plane.enable_writing || slot <= env.model.plane.enable_doubt_until;
     for (int port = 0; port < NUM_PORTS; port++) begin
       int group = port / NUM_OUTPUTS;
       int all_left = 1;
       for (int row = 0; row < NUM_INPUTS; row++) begin
-        if (!env.cfg.enabled_in(group, row)) continue;
+        if (!enable_doubt && !env.cfg.enabled_in(group, row)) continue;
         if (left[plane][row] == 0) all_left = 0;
         else if (left[plane][row] < 0 && all_left == 1) all_left = -1;
       end
+      if (enable_doubt && all_left == 0) all_left = -1;
       if (column_slot[plane] != slot) drained_now[plane][port] = -1;
       else if (!column_empty[plane][port]) drained_now[plane][port] = 0;
       else drained_now[plane][port] = all_left;
