@@ -31,7 +31,7 @@ package rdg_plane_pkg;
       rng = new(seed * 13 + 5);
       plan = new();
       for (int group = 0; group < NUM_GROUPS; group++) begin
-        plan.drain_time[group] = 220;
+        plan.drain_time[group] = 64;
         for (int row = 0; row < NUM_INPUTS; row++) begin
           plan.mc_area[group][row] = 8;
           plan.mc_limit[group][row] = 8;
