@@ -10,6 +10,7 @@ package rdg_tb_pkg;
   `include "rdg_data_slice_model.svh"
   `include "rdg_coverage.svh"
   typedef class rdg_share_model;
+  typedef class rdg_plane_model;
   `include "rdg_apb_bfm.svh"
   `include "rdg_shape_model.svh"
   `include "rdg_mark_model.svh"
