@@ -63,6 +63,7 @@ class rdg_plane_bench;
   int unsigned drained_set_checks;
   int unsigned drained_unknown;
   int first_drained_slot[2][NUM_PORTS];
+  int left_set_slot[2][NUM_INPUTS];
   int switch_start_slot;
 
   function new(rdg_plane_env plane_x, rdg_plane_env plane_y, longint unsigned seed);
@@ -326,6 +327,7 @@ class rdg_plane_bench;
       if (!valids[row]) next = 0;
       else if (is_marker(words[row])) next = 1;
       else if (header_crc_good(words[row])) next = 0;
+      if (arrival_class == 1 && next == 1 && left[plane][row] != 1) left_set_slot[plane][row] = slot;
       if (arrival_class == 1) left[plane][row] = next;
       else if (arrival_class == 2 && next != left[plane][row]) left[plane][row] = -1;
     end

@@ -242,11 +242,14 @@ package rdg_plane_pkg;
       bench.source_on[quiet] = 1;
       forced_offset[quiet] = switch_window - 1;
       wait_slots(10);
+      for (int port = 0; port < NUM_PORTS; port++) bench.first_drained_slot[PLANE_Y][port] = -1;
       switch_over(PLANE_X);
       forced_offset[quiet] = -1;
+      tb_info($sformatf("input %0d left plane Y in slot %0d", quiet, bench.left_set_slot[PLANE_Y][quiet]));
       for (int port = 0; port < NUM_PORTS; port++)
-        if (bench.first_drained_slot[PLANE_Y][port] >= 0)
-          tb_info($sformatf("port %0d of plane Y drained first in slot %0d", port, bench.first_drained_slot[PLANE_Y][port]));
+        if (bench.first_drained_slot[PLANE_Y][port] < bench.left_set_slot[PLANE_Y][quiet])
+          tb_error($sformatf("port %0d of plane Y drained in slot %0d, before the markers of input %0d", port,
+                             bench.first_drained_slot[PLANE_Y][port], quiet));
     endtask
 
     // A marker with a CRC error on the standby plane and on the old plane
