@@ -220,6 +220,19 @@ Design limits found
        with sharing (``make synth_unit UNIT=icrd``, +20.0 ps), while the
        logic added is a second increment bit per unicast domain and the
        sharing grant. The growth was not broken down by module.
+   * - Plane switch-over at chip level
+     - The plane model leaves a left or drained bit unchecked where it cannot
+       tell it: for headers of the first ``XP_DEPTH + 8`` clocks after
+       reset (``INIT_DONE`` may still be low), in slots where a ``PORT_EN``
+       write is under way and the old and new enables disagree, and in a
+       column where a double error may have fenced a crosspoint that holds
+       cells. Enable changes by a drain request are taken in the slot that
+       the drain model gives, with no such window. The model shows
+       ``IRQ_STATUS.PLANE_DRAINED`` from the clock after phase 7, the clock
+       in which ``PLANE_DRAINED`` changes, so a read in that clock decides
+       the reading of the specification. The plane tests run one plane: the
+       order of cells across two planes is left to a two-plane bench, and
+       each plane test runs with one seed.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
        are tested in the exchange's own testbench. An injected context parity
@@ -311,6 +324,23 @@ One is a gap of the queue bank's testbench:
   sub-port mode during the init sweep, with a guarantee below a quarter of
   the unicast area and below the limit, and checks that every flag stays
   clear until the phase 1 after the first active phase 7, kills it.
+
+Nine rows (m111 to m119) come from the lines of plane switch-over: three in
+the header receiver, three in the arbiter's drained logic and two in the
+register block were drawn with ``make mutant-draw`` and ``SINCE``, each
+against the plane test of its unit (``hdr_rx_chiptest``,
+``oarb_drained_chiptest``, ``csr_plane_chiptest``). The draw found no line of
+its kinds among the egress header builder's new lines, so m119, which drops
+the drained bit from the builder's select, was written by hand against
+``ehb_chiptest``. ``make mutants`` killed eight of them. One survives and is
+proven equivalent:
+
+* m116 loads the arbiter's column-busy register in every aligned clock
+  instead of in phase 1 alone. The register always holds the OR of the
+  sampled groups outside the clock between the phase 0 sample and phase 1,
+  and the groups move only at an aligned sample, so every extra load writes
+  the value it holds. ``make mutant-proofs`` proves it on
+  ``rdg_oarb_drained`` alone.
 
 m024, the reset value of the grant walker's domain valid flag, used to be
 waived. Its reset value shows only when the init sweep ends before any
