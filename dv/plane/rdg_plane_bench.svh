@@ -48,6 +48,9 @@ class rdg_plane_bench;
   int unsigned cells_sent;
   int unsigned copies_read;
   int unsigned copies_excused;
+  // outputs disabled for a while, whose multicast copies may have been
+  // filtered or flushed
+  bit [NUM_PORTS-1:0] copies_in_doubt;
 
   // drained prediction per plane: left bits (-1 unknown), the column state
   // at the sample of the last slot, and drained(o, t) of the last slot
@@ -255,7 +258,7 @@ class rdg_plane_bench;
           copies_excused++;
           continue;
         end
-        if (!planes[0].cfg.port_enable[port] && item.multicast) continue;
+        if (item.multicast && (copies_in_doubt[port] || !planes[0].cfg.port_enable[port])) continue;
         missing++;
         if (missing <= 5) tb_error($sformatf("%s never read at port %0d", item.describe(), port));
       end

@@ -459,6 +459,7 @@ package rdg_plane_pkg;
     endtask
 
     task disable_port(int plane, int port, bit enable);
+      bench.copies_in_doubt[port] = 1;
       for (int group = 0; group < NUM_GROUPS; group++) planes[plane].drain_request(group, DRAIN_ENABLE, port, enable);
     endtask
 
