@@ -51,6 +51,7 @@ class rdg_plane_bench;
   // outputs disabled for a while, whose multicast copies may have been
   // filtered or flushed
   bit [NUM_PORTS-1:0] copies_in_doubt;
+  bit [NUM_PORTS-1:0] row_copies_in_doubt[NUM_INPUTS];
 
   // drained prediction per plane: left bits (-1 unknown), the column state
   // at the sample of the last slot, and drained(o, t) of the last slot
@@ -59,6 +60,7 @@ class rdg_plane_bench;
   int column_slot[2] = '{-1, -1};
   int drained_now[2][NUM_PORTS];
   int drained_slot[2] = '{-1, -1};
+  int headers_slot[2] = '{-1, -1};
   int group_and[2][NUM_GROUPS];
   int drained_rises[2][NUM_GROUPS];
   bit rise_unsure[2][NUM_GROUPS];
@@ -258,7 +260,8 @@ class rdg_plane_bench;
           copies_excused++;
           continue;
         end
-        if (item.multicast && (copies_in_doubt[port] || !planes[0].cfg.port_enable[port])) continue;
+        if (item.multicast && (copies_in_doubt[port] || row_copies_in_doubt[item.input_port][port] ||
+                               !planes[0].cfg.port_enable[port])) continue;
         missing++;
         if (missing <= 5) tb_error($sformatf("%s never read at port %0d", item.describe(), port));
       end
@@ -297,6 +300,7 @@ class rdg_plane_bench;
     end
     drained_slot[plane] = -1;
     column_slot[plane] = -1;
+    headers_slot[plane] = -1;
   endfunction
 
   function void note_reset(int plane);
@@ -324,7 +328,6 @@ class rdg_plane_bench;
   // Left bits after the headers of slot t, then drained(o, t)
   function void note_headers(int plane, int slot, logic [31:0] words[NUM_INPUTS], bit valids[NUM_INPUTS], int arrival_class);
     rdg_plane_env env = planes[plane];
-    bit enable_doubt;
     for (int row = 0; row < NUM_INPUTS; row++) begin
       int next = left[plane][row];
       if (!valids[row]) next = 0;
@@ -334,7 +337,15 @@ class rdg_plane_bench;
       if (arrival_class == 1) left[plane][row] = next;
       else if (arrival_class == 2 && next != left[plane][row]) left[plane][row] = -1;
     end
-    if (env.model.in_reset || env.model.aligned_slot < 0 || env.model.aligned_slot > slot) return;
+    headers_slot[plane] = env.model.in_reset || env.model.aligned_slot < 0 || env.model.aligned_slot > slot ? -1 : slot;
+  endfunction
+
+  // drained(o, t) once the model has taken the arrival checks of slot t,
+  // which apply the enable changes of the drains
+  function void evaluate_drained(int plane, int slot);
+    rdg_plane_env env = planes[plane];
+    bit enable_doubt;
+    if (headers_slot[plane] != slot || slot < 0) return;
     // an enable write reaches the four instances over several slots
     enable_doubt = env.model.plane.enable_writing || slot <= env.model.plane.enable_doubt_until;
     for (int port = 0; port < NUM_PORTS; port++) begin

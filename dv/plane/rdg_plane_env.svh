@@ -90,12 +90,13 @@ class rdg_plane_env extends rdg_env;
       retrieves[port] = vif.retrieve_cmd[port];
       egress_valid[port] = vif.egress_valid[port];
       words[port] = vif.egress_hdr[port];
-      if (live) begin
-        void'(egress[port].take_header(slot, words[port], egress_valid[port] === 1'b1));
-        bench.check_drained(plane, port, slot, words[port], egress_valid[port] === 1'b1);
-      end
+      if (live) void'(egress[port].take_header(slot, words[port], egress_valid[port] === 1'b1));
     end
     model.process_slot(slot, retrieves, egress_valid, words);
+    bench.evaluate_drained(plane, slot - 1);
+    if (live)
+      for (int port = 0; port < NUM_PORTS; port++)
+        bench.check_drained(plane, port, slot, words[port], egress_valid[port] === 1'b1);
     bench.note_columns(plane, slot);
     for (int row = 0; row < NUM_INPUTS; row++) begin
       if (live) ingress[row].receive_update(slot, words[row]);

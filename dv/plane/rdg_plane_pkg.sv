@@ -577,6 +577,9 @@ package rdg_plane_pkg;
       if (!fences[row]) tb_error($sformatf("crosspoint (row %0d, output %0d) not fenced after a double error", row, output_number));
       for (int other = 0; other < NUM_INPUTS; other++)
         if (fences[other] && bank_rows[other]) begin
+          // a fenced crosspoint takes no multicast copy, and its queued
+          // copies go with the recovery drain
+          bench.row_copies_in_doubt[other][port] = 1;
           env.model.fenced[env.model.xp_index(port, other)] = 1;
           env.model.fenced_count[port]++;
         end
