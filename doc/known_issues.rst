@@ -121,6 +121,26 @@ at the top level. These checks were run in part or not at all:
        proof within 7 minutes, and at 80 clocks abc bmc3 had not finished
        after 10 minutes.
 
+   * - Two-plane tests
+     - Not every ``plane2_*`` test has run on the bench as committed. Those
+       that did and passed are ``plane2_fence``, ``plane2_disable_silent``,
+       ``plane2_reset_standby`` and ``plane2_neighbours``.
+       ``plane2_switch20``, ``plane2_idle_input``, ``plane2_marker_crc`` and
+       ``plane2_reset_old`` passed on an earlier state of the bench, which
+       predicted the drained bit one slot before the arrival checks that
+       apply a drain's enable change, and on the switch-over RTL before the
+       status bit of ``PLANE_DRAINED`` moved to the clock after the rise. ``plane2_mc_all``, ``plane2_shaper_credit``,
+       ``plane2_mode_resize``, ``plane2_share_recall``,
+       ``plane2_strobe_phase`` and ``plane2_disable_abort`` were written but
+       not run. The two-plane tests are not in ``scripts/coverage.mk``. The
+       coverage build can take their top, but their Verilator build was not
+       run (only a Verilator lint of the bench, which passes).
+   * - Two-plane scoreboard
+     - The scoreboard does not require the multicast copies of an output
+       that a test disabled, nor those of a fenced crosspoint's row, because
+       the copies that the arrival checks filter are not seen outside. Such
+       copies are still checked for duplicates and order when they are read.
+
 Targets not met
 ---------------
 
