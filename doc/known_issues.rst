@@ -138,8 +138,10 @@ at the top level. These checks were run in part or not at all:
 
    * - Two-plane tests
      - Not every ``plane2_*`` test has run on the bench as committed. Those
-       that did and passed are ``plane2_fence``, ``plane2_disable_silent``,
-       ``plane2_reset_standby`` and ``plane2_neighbours``.
+       that did and passed, with the plane model before its last change
+       (drained bits left open around a ``PORT_EN`` write), are
+       ``plane2_fence``, ``plane2_disable_silent``, ``plane2_reset_standby``
+       and ``plane2_neighbours``.
        ``plane2_switch20``, ``plane2_idle_input``, ``plane2_marker_crc`` and
        ``plane2_reset_old`` passed on an earlier state of the bench, which
        predicted the drained bit one slot before the arrival checks that
