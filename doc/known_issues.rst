@@ -140,16 +140,15 @@ at the top level. These checks were run in part or not at all:
      - Not every ``plane2_*`` test has run on the bench as committed. Those
        that did and passed, with the plane model before its last change
        (drained bits left open around a ``PORT_EN`` write), are
-       ``plane2_fence``, ``plane2_disable_silent``, ``plane2_reset_standby``
-       and ``plane2_neighbours``.
+       ``plane2_fence``, ``plane2_disable_silent``, ``plane2_reset_standby``,
+       ``plane2_neighbours`` and ``plane2_strobe_phase``.
        ``plane2_switch20``, ``plane2_idle_input``, ``plane2_marker_crc`` and
        ``plane2_reset_old`` passed on an earlier state of the bench, which
        predicted the drained bit one slot before the arrival checks that
        apply a drain's enable change, and on the switch-over RTL before the
        status bit of ``PLANE_DRAINED`` moved to the clock after the rise. ``plane2_mc_all``, ``plane2_shaper_credit``,
-       ``plane2_mode_resize``, ``plane2_share_recall``,
-       ``plane2_strobe_phase`` and ``plane2_disable_abort`` were written but
-       not run. The two-plane tests are not in ``scripts/coverage.mk``. The
+       ``plane2_share_recall`` and ``plane2_disable_abort`` were written but
+       not run. ``plane2_mode_resize`` fails (Tests that fail). The two-plane tests are not in ``scripts/coverage.mk``. The
        coverage build can take their top, but their Verilator build was not
        run (only a Verilator lint of the bench, which passes).
    * - Two-plane scoreboard
@@ -290,6 +289,13 @@ Design limits found
 
 Tests that fail
 ---------------
+
+``plane2_mode_resize`` fails. After a sub-port mode change and a multicast
+resize requested on both planes during a switch-over, the revokes of one
+domain (input 13, domain 40 in the run of the listed seed) carry a total of
+30 where the model expects 6, and its grant follows late. The failure has
+not been analysed, and the bench's move of queued cells to the new plane
+across the mode change is as likely a cause as the RTL.
 
 No test of the list fails. The two tests of a strobe out of phase in a
 phase 7 clock (``commit_strobe_phase7``, ``commit_strobe_phase7_traffic``),
