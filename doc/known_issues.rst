@@ -297,7 +297,7 @@ domain (input 13, domain 40 in the run of the listed seed) carry a total of
 not been analysed, and the bench's move of queued cells to the new plane
 across the mode change is as likely a cause as the RTL.
 
-No test of the list fails. The two tests of a strobe out of phase in a
+No other test of the list fails. The two tests of a strobe out of phase in a
 phase 7 clock (``commit_strobe_phase7``, ``commit_strobe_phase7_traffic``),
 which failed under release 1.0's rule, pass with the slot stretch and left
 ``dv/known_failures.txt``.
