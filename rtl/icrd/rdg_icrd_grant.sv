@@ -108,9 +108,11 @@ module rdg_icrd_grant
   end
 
   // Domain matrices
-  logic [NUM_INPUTS-1:0][RowDomains-1:0] hold_domain;
-  logic [NUM_INPUTS-1:0][RowDomains-1:0] revoke_domain;
-  logic [NUM_INPUTS-1:0][RowDomains-1:0] mark_domain;
+  // A recall's hold, revoke and grant set name one unicast domain, so their domain-scope
+  // matrices have no multicast column. The multicast domain follows its row alone.
+  logic [NUM_INPUTS-1:0][McBit-1:0]      hold_domain;
+  logic [NUM_INPUTS-1:0][McBit-1:0]      revoke_domain;
+  logic [NUM_INPUTS-1:0][McBit-1:0]      mark_domain;
   logic [NUM_INPUTS-1:0][RowDomains-1:0] live;
   logic [NUM_INPUTS-1:0][RowDomains-1:0] held;
   logic [NUM_INPUTS-1:0][RowDomains-1:0] revoked;
@@ -139,9 +141,6 @@ module rdg_icrd_grant
         assign marked[i][D] = mark_row[i] || mark_output[o] || mark_domain[i][D];
       end
     end
-    assign hold_domain[i][McBit] = 1'b0;
-    assign revoke_domain[i][McBit] = 1'b0;
-    assign mark_domain[i][McBit] = 1'b0;
     assign live[i][McBit] = input_live_q[i] && mc_nonzero_q[i];
     assign held[i][McBit] = hold_row[i];
     assign revoked[i][McBit] = revoke_row[i];
@@ -516,6 +515,9 @@ module rdg_icrd_grant
   end
 
   // Assertions
+  `RDG_ASSERT(a_domain_revoke_unicast,
+              ctrl_o.kind == CTRL_REVOKE && ctrl_o.scope == SCOPE_DOMAIN |-> !ctrl_o.mc,
+              clk_i, rst_ni)
   `RDG_ASSERT(a_ctrl_only_in_phase, ctrl_o.kind != CTRL_NONE |-> phase_i[PH_DECISION],
               clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_ctrl_known, ctrl_o, clk_i, rst_ni)
