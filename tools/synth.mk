@@ -11,6 +11,8 @@ SYNTH_THREADS ?= $(shell nproc)
 SYNTH_UNIT_TIMEOUT ?= 1200
 SYNTH_TOP_TIMEOUT ?= 5400
 SYNTH_RESETS ?= rst_ni
+# 1: keep the module borders and report the cells of each module (cells_by_module.txt)
+SYNTH_BY_MODULE ?= 0
 
 # Slow corner of the ASAP7 platform, RVT cells, as the flow's config.mk picks them
 SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -85,6 +87,7 @@ timeout --kill-after=30 $(or $(syn.$(1).timeout),$(SYNTH_UNIT_TIMEOUT)) \
   sdc=$(SYNTH_SDC) \
   out=$$run \
   threads=$(SYNTH_THREADS) \
+  by_module=$(SYNTH_BY_MODULE) \
   $(syn.$(1).options) \
   >$$run/synth.log 2>&1; \
 status=$$?; echo $$status >$$run/exit_code; \
@@ -120,3 +123,5 @@ synth_unit:
 	@$(if $(filter $(UNIT),$(SYNTH_UNITS) $(SYNTH_LARGE_UNITS)),,echo "error: UNIT must be one of: $(SYNTH_UNITS) $(SYNTH_LARGE_UNITS)"; exit 1)
 	@$(synth_check_tools)
 	@$(call synth_run,$(UNIT)); $(call synth_table,$(UNIT),unit_$(UNIT))
+	@$(if $(filter 1,$(SYNTH_BY_MODULE)),$(PYTHON) tools/synth_modules.py $(SYNTH_DIR)/$(UNIT)/cells_by_module.txt \
+	  --top $(syn.$(UNIT).top) --table $(SYNTH_DIR)/unit_$(UNIT)_modules.tsv)

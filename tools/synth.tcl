@@ -6,7 +6,7 @@ proc fail {text} {
 }
 
 # Arguments
-array set option {defines {} macro_libs {} dont_use {} resets {} threads 1 stages {} same_polarity 0}
+array set option {defines {} macro_libs {} dont_use {} resets {} threads 1 stages {} same_polarity 0 by_module 0}
 foreach word $argv {
     if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
         fail "expected key=value, got '$word'"
@@ -81,6 +81,12 @@ if {$option(same_polarity)} {
     set_design_rules -same_polarity
 }
 
+# A run by module keeps every module, but optimises across the borders and then sorts the
+# cells back into their modules, so its totals stay close to those of a flat run.
+if {$option(by_module)} {
+    set_keep_hierarchy -all -across
+}
+
 # Sources
 # Every macro stays a black box with the pins of its Liberty view, even where
 # a file list brings in its simulation model.
@@ -124,6 +130,9 @@ report_checks -path_count 10 -format end > $option(out)/endpoints.txt
 report_checks > $option(out)/worst_path.txt
 report_estimate -path_count 4 > $option(out)/estimate.txt
 report_cell_usage -flat > $option(out)/cells.txt
+if {$option(by_module)} {
+    report_cell_usage > $option(out)/cells_by_module.txt
+}
 report_design_area > $option(out)/area.txt
 report_memories > $option(out)/memories.txt
 report_check_types > $option(out)/design_rules.txt
