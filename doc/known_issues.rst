@@ -96,7 +96,7 @@ at the top level. These checks were run in part or not at all:
        marking a run of ``.ci/run`` from a clean clone on the idle 8-core
        machine took about 27 minutes for 317 checks, and with marking 35.7
        minutes for 375, so the aim was missed by 5.7 minutes then. With the
-       slot stretch and dynamic sharing (523 checks) no run was made on the
+       slot stretch and dynamic sharing (522 checks) no run was made on the
        idle machine. A run beside other builds and simulations took 65
        minutes for the 434 checks before sharing, and a second, with
        sharing, was stopped after 56 minutes with coverage still running
@@ -249,7 +249,7 @@ which failed under release 1.0's rule, pass with the slot stretch and left
 Mutants that survive
 --------------------
 
-A hundred and three mutants (deliberate one-line test bugs in copies of the
+A hundred and two mutants (deliberate one-line test bugs in copies of the
 RTL, listed in ``dv/mutants.tsv``) run in CI. Seven were drawn from the lines
 that output rate shaping added to the arbiter and the register block, and
 eleven (m063 to m073) from the lines of congestion marking, each against the
@@ -264,24 +264,21 @@ sequencer, three in the register block, two in the ingress credit manager
 and one in the arbiter. Each runs the sharing test of its unit, except that
 the recall sequencer's rows run ``qm_recall_chiptest`` and the row of the
 queue manager's bank wiring runs ``qm_random``. Seventeen of them are
-killed. Seven rows left the table because their lines or files were
+killed. Eight rows left the table because their lines or files were
 rewritten (m006, m011, m012, m034, m009 of the old slot timer's error line,
-m073 of the drain's reinit mask and m031 of the drain's request decode, which
-now reads the request that a recall hands back).
+m073 of the drain's reinit mask, m031 of the drain's request decode, which
+now reads the request that a recall hands back, and m109 of the grant
+walker's domain hold matrix, whose multicast column nothing read and which
+was removed).
 
-Nine survive and are listed in ``dv/known_failures.txt``. Seven are proven
+Eight survive and are listed in ``dv/known_failures.txt``. Six are proven
 equivalent by ``make mutant-proofs``. m007, m023, m030, m077 and m087 were
 proven on the RTL with the stretch, and m077 and m087 change only checker
 logic under ``ifndef SYNTHESIS`` (the draw no longer takes such lines). m023
-and m030 took some 18 and 17 minutes of their 20 on a loaded machine. Two of
-the sharing rows are proven on the one module they change:
-
-* m096 turns the compare of a grant's allocation, max(G, n), from ``>`` into
-  ``>=``. Both pick G when n equals G, because the compare's width holds G
-  whole.
-* m109 sets the multicast bit of the grant walker's hold matrix of domain
-  scope. Nothing reads that bit, because the multicast domain is held by its
-  row only.
+and m030 took some 18 and 17 minutes of their 20 on a loaded machine. One
+sharing row, m096, is proven on the one module it changes. It turns the
+compare of a grant's allocation, max(G, n), from ``>`` into ``>=``. Both
+pick G when n equals G, because the compare's width holds G whole.
 
 Sharing changed the queue bank and the register block. m087's proof passes
 again on the sharing RTL, where its line has moved, and the proof script now
