@@ -55,20 +55,38 @@ module rdg_icrd_input
   logic [NUM_GROUPS-1:0] ctrl_grant;
   logic [NUM_GROUPS-1:0] held_grant;
 
+  logic [NUM_GROUPS-1:0][TOTAL_W-1:0] amount_more;
+
   for (genvar k = 0; k < NUM_GROUPS; k++) begin : g_ctrl
+    assign amount_more[k] = TOTAL_W'(ctrl_held_i[k].amount) + 1'b1;
     assign ctrl_revoke[k] = ctrl_i[k].kind == CTRL_REVOKE;
     assign ctrl_grant[k] = ctrl_i[k].kind == CTRL_GRANT && ctrl_i[k].scope == SCOPE_DOMAIN;
     assign held_grant[k] = ctrl_held_i[k].kind == CTRL_GRANT &&
         ctrl_held_i[k].scope == SCOPE_DOMAIN;
   end
 
+  // Loan bits of the landed unicast records
+  // A lane lands on at most one domain of the input, so its loan bit is held once for the
+  // lane and not in every domain that it can reach.
+  logic [NUM_GROUPS-1:0][NUM_OUTPUTS-1:0] loan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loan_q <= '0;
+    end else if (land_i) begin
+      loan_q <= uc_loan_i;
+    end
+  end
+
   // Domain state
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
     logic [MC_COUNT_W-1:0] count;
+    logic                  loan;
     logic                  revoke;
     logic                  grant;
     logic                  held_grant_hit;
     logic [   LIMIT_W-1:0] held_amount;
+    logic [   TOTAL_W-1:0] held_amount_more;
 
     if (d < MC_DOMAIN_BASE) begin : g_unicast
       localparam int unsigned K = d / UcPerGroup;
@@ -78,8 +96,8 @@ module rdg_icrd_input
       logic domain_match;
       logic output_match;
 
-      assign count = (uc_hit_i[K][O] && uc_subport_i[K][O] == SUBPORT_W'(S)) ?
-          (uc_loan_i[K][O] ? MC_COUNT_W'(2) : MC_COUNT_W'(1)) : '0;
+      assign count = MC_COUNT_W'(uc_hit_i[K][O] && uc_subport_i[K][O] == SUBPORT_W'(S));
+      assign loan = loan_q[K][O];
 
       assign output_match = !ctrl_i[K].mc && ctrl_i[K].output_index == OUTPUT_W'(O);
       assign domain_match = output_match && ctrl_row_hit_i[K] &&
@@ -100,12 +118,14 @@ module rdg_icrd_input
           ctrl_held_i[K].output_index == OUTPUT_W'(O) && ctrl_row_hit_held_i[K] &&
           ctrl_held_i[K].subport == SUBPORT_W'(S);
       assign held_amount = ctrl_held_i[K].amount;
+      assign held_amount_more = amount_more[K];
     end else begin : g_multicast
       localparam int unsigned K = d - MC_DOMAIN_BASE;
 
       logic domain_match;
 
       assign count = mc_count_i[K];
+      assign loan = 1'b0;
       assign domain_match = ctrl_i[K].mc && ctrl_row_hit_i[K];
 
       always_comb begin
@@ -120,13 +140,17 @@ module rdg_icrd_input
 
       assign held_grant_hit = held_grant[K] && ctrl_held_i[K].mc && ctrl_row_hit_held_i[K];
       assign held_amount = ctrl_held_i[K].amount;
+      assign held_amount_more = amount_more[K];
     end
 
     // Landing and pick effects
     // The credit records of a slot see the frozen flag from before its control record, so
     // a departure in the slot of a revoke counts and one in the slot of a grant is absorbed.
     // The increment they make is held, and the total adds it with the grant at the next phase 0.
-    localparam int unsigned IncrementW = (d < MC_DOMAIN_BASE) ? 2 : MC_COUNT_W;
+    // A unicast increment is one, and a loan adds its second credit through the grant operand,
+    // with the amount plus one when a grant lands with it. The add then keeps one operand and
+    // a carry-in, as without sharing.
+    localparam int unsigned IncrementW = (d < MC_DOMAIN_BASE) ? 1 : MC_COUNT_W;
 
     logic [   TOTAL_W-1:0] total_q;
     logic                  frozen_q;
@@ -134,8 +158,19 @@ module rdg_icrd_input
     logic                  changed_q;
     logic                  frozen_next;
     logic [IncrementW-1:0] increment_q;
+    logic                  loan_counted;
+    logic [   TOTAL_W-1:0] grant_operand;
 
     assign frozen_next = revoke || (frozen_q && !grant);
+    assign loan_counted = increment_q[0] && loan;
+
+    always_comb begin
+      if (held_grant_hit) begin
+        grant_operand = loan_counted ? held_amount_more : TOTAL_W'(held_amount);
+      end else begin
+        grant_operand = TOTAL_W'(loan_counted);
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -149,7 +184,7 @@ module rdg_icrd_input
       if (!rst_ni) begin
         total_q <= '0;
       end else if (add_i) begin
-        total_q <= total_q + TOTAL_W'(increment_q) + (held_grant_hit ? held_amount : '0);
+        total_q <= total_q + TOTAL_W'(increment_q) + grant_operand;
       end
     end
 
