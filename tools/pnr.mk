@@ -72,6 +72,10 @@ pnr.qm_layout.timeout := $(PNR_TIMEOUT)
 # so the job runs in the real folder with its inputs one folder below. The
 # stages of synthesis guide the search. Only exit 0 is a pass.
 EQUIV_TIMEOUT ?= 3600
+EQUIV_THREADS ?= 4
+# The routed ingress credit manager, some 450,000 cells, had no answer after 17 minutes
+# of one thread, so it gets threads and two hours.
+pnr.icrd_layout.equiv_timeout := 7200
 EQUIV_LIBS = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
 quoted_list = [$(subst $(eval) ,$(comma) ,$(foreach word,$(1),'$(word)'))]
 comma := ,
@@ -100,8 +104,10 @@ else \
     echo "hints: ['in/stages']"; \
     echo "report_json: 'report.json'"; \
     echo "log_file: 'eqcheck.log'"; \
-    echo "budget_wall_s: $(EQUIV_TIMEOUT)"; } >$$work/job.yaml && \
-  ( cd $$work && timeout --kill-after=60 $$(( $(EQUIV_TIMEOUT) + 300 )) eqcheck --config job.yaml >eqcheck.out 2>&1 ); \
+    echo "threads: $(EQUIV_THREADS)"; \
+    echo "budget_wall_s: $(or $(pnr.$(1).equiv_timeout),$(EQUIV_TIMEOUT))"; } >$$work/job.yaml && \
+  ( cd $$work && timeout --kill-after=60 $$(( $(or $(pnr.$(1).equiv_timeout),$(EQUIV_TIMEOUT)) + 300 )) \
+      eqcheck --config job.yaml >eqcheck.out 2>&1 ); \
   status=$$?; echo $$status >$$work/exit_code; \
   if [ $$status -eq 0 ]; then echo "PASS equivalence of $(1)"; \
   else echo "FAIL equivalence of $(1): exit code $$status, see $$work"; grep -m 1 'Verdict' $$work/eqcheck.out; fi; \
