@@ -216,10 +216,18 @@ Design limits found
        bank 38 more (settings copies and evaluator stages), about 58,900 in
        all against the plan's estimate of about 49,000.
    * - Size of the ingress credit manager
-     - Its unit synthesis at full size grew from 392,332 to 515,258 cells
-       with sharing (``make synth_unit UNIT=icrd``, +20.0 ps), while the
-       logic added is a second increment bit per unicast domain and the
-       sharing grant. The growth was not broken down by module.
+     - Sharing grew its unit synthesis at full size from 392,332 to 515,258
+       cells (``make synth_unit UNIT=icrd``). Runs by module
+       (``SYNTH_BY_MODULE=1``, ``syn/README.rst``) put 116,080 of the growth
+       in the 16 coalescers, where the second increment bit of each unicast
+       domain turned the total's add into a sum of three operands, and
+       17,601 in the grant walker. The loan's second credit now enters the
+       add through the grant operand, and the flat run gives 448,531 cells
+       and meets 533 MHz by 15 ps. That is still 14% above the RTL before
+       sharing: about 11 cells per unicast domain for the select of the
+       grant operand and the walker's sharing grant. Only a grant that
+       lands on an unfrozen domain in the slot of its loan takes the amount
+       plus one, and no test was checked for reaching that case.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
        are tested in the exchange's own testbench. An injected context parity
