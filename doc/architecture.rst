@@ -471,7 +471,9 @@ last-copy lookup             12,800 flops      4,096 address flags, 7,680 equal-
                                                manager
 free lists, fresh pointers,  about 50,000      in the unicast address managers
 area counters                flops
-coalescer                    16 x 260 domains  total, frozen, revoke repeats, changed
+coalescer                    16 x 260 domains  total, frozen, revoke repeats, changed,
+                                               held increment (one bit for a unicast
+                                               domain), and a loan bit per exchange lane
 ============================ ================= =============================================
 
 At the layout size (16 inputs, 32 locations) the link memory maps onto
