@@ -122,6 +122,6 @@ synth_units:
 synth_unit:
 	@$(if $(filter $(UNIT),$(SYNTH_UNITS) $(SYNTH_LARGE_UNITS)),,echo "error: UNIT must be one of: $(SYNTH_UNITS) $(SYNTH_LARGE_UNITS)"; exit 1)
 	@$(synth_check_tools)
-	@$(call synth_run,$(UNIT)); $(call synth_table,$(UNIT),unit_$(UNIT))
-	@$(if $(filter 1,$(SYNTH_BY_MODULE)),$(PYTHON) tools/synth_modules.py $(SYNTH_DIR)/$(UNIT)/cells_by_module.txt \
-	  --top $(syn.$(UNIT).top) --table $(SYNTH_DIR)/unit_$(UNIT)_modules.tsv)
+	@$(call synth_run,$(UNIT)); failed=0; $(call synth_table,$(UNIT),unit_$(UNIT)) || failed=1; \
+	$(if $(filter 1,$(SYNTH_BY_MODULE)),$(PYTHON) tools/synth_modules.py $(SYNTH_DIR)/$(UNIT)/cells_by_module.txt \
+	  --top $(syn.$(UNIT).top) --table $(SYNTH_DIR)/unit_$(UNIT)_modules.tsv || failed=1;) exit $$failed
