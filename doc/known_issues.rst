@@ -43,8 +43,15 @@ at the top level. These checks were run in part or not at all:
        that are laid out alone were laid out again (``make pnr_unit``, the
        ingress credit manager finished by ``make pnr_finish``) and met every
        timing and routing target. The equivalence checks of the five smaller
-       routed netlists passed, and that of the ingress credit manager was
-       still running at hand-in, so it has no result (``pnr/README.rst``). The recall
+       routed netlists passed. The ingress credit manager was laid out again
+       on the RTL with the loan in the grant operand (``make pnr_unit
+       UNIT=icrd``, 443,951 cells), and every net is routed with no router
+       violation and positive setup and hold slack at both corners. The
+       equivalence check of that routed netlist now runs on four threads
+       with a two-hour budget, but on the loaded machine it got about one
+       core, and it was still running without a verdict after 12 minutes at
+       hand-in. So no routed netlist of the ingress credit manager has been
+       proven equal to its RTL yet (``pnr/README.rst``). The recall
        picker sits between the banks and the instance and is laid out with
        no unit.
    * - Gate-level runs
