@@ -47,11 +47,10 @@ at the top level. These checks were run in part or not at all:
        on the RTL with the loan in the grant operand (``make pnr_unit
        UNIT=icrd``, 443,951 cells), and every net is routed with no router
        violation and positive setup and hold slack at both corners. The
-       equivalence check of that routed netlist now runs on four threads
-       with a two-hour budget, but on the loaded machine it got about one
-       core, and it was still running without a verdict after 12 minutes at
-       hand-in. So no routed netlist of the ingress credit manager has been
-       proven equal to its RTL yet (``pnr/README.rst``). The recall
+       equivalence check of that routed netlist, now on four threads with a
+       two-hour budget, proved it equal to its RTL in 15 minutes, so this
+       run meets every target (``pnr/README.rst``). The routed netlist of
+       the sharing RTL before that change was never proven. The recall
        picker sits between the banks and the instance and is laid out with
        no unit.
    * - Gate-level runs
