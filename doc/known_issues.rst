@@ -43,8 +43,14 @@ at the top level. These checks were run in part or not at all:
        that are laid out alone were laid out again (``make pnr_unit``, the
        ingress credit manager finished by ``make pnr_finish``) and met every
        timing and routing target. The equivalence checks of the five smaller
-       routed netlists passed, and that of the ingress credit manager was
-       still running at hand-in, so it has no result (``pnr/README.rst``). The recall
+       routed netlists passed. The ingress credit manager was laid out again
+       on the RTL with the loan in the grant operand (``make pnr_unit
+       UNIT=icrd``, 443,951 cells), and every net is routed with no router
+       violation and positive setup and hold slack at both corners. The
+       equivalence check of that routed netlist, now on four threads with a
+       two-hour budget, proved it equal to its RTL in 15 minutes, so this
+       run meets every target (``pnr/README.rst``). The routed netlist of
+       the sharing RTL before that change was never proven. The recall
        picker sits between the banks and the instance and is laid out with
        no unit. It was synthesized alone (``make synth_unit UNIT=qm_recall``)
        and meets the clock.
@@ -278,10 +284,18 @@ Design limits found
        bank 38 more (settings copies and evaluator stages), about 58,900 in
        all against the plan's estimate of about 49,000.
    * - Size of the ingress credit manager
-     - Its unit synthesis at full size grew from 392,332 to 515,258 cells
-       with sharing (``make synth_unit UNIT=icrd``, +20.0 ps), while the
-       logic added is a second increment bit per unicast domain and the
-       sharing grant. The growth was not broken down by module.
+     - Sharing grew its unit synthesis at full size from 392,332 to 515,258
+       cells (``make synth_unit UNIT=icrd``). Runs by module
+       (``SYNTH_BY_MODULE=1``, ``syn/README.rst``) put 116,080 of the growth
+       in the 16 coalescers, where the second increment bit of each unicast
+       domain turned the total's add into a sum of three operands, and
+       17,601 in the grant walker. The loan's second credit now enters the
+       add through the grant operand, and the flat run gives 448,531 cells
+       and meets 533 MHz by 15 ps. That is still 14% above the RTL before
+       sharing: about 11 cells per unicast domain for the select of the
+       grant operand and the walker's sharing grant. Only a grant that
+       lands on an unfrozen domain in the slot of its loan takes the amount
+       plus one, and no test was checked for reaching that case.
    * - Plane switch-over at chip level
      - The plane model leaves a left or drained bit unchecked where it cannot
        tell it: for headers of the first ``XP_DEPTH + 8`` clocks after
@@ -359,7 +373,7 @@ under release 1.0's rule, pass with the slot stretch and left
 Mutants that survive
 --------------------
 
-A hundred and three mutants (deliberate one-line test bugs in copies of the
+A hundred and eleven mutants (deliberate one-line test bugs in copies of the
 RTL, listed in ``dv/mutants.tsv``) run in CI. Seven were drawn from the lines
 that output rate shaping added to the arbiter and the register block, and
 eleven (m063 to m073) from the lines of congestion marking, each against the
@@ -374,24 +388,22 @@ sequencer, three in the register block, two in the ingress credit manager
 and one in the arbiter. Each runs the sharing test of its unit, except that
 the recall sequencer's rows run ``qm_recall_chiptest`` and the row of the
 queue manager's bank wiring runs ``qm_random``. Eighteen of them are
-killed. Seven rows left the table because their lines or files were
+killed. Eight rows left the table because their lines or files were
 rewritten (m006, m011, m012, m034, m009 of the old slot timer's error line,
-m073 of the drain's reinit mask and m031 of the drain's request decode, which
-now reads the request that a recall hands back).
+m073 of the drain's reinit mask, m031 of the drain's request decode, which
+now reads the request that a recall hands back, and m109 of the grant
+walker's domain hold matrix, whose multicast column nothing read and which
+was removed).
 
-Eight survive and are listed in ``dv/known_failures.txt``. Seven are proven
+Eight survive and are listed in ``dv/known_failures.txt``, m116 of plane
+switch-over among them (below). Six of the others are proven
 equivalent by ``make mutant-proofs``. m007, m023, m030, m077 and m087 were
 proven on the RTL with the stretch, and m077 and m087 change only checker
 logic under ``ifndef SYNTHESIS`` (the draw no longer takes such lines). m023
-and m030 took some 18 and 17 minutes of their 20 on a loaded machine. Two of
-the sharing rows are proven on the one module they change:
-
-* m096 turns the compare of a grant's allocation, max(G, n), from ``>`` into
-  ``>=``. Both pick G when n equals G, because the compare's width holds G
-  whole.
-* m109 sets the multicast bit of the grant walker's hold matrix of domain
-  scope. Nothing reads that bit, because the multicast domain is held by its
-  row only.
+and m030 took some 18 and 17 minutes of their 20 on a loaded machine. One
+sharing row, m096, is proven on the one module it changes. It turns the
+compare of a grant's allocation, max(G, n), from ``>`` into ``>=``. Both
+pick G when n equals G, because the compare's width holds G whole.
 
 Sharing changed the queue bank and the register block. m087's proof passes
 again on the sharing RTL, where its line has moved, and the proof script now
