@@ -54,9 +54,14 @@ export CHECK_ERROR_PATTERN
 # Measured times of the jobs, which order a run from a clean clone
 CI_TIMES ?= .ci/times.tsv
 
+# Jobs that hold two job slots, because each holds some 3 GB (the two-plane
+# bench, with eight instances) or 5 GB (lint of the full size), which eight
+# at once would not find on the 23 GB machine
+
 RUNNER = $(PYTHON) scripts/run_tests.py --build $(BUILD_DIR) -j $(JOBS) \
 	--known $(KNOWN_FAILURES) --timeout $(TEST_TIMEOUT) --check-timeout $(CHECK_TIMEOUT) \
-	--log-limit-mb $(LOG_LIMIT_MB) --times $(CI_TIMES)
+	--log-limit-mb $(LOG_LIMIT_MB) --times $(CI_TIMES) \
+	--width 'plane2_*' 2 --width lint/cicq_full 2
 TEST_ARGS = --list $(TEST_LIST) $(if $(TESTS),--tests '$(TESTS)')
 
 # Inputs that a build needs

@@ -365,6 +365,22 @@ domain (input 13, domain 40 in the run of the listed seed) carry a total of
 not been analysed, and the bench's move of queued cells to the new plane
 across the mode change is as likely a cause as the RTL.
 
+Two more two-plane tests fail, and in both the reference model of each plane
+agrees with the RTL in every slot, so the fault found is in the test's
+stimulus, which does not make the case it names. ``plane2_disable_abort``
+disables input 8 on the plane where its cells should be held, so that the
+disable aborts at its time-out, but the row's queues are empty in slot 735
+and the disable applies in slot 737, as the specification says it must.
+``plane2_shaper_credit`` holds one output by its shaper and one without
+egress credit during a switch-over, and the switch-over back to plane X is
+not complete after 3,000 slots: the held output never shows drained, and
+whether the bench ever gives its credit back was not analysed. Both were
+written at the end of the work on the bench and run once, on the merged
+RTL. The two cases they name are therefore left without a passing two-plane
+test. On one plane, ``plane_held`` holds an output by its shaper and one
+without egress credit while the inputs leave, and ``shape_drain_timeout``
+aborts a disable at its time-out.
+
 The two tests of a strobe out of phase in a phase 7 clock
 (``commit_strobe_phase7``, ``commit_strobe_phase7_traffic``), which failed
 under release 1.0's rule, pass with the slot stretch and left
