@@ -635,8 +635,9 @@ in the specification (Plane switch-over) was written from the fixed plan.
      - The left bit says that the input's latest slot brought a marker. A
        marker sets it, an idle slot or a good cell header clears it, and a
        CRC error leaves it.
-     - two-plane test of an input idle through one switch-over that sends
-       during the switch back; left bits equal the model's in every slot
+     - ``plane2_idle_input``; the left bits of every chip test equal the
+       plane model's in every slot, and ``hdr_rx_*`` check them against the
+       unit model
    * - 51
      - A double error fences crosspoint (3, 9) with two cells queued. Every
        input leaves X and the rest of column 9 empties, but an OR of the
@@ -646,8 +647,8 @@ in the specification (Plane switch-over) was written from the fixed plan.
      - Each row's unicast and multicast flags are masked by its fence bit
        before the OR, so a fenced crosspoint counts as empty. The OR is
        still taken before the credit and shaping masks.
-     - two-plane and single-plane tests of a fenced crosspoint holding cells
-       in the old plane; the arbiter's unit test with fenced rows
+     - ``plane2_fence``, ``plane_fence``, ``oarb_drained_full`` and
+       ``oarb_drained_chiptest`` (fenced rows), and the proof ``plane``
    * - 52
      - A silent input is disabled in the middle of a switch back while 20 of
        its cells wait in X behind an output whose egress interface still
@@ -659,8 +660,8 @@ in the specification (Plane switch-over) was written from the fixed plan.
        aborts at its time-out with the port still enabled. The
        specification says that a silent input is disabled on the old plane,
        where its row drains.
-     - two-plane tests of a silent input disabled on the old plane, and of
-       a disable on the other plane that aborts at its time-out
+     - ``plane2_disable_silent``; ``plane2_disable_abort`` fails, because its
+       stimulus does not hold the row's cells (known issues)
    * - 53
      - "After the last marker" names no slot, because markers repeat every
        slot, and the slot in which a column empties carries the last cell's
@@ -670,7 +671,7 @@ in the specification (Plane switch-over) was written from the fixed plan.
        latest header is a marker and column o holds no cell at the
        arbiter's sample, and asks for the drained bit in the idle header of
        slot t + 1.
-     - ``make perf`` switch-over point at full size
+     - ``make perf`` (``perf_plane_switch``, full size)
    * - 54
      - The marking section says that every idle header is bit for bit the
        header of release 1.0, and the sharing section that the reset state
@@ -680,4 +681,6 @@ in the specification (Plane switch-over) was written from the fixed plan.
      - Both sentences are qualified, and the switch-over section states the
        two changes. Earlier tests that relied on them follow the new rule,
        with their names kept.
-     - earlier malformed and idle-header tests, changed to the new rule
+     - ``hdr_rx_*`` (a unicast with no bitmap bit is a marker), ``ehb_*``
+       and every chip test (bit 31 of every idle header against the plane
+       model), ``chip_err_malformed``

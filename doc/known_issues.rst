@@ -9,14 +9,13 @@ reason, in ``dv/known_failures.txt``, which the test runner reads.
 Features not yet built
 ----------------------
 
-Two features of the requirements' later work are not built: hitless
-switch-over between redundant fabric planes and splitting one instance
-across two chips.
+One feature of the requirements' later work is not built: splitting one
+instance across two chips.
 
 Checks not run or limited
 -------------------------
 
-Every feature of release 1.0 and the three later features built so far run
+Every feature of release 1.0 and the four later features built so far run
 at the top level. These checks were run in part or not at all:
 
 .. list-table::
@@ -33,16 +32,18 @@ at the top level. These checks were run in part or not at all:
        (``make pnr_units``) and met every target, and so the queue manager's
        output register stage and the wiring between the units were not laid
        out. No KLayout DRC or LVS was run.
-   * - Synthesis and layout with sharing
-     - The units that sharing changed were synthesized alone at full size
-       (``make synth_unit``) and all meet 533 MHz. ``make synth`` was not
-       run on the RTL with sharing, and the one run of ``make synth_layout``
-       on it was stopped by the out-of-memory killer after 14.5 minutes
-       beside other simulations, so both instance figures of the README are
-       from the RTL before sharing. The six units that sharing changed and
-       that are laid out alone were laid out again (``make pnr_unit``, the
-       ingress credit manager finished by ``make pnr_finish``) and met every
-       timing and routing target. The equivalence checks of the five smaller
+   * - Synthesis of the instance
+     - ``make synth_layout`` and ``make synth`` ran on the RTL with sharing,
+       before plane switch-over and before the changes of the queue bank and
+       the ingress credit manager, with the machine to themselves. The
+       layout size meets 533 MHz by 20.2 ps. The full size misses it by 130
+       ps (target missed, below). Neither was run again on the current RTL,
+       whose changed units were each synthesized alone (``make synth_unit``)
+       and all meet the clock.
+   * - Layout with sharing and plane switch-over
+     - The units that sharing and plane switch-over changed, and that are
+       laid out alone, were laid out again (``make pnr_unit``) and met every
+       timing and routing target, and the equivalence checks of their
        routed netlists passed. The ingress credit manager was laid out again
        on the RTL with the loan in the grant operand (``make pnr_unit
        UNIT=icrd``, 443,951 cells), and every net is routed with no router
@@ -55,11 +56,13 @@ at the top level. These checks were run in part or not at all:
        no unit. It was synthesized alone (``make synth_unit UNIT=qm_recall``)
        and meets the clock.
    * - Gate-level runs
-     - On the RTL with sharing ``make gate`` ran ``chip_uc_perm_rtt2`` and,
-       by ``GATE_TEST``, ``chip_share_recall_drains`` on the netlists, and
-       both passed (``pnr/README.rst``). ``make gate`` runs one chip test (``chip_uc_perm_rtt2``) on the
-       netlists, from unknown state rather than the random state of the
-       test list, whose trial mode took 50 minutes to reach the first slot.
+     - ``make gate`` ran on the RTL with plane switch-over, before the
+       changes of the queue bank and the ingress credit manager, and passed
+       the reset check and ``chip_uc_perm_rtt2`` (``pnr/README.rst``). It
+       was not run again after those two changes. ``make gate`` runs one
+       chip test on the netlists, from unknown state rather than the random
+       state of the test list, whose trial mode took 50 minutes to reach the
+       first slot.
    * - Lint of the full size with plane switch-over
      - ``make lint`` passed at the chip-test and layout sizes, and slang
        passed at full size, but Verilator's lint of the full-size instance
@@ -68,16 +71,9 @@ at the top level. These checks were run in part or not at all:
        machine's memory for other runs. Verilator's lint with ``-Wall`` of
        the four changed units alone at full size (``rdg_hdr_rx``,
        ``rdg_oarb``, ``rdg_ehb``, ``rdg_csr``) gave no warning.
-   * - Chip tests of plane switch-over on the RTL
-     - On the RTL with plane switch-over and the chip reference model of
-       release 1.0, every chip test that was run (``chip_uc_directed``,
-       ``chip_uc_perm_rtt2``, ``review_perm_rtt2``, ``mc_perm_rtt2``) fails
-       in slot 3 on bit 31 of an idle header, which now carries the drained
-       bit. The same four tests and the twelve plane tests pass under the
-       plane model, which knows markers and drained idle headers.
    * - Full-size performance points
-     - No point of ``make perf`` or ``make perf-share`` has a result on
-       main's RTL with sharing and before plane switch-over. Every point was
+     - No point of ``make perf`` or ``make perf-share`` but the plane point
+       has a result on the RTL with sharing or with plane switch-over. Every point was
        queued on it (sharing off for the release-1.0 points), but the
        machine ran at a load average of about 50 with 0 to 8 GB of memory
        free, and a full-size run holds 6 to 7 GB at its peak. The kernel's
@@ -112,8 +108,9 @@ at the top level. These checks were run in part or not at all:
        points did not show it. The earlier attempt stopped the same way, so
        the cause lies in the simulator with this test and its options, not
        in parallel runs or memory alone. No testbench change avoids it yet.
-       The restarted run was still going at hand-in, so the point has no
-       result on the current RTL, and its figure (2 slots over 1,792 cells)
+       The restarted run was stopped after 34 minutes without having
+       printed a slot after slot 0, so the point has no result on the
+       current RTL, and its figure (2 slots over 1,792 cells)
        is from the RTL with output rate shaping.
    * - Plane switch-over at full size
      - ``perf_plane_switch`` ran at full size on main's RTL with the plane
@@ -205,11 +202,30 @@ at the top level. These checks were run in part or not at all:
 Targets not met
 ---------------
 
-Every target of the requirements that has been measured is met. The
-throughput points at 95 and 98% load, which missed over 20,000-slot windows
-because even an ideal output-queued switch was still filling its queues,
-meet the target over 100,000-slot windows after a 20,000-slot warm-up
-(``make perf``, README).
+Two targets of the requirements are missed where they were measured.
+
+* The full-size instance misses 533 MHz by 130 ps in synthesis (``make
+  synth``, best of three runs on the RTL with sharing). Flat, as every
+  earlier run, the instance with sharing held 24.4 GB after 4 minutes and
+  was stopped by the out-of-memory killer of the 23 GB machine. Built with
+  the queue bank kept as one module for its 256 places, it fits in 9.4 GB
+  and misses the clock on the slot timer's phase register
+  (``u_slot_timer.phase_q``) into the phase input of the kept banks, whose
+  border takes no buffering or copies. A third run that copied the phase
+  register for the bank ports and built each bank where it stands was
+  stopped by the out-of-memory killer beside other work. The layout size
+  (``make synth_layout``) meets the clock by 20.2 ps, and every unit alone
+  meets it. A phase register per group of banks in the RTL, or a layout of
+  the banks as hard blocks with their own phase input timing, would be the
+  next step.
+* ``make ci`` takes longer than its aim of 30 minutes (Time of a CI run,
+  above).
+
+The throughput points at 95 and 98% load, which missed over 20,000-slot
+windows because even an ideal output-queued switch was still filling its
+queues, meet the target over 100,000-slot windows after a 20,000-slot
+warm-up (``make perf``, README), on RTL before sharing. Most full-size
+points were not run again on the current RTL (Checks not run or limited).
 
 Design limits found
 -------------------
@@ -306,9 +322,8 @@ Design limits found
        the drain model gives, with no such window. The model shows
        ``IRQ_STATUS.PLANE_DRAINED`` from the clock after phase 7, the clock
        in which ``PLANE_DRAINED`` changes, so a read in that clock decides
-       the reading of the specification. The plane tests run one plane: the
-       order of cells across two planes is left to a two-plane bench, and
-       each plane test runs with one seed.
+       the reading of the specification. Each plane test and each two-plane
+       test runs with one seed.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
        are tested in the exchange's own testbench. An injected context parity
