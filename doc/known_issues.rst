@@ -63,14 +63,6 @@ at the top level. These checks were run in part or not at all:
        chip test on the netlists, from unknown state rather than the random
        state of the test list, whose trial mode took 50 minutes to reach the
        first slot.
-   * - Lint of the full size with plane switch-over
-     - ``make lint`` passed at the chip-test and layout sizes, and slang
-       passed at full size, but Verilator's lint of the full-size instance
-       was stopped by the out-of-memory killer after 15 minutes beside other
-       work, and a second try was stopped by hand at 6.2 GB to keep the
-       machine's memory for other runs. Verilator's lint with ``-Wall`` of
-       the four changed units alone at full size (``rdg_hdr_rx``,
-       ``rdg_oarb``, ``rdg_ehb``, ``rdg_csr``) gave no warning.
    * - Full-size performance points
      - No point of ``make perf`` or ``make perf-share`` but the plane point
        has a result on the RTL with sharing or with plane switch-over. Every point was
@@ -145,22 +137,18 @@ at the top level. These checks were run in part or not at all:
        are not built for coverage, because each would be a Verilator build
        of its own; the chip tests alone reach the 90% targets.
    * - Time of a CI run
-     - The requirements aim ``make ci`` at half an hour. Before congestion
-       marking a run of ``.ci/run`` from a clean clone on the idle 8-core
-       machine took about 27 minutes for 317 checks, and with marking 35.7
-       minutes for 375. With sharing, a run from a clean clone on the idle
-       machine took 42.0 minutes (514 passed, 9 known), and coverage, then
-       one check that began with half the cores and waited for its own
-       Verilator build, took 2,511 s of it. The runner now starts every job
-       by the longest chain it heads, with the coverage build first at full
-       width and each coverage run as an ordinary job (README, Building and
-       testing). That scheduling was run end to end only on a reduced list
-       (five tests, two coverage runs, one lint and elaboration build, two
-       proofs and one mutant), and no whole ``make ci`` was timed with it,
-       because the machine was shared. ``.ci/times.tsv`` holds times taken
-       on the loaded machine for 175 of the jobs, and the others rank by a
-       quarter of their limit until ``make ci-times`` writes the times of an
-       idle run. No check was shortened or dropped.
+     - The requirements aim ``make ci`` at half an hour. Idle runs of
+       ``.ci/run`` from a clean clone took about 27 minutes for 317 checks
+       before congestion marking, 35.7 minutes for 375 with it and 42.0
+       minutes for 514 with sharing. The runner now starts every job by the
+       longest chain it heads, builds coverage first at full width and runs
+       each coverage test as an ordinary job, so coverage no longer sets the
+       time. With plane switch-over (640 jobs, 27 chip tests more) a run on
+       the idle machine took 40.4 minutes and 291 minutes of processor time,
+       which alone needs 36 minutes of eight cores. The aim is missed with
+       40.4 minutes as its best figure with every check kept. No check was
+       shortened or dropped. ``.ci/times.tsv`` now holds the times of that
+       run.
    * - Proofs of the shaping buckets
      - The count bound, the update arithmetic and the conformance of the
        shaper are proven for every depth by induction at the formal size,
@@ -179,20 +167,13 @@ at the top level. These checks were run in part or not at all:
        after 10 minutes.
 
    * - Two-plane tests
-     - Not every ``plane2_*`` test has run on the bench as committed. Those
-       that did and passed, with the plane model before its last change
-       (drained bits left open around a ``PORT_EN`` write), are
-       ``plane2_fence``, ``plane2_disable_silent``, ``plane2_reset_standby``,
-       ``plane2_neighbours`` and ``plane2_strobe_phase``.
-       ``plane2_switch20``, ``plane2_idle_input``, ``plane2_marker_crc`` and
-       ``plane2_reset_old`` passed on an earlier state of the bench, which
-       predicted the drained bit one slot before the arrival checks that
-       apply a drain's enable change, and on the switch-over RTL before the
-       status bit of ``PLANE_DRAINED`` moved to the clock after the rise. ``plane2_mc_all``, ``plane2_shaper_credit``,
-       ``plane2_share_recall`` and ``plane2_disable_abort`` were written but
-       not run. ``plane2_mode_resize`` fails (Tests that fail). The two-plane tests are not in ``scripts/coverage.mk``. The
-       coverage build can take their top, but their Verilator build was not
-       run (only a Verilator lint of the bench, which passes).
+     - Every ``plane2_*`` test ran once, with the seed of its row, in the
+       run of ``make ci`` on the merged RTL: eleven pass, and
+       ``plane2_marker_crc``, ``plane2_disable_abort`` and
+       ``plane2_shaper_credit`` fail (Tests that fail). The two-plane tests
+       are not in ``scripts/coverage.mk``. The coverage build can take their
+       top, but their Verilator build was not run (only a Verilator lint of
+       the bench, which passes).
    * - Two-plane scoreboard
      - The scoreboard does not require the multicast copies of an output
        that a test disabled, nor those of a fenced crosspoint's row, because
@@ -373,12 +354,15 @@ with a count at phase 0. Whether another row held the lanes of slot 709, or
 every lane was busy, was not found. Before this change the model followed
 that domain loosely after a drain of a row and a column, so the test passed.
 
-``plane2_mode_resize`` fails. After a sub-port mode change and a multicast
-resize requested on both planes during a switch-over, the revokes of one
-domain (input 13, domain 40 in the run of the listed seed) carry a total of
-30 where the model expects 6, and its grant follows late. The failure has
-not been analysed, and the bench's move of queued cells to the new plane
-across the mode change is as likely a cause as the RTL.
+``plane2_marker_crc`` fails in the run of ``make ci`` on the merged
+RTL, after it had passed on an earlier state of the bench and RTL. A
+marker with a CRC error on input 2 starts a resync of that input in every
+instance in slot 830, and in slots 902 and 903 the two-plane bench's credit
+check of the multicast domain of group 3 (domain 67) finds 8 credits at the
+interface and 8 more returning against a limit of 8. The single-plane tests
+of a marker with a CRC error (``plane_marker_crc``) pass, and the failure
+has not been analysed, so it may lie in the bench's credit accounting across
+a resync or in the RTL.
 
 Two more two-plane tests fail, and in both the reference model of each plane
 agrees with the RTL in every slot, so the fault found is in the test's
