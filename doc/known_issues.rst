@@ -33,13 +33,13 @@ at the top level. These checks were run in part or not at all:
        output register stage and the wiring between the units were not laid
        out. No KLayout DRC or LVS was run.
    * - Synthesis of the instance
-     - ``make synth_layout`` and ``make synth`` ran on the RTL with sharing,
-       before plane switch-over and before the changes of the queue bank and
-       the ingress credit manager, with the machine to themselves. The
-       layout size meets 533 MHz by 20.2 ps. The full size misses it by 130
-       ps (target missed, below). Neither was run again on the current RTL,
-       whose changed units were each synthesized alone (``make synth_unit``)
-       and all meet the clock.
+     - ``make synth`` ran on the RTL with sharing, before plane switch-over
+       and before the changes of the queue bank and the ingress credit
+       manager, with the machine to itself, and misses 533 MHz by 130 ps
+       (Targets not met). It was not run again on the current RTL, whose
+       changed units were each synthesized alone (``make synth_unit``) and
+       all meet the clock. ``make synth_layout`` ran on both, and meets the
+       clock by 20.2 ps on the first and by 76.7 ps on the current RTL.
    * - Layout with sharing and plane switch-over
      - The units that sharing and plane switch-over changed, and that are
        laid out alone, were laid out again (``make pnr_unit``) and met every
@@ -195,8 +195,8 @@ Two targets of the requirements are missed where they were measured.
   border takes no buffering or copies. A third run that copied the phase
   register for the bank ports and built each bank where it stands was
   stopped by the out-of-memory killer beside other work. The layout size
-  (``make synth_layout``) meets the clock by 20.2 ps, and every unit alone
-  meets it. A phase register per group of banks in the RTL, or a layout of
+  (``make synth_layout``) meets the clock by 76.7 ps on the current RTL,
+  and every unit alone meets it. A phase register per group of banks in the RTL, or a layout of
   the banks as hard blocks with their own phase input timing, would be the
   next step.
 * ``make ci`` takes longer than its aim of 30 minutes (Time of a CI run,
