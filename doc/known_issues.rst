@@ -64,8 +64,10 @@ at the top level. These checks were run in part or not at all:
        state of the test list, whose trial mode took 50 minutes to reach the
        first slot.
    * - Full-size performance points
-     - No point of ``make perf`` or ``make perf-share`` but the plane point
-       has a result on the RTL with sharing or with plane switch-over. Every point was
+     - Of the points of ``make perf`` and ``make perf-share``, only
+       ``perf_throughput_50`` and ``perf_work_rtt64`` (run again on the
+       current RTL with the machine otherwise idle, figures unchanged) and
+       the plane point have a result on the RTL with sharing or later. Every point was
        queued on it (sharing off for the release-1.0 points), but the
        machine ran at a load average of about 50 with 0 to 8 GB of memory
        free, and a full-size run holds 6 to 7 GB at its peak. The kernel's
