@@ -65,9 +65,10 @@ at the top level. These checks were run in part or not at all:
        first slot.
    * - Full-size performance points
      - Of the points of ``make perf`` and ``make perf-share``, only
-       ``perf_throughput_50`` and ``perf_work_rtt64`` (run again on the
-       current RTL with the machine otherwise idle, figures unchanged) and
-       the plane point have a result on the RTL with sharing or later. Every point was
+       ``perf_throughput_50``, ``perf_work_rtt64``, ``perf_latency`` and
+       ``perf_share_lone`` (run again on the current RTL with the machine
+       otherwise idle, figures unchanged) and the plane point have a result
+       on the RTL with sharing or later. Every point was
        queued on it (sharing off for the release-1.0 points), but the
        machine ran at a load average of about 50 with 0 to 8 GB of memory
        free, and a full-size run holds 6 to 7 GB at its peak. The kernel's
@@ -95,17 +96,15 @@ at the top level. These checks were run in part or not at all:
        with a bucket enabled or with marking on, so the shaping and marking
        figures come from the chip-test size.
    * - Latency point in the simulator
-     - ``perf_latency`` met an internal fault of the simulator early in the
-       run, with one other full-size run beside it, 3 to 7 GB of memory free
-       and 3.2 GB held by the run, and the simulator then started the run
-       anew at a slower level (``tools/README.rst``). The other full-size
-       points did not show it. The earlier attempt stopped the same way, so
-       the cause lies in the simulator with this test and its options, not
-       in parallel runs or memory alone. No testbench change avoids it yet.
-       The restarted run was stopped after 34 minutes without having
-       printed a slot after slot 0, so the point has no result on the
-       current RTL, and its figure (2 slots over 1,792 cells)
-       is from the RTL with output rate shaping.
+     - ``perf_latency`` met an internal fault of the simulator early in two
+       runs on the loaded machine (load average about 50, one other
+       full-size run beside it, 3 to 7 GB of memory free), after which the
+       simulator started the run anew at a slower level and made no
+       progress for 34 minutes (``tools/README.rst``). Run again on the
+       current RTL with one other full-size run beside it on an otherwise
+       idle machine, it showed no fault and passed in 213 s with 2 slots
+       over 1,792 cells. The fault therefore comes with the loaded machine,
+       but its cause inside the simulator was not found.
    * - Plane switch-over at full size
      - ``perf_plane_switch`` ran at full size on main's RTL with the plane
        switch-over RTL merged and passed, with one seed and one load, every
