@@ -65,10 +65,14 @@ at the top level. These checks were run in part or not at all:
        first slot.
    * - Full-size performance points
      - Of the points of ``make perf`` and ``make perf-share``, only
-       ``perf_throughput_50``, ``perf_work_rtt64``, ``perf_latency`` and
-       ``perf_share_lone`` (run again on the current RTL with the machine
-       otherwise idle, figures unchanged) and the plane point have a result
-       on the RTL with sharing or later. Every point was
+       ``perf_throughput_50``, ``perf_work_rtt64``, ``perf_work_rtt32``,
+       ``perf_mc_perm``, ``perf_latency`` and ``perf_share_lone`` (run again
+       on the current RTL with the machine otherwise idle, figures
+       unchanged) and the plane point have a result on the RTL with sharing
+       or later. ``perf_share_four`` was ended by the out-of-memory killer
+       as the third full-size run at once. The points at 80, 90, 95 and 98%
+       load, ``perf_shares``, ``perf_work_rtt2`` and five sharing points
+       have no result on it. Every point was
        queued on it (sharing off for the release-1.0 points), but the
        machine ran at a load average of about 50 with 0 to 8 GB of memory
        free, and a full-size run holds 6 to 7 GB at its peak. The kernel's
