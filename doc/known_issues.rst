@@ -72,22 +72,18 @@ at the top level. These checks were run in part or not at all:
        or later. ``perf_share_four`` was ended by the out-of-memory killer
        as the third full-size run at once. The points at 80, 90, 95 and 98%
        load, ``perf_shares``, ``perf_work_rtt2`` and five sharing points
-       have no result on it. Every point was
-       queued on it (sharing off for the release-1.0 points), but the
-       machine ran at a load average of about 50 with 0 to 8 GB of memory
-       free, and a full-size run holds 6 to 7 GB at its peak. The kernel's
-       out-of-memory killer ended ``perf_throughput_98`` after 4 minutes,
-       ``perf_latency`` after 7 and ``perf_throughput_95`` after 35, each
-       beside one or two other full-size runs and the other jobs of the
-       machine. A second ``perf_throughput_98`` was stopped after 54
-       minutes, because a slot then took up to about 1.2 s (30 to 50 ms on
-       a quieter machine) and its 125,600 slots would have run for many
-       hours. The points at 50, 80 and 90% load, ``perf_shares``,
-       ``perf_mc_perm``, the three ``perf_work_*`` points and the six
-       sharing points were not started again. ``make perf`` now runs two
+       have no result on it. Those were first queued beside other work, at
+       a load average of about 50 with 0 to 8 GB of memory free, and a
+       full-size run holds 6 to 7 GB at its peak. The out-of-memory killer
+       ended ``perf_throughput_98`` after 4 minutes and
+       ``perf_throughput_95`` after 35, and a second ``perf_throughput_98``
+       was stopped after 54 minutes, because a slot then took up to about
+       1.2 s (30 to 50 ms on a quieter machine) and its 125,600 slots would
+       have run for many hours. On the idle machine at the end of the work
+       there was time only for the shorter points. ``make perf`` runs two
        points at a time.
 
-       The README's figures of these points therefore stand from earlier
+       The README's figures of the points not run again stand from earlier
        RTL. Every point of ``make perf`` ran on the RTL with output rate
        shaping, every bucket disabled, and ``perf_throughput_50`` and
        ``perf_work_rtt64`` again on the RTL with sharing, every enable
