@@ -56,3 +56,21 @@
              drained_slots, drained_blocked, drained_fenced);
     $display("  busy: %0d slots held back, %0d decided", busy_held, busy_decided);
   endfunction
+
+  // Drained rule as the proof states it, with all_left standing for the left bits of enabled
+  // inputs
+  logic [NUM_INPUTS-1:0] left_bits;
+
+  assign left_bits = {NUM_INPUTS{all_left}};
+
+  rdg_oarb_drained_props u_drained_props (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .phase_i       (phase),
+      .aligned_i     (aligned),
+      .nonempty_i    (nonempty),
+      .fence_i       (fence),
+      .input_enable_i('1),
+      .left_i        (left_bits),
+      .drained_i     (drained)
+  );

@@ -82,24 +82,6 @@ module tb_oarb;
 
   `include "rdg_oarb_drained_model.svh"
 
-  // Drained rule as the proof states it, with all_left standing for the left bits of enabled
-  // inputs
-  logic [NUM_INPUTS-1:0] left_bits;
-
-  assign left_bits = {NUM_INPUTS{all_left}};
-
-  rdg_oarb_drained_props u_drained_props (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .phase_i       (phase),
-      .aligned_i     (aligned),
-      .nonempty_i    (nonempty),
-      .fence_i       (fence),
-      .input_enable_i('1),
-      .left_i        (left_bits),
-      .drained_i     (drained)
-  );
-
   // A clear set at the end of phase 7 is driven in the phase 0 clock only, as the drain
   // sequencer drives it
   assign clear_now = clear & phase[PH_DECIDE_START];

@@ -68,24 +68,6 @@ module tb_oarb_shape;
 
   `include "rdg_oarb_drained_model.svh"
 
-  // Drained rule as the proof states it, with all_left standing for the left bits of enabled
-  // inputs
-  logic [NUM_INPUTS-1:0] left_bits;
-
-  assign left_bits = {NUM_INPUTS{all_left}};
-
-  rdg_oarb_drained_props u_drained_props (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .phase_i       (phase),
-      .aligned_i     (aligned),
-      .nonempty_i    (nonempty),
-      .fence_i       (fence),
-      .input_enable_i('1),
-      .left_i        (left_bits),
-      .drained_i     (drained)
-  );
-
   // Bucket properties on every shaper, and our own buckets on the arbiter's ports
   bind rdg_oarb_shaper rdg_oarb_shaper_props u_shaper_props (
       .clk_i         (clk_i),
