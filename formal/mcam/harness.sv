@@ -18,55 +18,19 @@ module formal_mcam
 
   localparam int unsigned LastPhase = SLOT_CYCLES - 1;
 
-  // Reset in the first clock only, then aligned from phase 0. After phase 7 the free input
-  // wait_i may hold the counter in waiting clocks with no phase, for as long as it asks.
-  // The bounded proof does not reach its depth in time with a wait after every slot, so
-  // there (FORMAL_FEW_WAITS) it may wait up to three clocks after the first and the third
-  // slot only.
-  logic first_q = 1'b1;
+  // Reset in the first clock only, then aligned slots with free waiting clocks
+  logic first_q;
   logic rst_n;
-
-  always_ff @(posedge clk_i) first_q <= 1'b0;
-  assign rst_n = !first_q;
-
-  logic [PHASE_W-1:0] phase_count_q;
   logic [SLOT_CYCLES-1:0] phase;
 
-  logic waiting_q;
-  logic wait_allowed;
-
-`ifdef FORMAL_FEW_WAITS
-  logic [2:0] slots_q;
-  logic [1:0] wait_length_q;
-
-  always_ff @(posedge clk_i) begin
-    if (first_q) begin
-      slots_q       <= '0;
-      wait_length_q <= '0;
-    end else begin
-      if (phase[LastPhase] && slots_q != '1) slots_q <= slots_q + 3'd1;
-      wait_length_q <= waiting_q ? wait_length_q + 2'd1 : '0;
-    end
-  end
-
-  assign wait_allowed = (slots_q == 3'd1 || slots_q == 3'd3) && wait_length_q < 2'd2;
-`else
-  assign wait_allowed = 1'b1;
-`endif
-
-  always_ff @(posedge clk_i) begin
-    if (first_q) begin
-      phase_count_q <= '0;
-      waiting_q <= 1'b0;
-    end else if (wait_i && wait_allowed && phase_count_q == PHASE_W'(LastPhase)) begin
-      waiting_q <= 1'b1;
-    end else begin
-      phase_count_q <= phase_count_q + PHASE_W'(1);
-      waiting_q <= 1'b0;
-    end
-  end
-
-  assign phase = waiting_q ? '0 : SLOT_CYCLES'(1) << phase_count_q;
+  formal_slots u_slots (
+      .clk_i    (clk_i),
+      .wait_i   (wait_i),
+      .first_o  (first_q),
+      .rst_no   (rst_n),
+      .phase_o  (phase),
+      .waiting_o()
+  );
 
   // Settings held for the whole run
   logic [NUM_INPUTS-1:0][COUNT_W-1:0] mc_area;

@@ -20,10 +20,10 @@ count: abc pdr
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D FORMAL_POOL_ONLY -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
-count: read_slang -D FORMAL_POOL_ONLY -D FORMAL_COUNT -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv rdg_mcam_count_props.sv harness.sv count_bind.sv
-bmc: read_slang -D FORMAL_FEW_WAITS -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
-cover: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv harness.sv
+prove: read_slang -D FORMAL_POOL_ONLY -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv formal_slots.sv harness.sv
+count: read_slang -D FORMAL_POOL_ONLY -D FORMAL_COUNT -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv rdg_mcam_count_props.sv formal_slots.sv harness.sv count_bind.sv
+bmc: read_slang -D FORMAL_FEW_WAITS -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv formal_slots.sv harness.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_mcam rdg_pkg.sv rdg_find_first.sv rdg_popcount.sv rdg_mcam_pkg.sv rdg_mcam_row.sv rdg_mcam_last.sv rdg_mcam_reinit.sv rdg_mcam_occupancy.sv rdg_mcam.sv rdg_mcam_props.sv formal_slots.sv harness.sv
 prep -top formal_mcam
 
 [files]
@@ -38,6 +38,7 @@ prep -top formal_mcam
 ../../rtl/mcam/rdg_mcam_occupancy.sv
 ../../rtl/mcam/rdg_mcam.sv
 ../../dv/unit/mcam/rdg_mcam_props.sv
+../common/formal_slots.sv
 ../../dv/unit/mcam/rdg_mcam_count_props.sv
 harness.sv
 count_bind.sv
