@@ -4,7 +4,9 @@
 // count the clocks since the last edge modulo eight, and phase 0 starts when that count
 // wraps. An edge never cuts a slot: the running slot goes on to its phase 7, and the counter
 // then shows no phase until the count wraps. The first edge after reset aligns the counter
-// silently, and every later edge that finds it away from phase 0 raises phase_error_o.
+// silently, and every later edge that finds it away from phase 0 raises phase_error_o. The
+// next phase and aligned flag leave as ports too, so that the queue manager's copies load
+// them in the same clock as our own registers.
 
 `include "rdg_assert.svh"
 
@@ -15,7 +17,9 @@ module rdg_slot_timer
     input  logic                   rst_ni,
     input  logic                   slot_sync_i,
     output logic [SLOT_CYCLES-1:0] phase_o,
+    output logic [SLOT_CYCLES-1:0] phase_next_o,
     output logic                   aligned_o,
+    output logic                   aligned_next_o,
     output logic                   phase_error_o
 );
 
@@ -69,7 +73,9 @@ module rdg_slot_timer
   end
 
   assign phase_o = phase_q;
+  assign phase_next_o = phase_d;
   assign aligned_o = aligned_q;
+  assign aligned_next_o = aligned_q || (synced_q && start);
   assign phase_error_o = error_q;
 
   // Assertions
@@ -100,6 +106,9 @@ module rdg_slot_timer
   `RDG_ASSERT(a_no_phase_0_before, rise |=> !phase_q[0] [* SLOT_CYCLES - 1], clk_i, rst_ni)
   `RDG_ASSERT(a_aligned_stays, aligned_q |=> aligned_q, clk_i, rst_ni)
   `RDG_ASSERT(a_aligned_at_phase_0, aligned_q && !$past(aligned_q) |-> phase_q[0], clk_i, rst_ni)
+  `RDG_ASSERT(a_phase_from_next, $past(rst_ni) |-> phase_q == $past(phase_next_o), clk_i, rst_ni)
+  `RDG_ASSERT(a_aligned_from_next, $past(rst_ni) |-> aligned_q == $past(aligned_next_o), clk_i,
+              rst_ni)
   `RDG_ASSERT(a_error_when_synced, error_q |-> synced_q, clk_i, rst_ni)
   `RDG_ASSERT_KNOWN(a_sync_known, slot_sync_i, clk_i, rst_ni)
   `RDG_COVER(c_longest_wait, phase_q == '0 [* SLOT_CYCLES - 1] ##1 phase_q[0], clk_i, rst_ni)
