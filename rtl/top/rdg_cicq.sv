@@ -38,7 +38,9 @@ module rdg_cicq
 
   // Slot timing
   logic [SLOT_CYCLES-1:0] phase;
+  logic [SLOT_CYCLES-1:0] phase_next;
   logic aligned;
+  logic aligned_next;
   logic phase_error;
 
   // Configuration
@@ -149,12 +151,14 @@ module rdg_cicq
   logic [NUM_OUTPUTS-1:0] recall_started;
 
   rdg_slot_timer u_slot_timer (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .slot_sync_i  (slot_sync_i),
-    .phase_o      (phase),
-    .aligned_o    (aligned),
-    .phase_error_o(phase_error)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .slot_sync_i   (slot_sync_i),
+    .phase_o       (phase),
+    .phase_next_o  (phase_next),
+    .aligned_o     (aligned),
+    .aligned_next_o(aligned_next),
+    .phase_error_o (phase_error)
   );
 
   rdg_csr u_csr (
@@ -299,7 +303,9 @@ module rdg_cicq
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .phase_i       (phase),
+    .phase_next_i  (phase_next),
     .aligned_i     (aligned),
+    .aligned_next_i(aligned_next),
     .arrival_i     (arrival),
     .mc_alloc_i    (mc_alloc),
     .subport_mode_i(port_mode),

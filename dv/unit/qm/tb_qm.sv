@@ -25,7 +25,9 @@ module tb_qm;
   always #1 clk = ~clk;
 
   logic       [ SLOT_CYCLES-1:0]                                phase;
+  logic       [ SLOT_CYCLES-1:0]                                phase_next;
   logic                                                         aligned;
+  logic                                                         aligned_next;
   arrival_t   [  NUM_INPUTS-1:0]                                arrival;
   mc_alloc_t  [  NUM_INPUTS-1:0]                                mc_alloc;
   port_mode_e [ NUM_OUTPUTS-1:0]                                mode;
@@ -59,7 +61,9 @@ module tb_qm;
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .phase_i       (phase),
+      .phase_next_i  (phase_next),
       .aligned_i     (aligned),
+      .aligned_next_i(aligned_next),
       .arrival_i     (arrival),
       .mc_alloc_i    (mc_alloc),
       .subport_mode_i(mode),
@@ -111,6 +115,10 @@ module tb_qm;
             fail($sformatf("bank of group %0d, column %0d: sharing inputs miswired", group,
                            column));
           end
+          if (u_dut.g_group[group].g_column[column].u_bank.phase_i !== phase
+              || u_dut.g_group[group].g_column[column].u_bank.aligned_i !== aligned) begin
+            fail($sformatf("bank of group %0d, column %0d: phase copy differs", group, column));
+          end
           for (int row = 0; row < BANK_ROWS; row++) begin
             if (share_flags[column][group*BANK_ROWS+row]
                     !== u_dut.g_group[group].g_column[column].u_bank.share_flags_o[row]
@@ -143,6 +151,10 @@ module tb_qm;
   int                                           cycle;
   int                                           phase_now;
   int                                           prev_phase;
+  // The phase and aligned flag of the clock after the driven one, for the unit's phase copies
+  int                                           phase_ahead;
+  bit                                           aligned_now;
+  bit                                           aligned_ahead;
 
   // Waiting clocks after phase 7 (phase_now is -1 in one), and the store commands seen in
   // the clock after phase 7, which hold to the end of phase 0
@@ -515,6 +527,10 @@ module tb_qm;
     end
   endtask
 
+  function automatic logic [SLOT_CYCLES-1:0] phase_bits(int index);
+    return (index < 0) ? '0 : phase_onehot(index);
+  endfunction
+
   function automatic int next_wait();
     int clocks;
     clocks = $urandom_range(1, 7);
@@ -565,8 +581,11 @@ module tb_qm;
       model.mc_area[row] = area;
     end
 
-    phase = '0;
+    // In reset the inputs show the timer's reset values
+    phase = phase_onehot(0);
+    phase_next = phase_onehot(1);
     aligned = 1'b0;
+    aligned_next = 1'b0;
     arrival = '0;
     mc_alloc = '0;
     decision = '0;
@@ -591,10 +610,12 @@ module tb_qm;
     slot_count = 0;
     cycle = 0;
     repeat (3) @(posedge clk);
-    rst_n   <= 1'b1;
-    aligned <= 1'b1;
-    phase   <= phase_onehot(0);
-    phase_now  = 0;
+    // Aligned from the phase 0 of the second slot, as the timer shows it after an edge
+    rst_n <= 1'b1;
+    phase_now = 0;
+    phase_ahead = 1;
+    aligned_now = 1'b0;
+    aligned_ahead = 1'b0;
     prev_phase = -1;
 
     while (slot_count < slots_wanted) begin
@@ -625,21 +646,26 @@ module tb_qm;
         slot_count++;
       end
 
-      // Next clock, a waiting one after phase 7 now and then
+      // Next clock, and the one after it, with waiting clocks after phase 7 now and then
+      prev_phase = phase_now;
+      phase_now = phase_ahead;
+      aligned_now = aligned_ahead;
+      if (phase_now < 0) waiting_clocks++;
       if (stretch && phase_now == SLOT_CYCLES - 1 && init_done && $urandom_range(99) < 40) begin
         wait_left = next_wait();
         waits++;
       end
-      prev_phase = phase_now;
       if (wait_left > 0) begin
         wait_left--;
-        waiting_clocks++;
-        phase_now = -1;
-        phase <= '0;
+        phase_ahead = -1;
       end else begin
-        phase_now = (phase_now + 1) % SLOT_CYCLES;
-        phase <= phase_onehot(phase_now);
+        phase_ahead = (phase_now + 1) % SLOT_CYCLES;
       end
+      aligned_ahead = aligned_ahead || phase_ahead == 0;
+      phase <= phase_bits(phase_now);
+      phase_next <= phase_bits(phase_ahead);
+      aligned <= aligned_now;
+      aligned_next <= aligned_ahead;
       // Marking settings change only at the start of phase 0
       if (phase_now == 0) begin
         for (int column = 0; column < NUM_OUTPUTS; column++) slot_mark[column] = next_mark(column);
