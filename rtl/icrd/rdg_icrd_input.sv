@@ -80,13 +80,15 @@ module rdg_icrd_input
 
   // Domain state
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
+    localparam int unsigned IncrementW = (d < MC_DOMAIN_BASE) ? 1 : MC_COUNT_W;
+
     logic [MC_COUNT_W-1:0] count;
-    logic                  loan;
     logic                  revoke;
     logic                  grant;
     logic                  held_grant_hit;
     logic [   LIMIT_W-1:0] held_amount;
-    logic [   TOTAL_W-1:0] held_amount_more;
+    logic [IncrementW-1:0] increment_q;
+    logic [   TOTAL_W-1:0] grant_operand;
 
     if (d < MC_DOMAIN_BASE) begin : g_unicast
       localparam int unsigned K = d / UcPerGroup;
@@ -95,9 +97,9 @@ module rdg_icrd_input
 
       logic domain_match;
       logic output_match;
+      logic loan_counted;
 
       assign count = MC_COUNT_W'(uc_hit_i[K][O] && uc_subport_i[K][O] == SUBPORT_W'(S));
-      assign loan = loan_q[K][O];
 
       assign output_match = !ctrl_i[K].mc && ctrl_i[K].output_index == OUTPUT_W'(O);
       assign domain_match = output_match && ctrl_row_hit_i[K] &&
@@ -118,14 +120,25 @@ module rdg_icrd_input
           ctrl_held_i[K].output_index == OUTPUT_W'(O) && ctrl_row_hit_held_i[K] &&
           ctrl_held_i[K].subport == SUBPORT_W'(S);
       assign held_amount = ctrl_held_i[K].amount;
-      assign held_amount_more = amount_more[K];
+
+      // A loan adds its second credit through the grant operand, with the amount plus one
+      // when a grant lands with it. The add then keeps one operand and a carry-in, as
+      // without sharing.
+      assign loan_counted = increment_q[0] && loan_q[K][O];
+
+      always_comb begin
+        if (held_grant_hit) begin
+          grant_operand = loan_counted ? amount_more[K] : TOTAL_W'(held_amount);
+        end else begin
+          grant_operand = TOTAL_W'(loan_counted);
+        end
+      end
     end else begin : g_multicast
       localparam int unsigned K = d - MC_DOMAIN_BASE;
 
       logic domain_match;
 
       assign count = mc_count_i[K];
-      assign loan = 1'b0;
       assign domain_match = ctrl_i[K].mc && ctrl_row_hit_i[K];
 
       always_comb begin
@@ -140,37 +153,23 @@ module rdg_icrd_input
 
       assign held_grant_hit = held_grant[K] && ctrl_held_i[K].mc && ctrl_row_hit_held_i[K];
       assign held_amount = ctrl_held_i[K].amount;
-      assign held_amount_more = amount_more[K];
+
+      // Multicast records carry no loan
+      assign grant_operand = held_grant_hit ? TOTAL_W'(held_amount) : '0;
     end
 
     // Landing and pick effects
     // The credit records of a slot see the frozen flag from before its control record, so
     // a departure in the slot of a revoke counts and one in the slot of a grant is absorbed.
     // The increment they make is held, and the total adds it with the grant at the next phase 0.
-    // A unicast increment is one, and a loan adds its second credit through the grant operand,
-    // with the amount plus one when a grant lands with it. The add then keeps one operand and
-    // a carry-in, as without sharing.
-    localparam int unsigned IncrementW = (d < MC_DOMAIN_BASE) ? 1 : MC_COUNT_W;
-
+    // A unicast increment is one, and a multicast one is the row's count of copies.
     logic [   TOTAL_W-1:0] total_q;
     logic                  frozen_q;
     logic [  REPEAT_W-1:0] repeats_q;
     logic                  changed_q;
     logic                  frozen_next;
-    logic [IncrementW-1:0] increment_q;
-    logic                  loan_counted;
-    logic [   TOTAL_W-1:0] grant_operand;
 
     assign frozen_next = revoke || (frozen_q && !grant);
-    assign loan_counted = increment_q[0] && loan;
-
-    always_comb begin
-      if (held_grant_hit) begin
-        grant_operand = loan_counted ? held_amount_more : TOTAL_W'(held_amount);
-      end else begin
-        grant_operand = TOTAL_W'(loan_counted);
-      end
-    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
