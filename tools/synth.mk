@@ -62,6 +62,17 @@ syn.qm.top := rdg_qm
 syn.qm.files := $(SYNTH_UNIT_PREFIX) -f rtl/qm.f
 syn.qm.timeout := $(SYNTH_TOP_TIMEOUT)
 
+# The queue manager with its bank built once and kept, as in the full instance,
+# for the paths that end at the bank ports
+syn.qm_kept.top := rdg_qm
+syn.qm_kept.files := $(SYNTH_UNIT_PREFIX) -f rtl/qm.f
+syn.qm_kept.timeout := $(SYNTH_TOP_TIMEOUT)
+syn.qm_kept.options := keep=rdg_qm_bank
+
+# The slot timer sits in the instance top, outside every unit.
+syn.slot_timer.top := rdg_slot_timer
+syn.slot_timer.files := $(SYNTH_UNIT_PREFIX) rtl/hdr_rx/rdg_slot_timer.sv
+
 syn.cicq.top := rdg_cicq
 syn.cicq.files := -f rtl/rdg_cicq.f
 syn.cicq.timeout := $(SYNTH_TOP_TIMEOUT)
@@ -75,7 +86,7 @@ syn.cicq_layout.timeout := $(SYNTH_TOP_TIMEOUT)
 
 SYNTH_UNITS ?= qm_bank oarb ecrd hdr_rx icrd fcx csr dsc ehb mcam drain
 SYNTH_LARGE_UNITS ?= qm
-SYNTH_NAMED_UNITS ?= qm_recall
+SYNTH_NAMED_UNITS ?= qm_recall qm_kept slot_timer
 
 # One run
 # The folder is cleared first, so a report of an earlier run never stands in
