@@ -375,13 +375,40 @@ Three cases defer a multicast release to a later slot:
 * the departing crosspoint was fenced at phase 1, after the arbiter's sample
   at phase 0 had found it eligible.
 
-A deferred release goes out like the release records of a reinit (Drain and
-resync, Steps): on the lane of an output that decides no multicast cell in
-that slot, or on the row's immediate record when no immediate release needs
-it, from the slot after the departure on. For example, when outputs 2 and 5
-take the last two copies of address 7 of row 9 in slot u, lane 2 carries the
-record of row 9 in slot u, unless the grant walker looked up row 9 in slot
-u.
+For example, when outputs 2 and 5 take the last two copies of address 7 of
+row 9 in slot u, lane 2 carries the record of row 9 in slot u, unless the
+grant walker looked up row 9 in slot u.
+
+Deferred and reinit records. Each row counts the deferred releases and the
+releases of a reinit (Drain and resync, Steps) that it still has to send. A
+release deferred from a departure in slot u joins the count at the end of
+slot u. The releases of a reinit at the end of slot A join it during slot
+A + 1, after the lanes of that slot have been given. The records go out in
+two ways:
+
+1. Lanes. The lanes of the outputs that decide no multicast cell in slot v
+   go to one row, the lowest row whose count is not zero at the start of
+   slot v. That row puts one record on each of them, lowest output first,
+   until its count is used up, and no other row uses a lane in slot v.
+2. Immediate records. At the end of slot v every row whose count is not
+   zero puts one record on its immediate record of slot v + 1, unless an
+   immediate release of the row's header of slot v needs it. Releases
+   deferred in slot v itself do not count here.
+
+So a release deferred in slot u goes out in slot u + 1 when its row is the
+lowest row with a count and a lane is free, and otherwise on the lanes of a
+later slot or on its immediate record from slot u + 2 on. The records of a
+reinit in slot A go out from slot A + 2. For example, when rows 3 and 11 each
+hold one record at the start of slot v and only outputs 0 and 2 decide no
+multicast cell, row 3 takes lane 0, lane 2 stays empty, and the record of
+row 11 goes out on its immediate record of slot v + 1. When the header of
+input 11 in slot v needs that record, row 11 waits for the lanes of slot
+v + 1 or its immediate record of slot v + 2. Giving the lanes to
+the lowest row holds a higher row back only while the rows below it have
+records, and those run out: a row's count grows only by its own deferred
+and reinit releases, and every row with a count also sends one record per
+slot on its immediate record, which only its own input's immediate releases
+can take.
 
 Coalescer
 ~~~~~~~~~
@@ -1498,10 +1525,8 @@ pending. The grants of the row follow from slot G + 1 and the output's set,
 for a request that covers both, in slot G + 1. A disable that applies is
 never held, because nothing is live after it.
 
-A row's reinit records go on the exchange lanes of outputs that decide no
-multicast cell in the slot, and in every slot in which the row's
-immediate record carries no immediate release, one goes on it. An input that
-sends nothing, as one being drained, therefore loses at least one record per
+A row's reinit records go out on free lanes and on the row's immediate
+record in the order of Departures and records. An input that sends nothing, as one being drained, therefore loses at least one record per
 slot from slot A + 2 on. With N records of row p pending at the end of slot
 A + 1 (N is at most the old ``MC_AREA[p]`` plus the records left from earlier
 reinits), the held set is handed over in slot A + N + 2 at the latest, and

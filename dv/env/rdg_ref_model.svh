@@ -144,6 +144,7 @@ class rdg_ref_model;
   int release_reinit_slot[NUM_GROUPS][NUM_INPUTS];
   bit [NUM_OUTPUTS-1:0] mc_lanes_taken[NUM_GROUPS];
   bit immediate_used[NUM_GROUPS][NUM_INPUTS];
+  int deferred_now[NUM_GROUPS][NUM_INPUTS];
   int reinit_cleared[NUM_GROUPS][NUM_INPUTS][XP_DEPTH];
   int deferred_count;
   int late_records_sent;
@@ -1491,6 +1492,7 @@ class rdg_ref_model;
         release_from[group][row].delete();
         release_reinit_slot[group][row] = -1;
         immediate_used[group][row] = 0;
+        deferred_now[group][row] = 0;
         for (int addr = 0; addr < XP_DEPTH; addr++) reinit_cleared[group][row][addr] = -1;
       end
     end
@@ -1509,6 +1511,7 @@ class rdg_ref_model;
     if (lookup == 0 && enable_grant_waits(group, row)) lookup = -1;
     if (lookup > 0 || after_reinit) begin
       release_from[group][row].push_back(core_slot + 1);
+      deferred_now[group][row]++;
       deferred_count++;
       if (deferred_count <= 20)
         tb_info($sformatf("instance %0d row %0d: release of address %0d in slot %0d deferred (%s)", group, row, addr,
@@ -1565,6 +1568,12 @@ class rdg_ref_model;
     return count;
   endfunction
 
+  function int records_ready(int group, int row, int exchange_slot);
+    int count = 0;
+    foreach (release_from[group][row][position]) if (release_from[group][row][position] <= exchange_slot) count++;
+    return count;
+  endfunction
+
   function int take_release(int group, int row, int exchange_slot);
     for (int position = 0; position < release_from[group][row].size(); position++)
       if (release_from[group][row][position] <= exchange_slot) begin
@@ -1574,8 +1583,10 @@ class rdg_ref_model;
     return 0;
   endfunction
 
-  // Slot u: the free lanes carry waiting records, lowest row first; then at
-  // phase 7 every row whose immediate record is free picks one for slot u + 1
+  // Slot u: the free lanes go to the lowest row with records at the start
+  // of the slot; then at phase 7 every row whose immediate record is free
+  // picks one for slot u + 1, from the records it held before this slot's
+  // deferrals
   function void releases_out(int core_slot, rdg_cell departing[NUM_PORTS]);
     for (int port = 0; port < NUM_PORTS; port++) begin
       rdg_cell item = departing[port] != null ? departing[port] : flush_pick[port];
@@ -1583,15 +1594,21 @@ class rdg_ref_model;
     end
     for (int group = 0; group < NUM_GROUPS; group++) begin
       int lanes = NUM_OUTPUTS - popcount16(16'(mc_lanes_taken[group]));
-      for (int row = 0; row < NUM_INPUTS && lanes > 0; row++)
+      for (int row = 0; row < NUM_INPUTS; row++) begin
+        if (records_ready(group, row, core_slot) == 0) continue;
         while (lanes > 0 && take_release(group, row, core_slot)) begin
           lanes--;
           push_release(group, row, core_slot, core_slot);
         end
+        break;
+      end
       for (int row = 0; row < NUM_INPUTS; row++) begin
-        if (!immediate_used[group][row] && take_release(group, row, core_slot + 1))
+        if (!immediate_used[group][row] && records_ready(group, row, core_slot + 1) > deferred_now[group][row]) begin
+          void'(take_release(group, row, core_slot + 1));
           push_release(group, row, core_slot + 1, core_slot);
+        end
         immediate_used[group][row] = 0;
+        deferred_now[group][row] = 0;
       end
     end
   endfunction
