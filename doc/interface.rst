@@ -500,9 +500,22 @@ domain leaves its set when it is granted, when a revoke that covers it is
 sent and when it stops being live.
 
 The enable walk. An enable reaches the grant walker two clocks after
-``PORT_EN`` changes, waiting clocks not counted: in phase 2 of slot S0 for an
-enable request, and in the second clock after the access phase for a direct
-write. An init sweep that ends after the write stands in for it. The clock
+``PORT_EN`` changes, waiting clocks not counted, when it sets a bit that was
+clear. An enable request that applies at phase 0 of slot S0 arrives in phase
+2 of S0. A direct write whose access phase is phase k of slot w arrives as
+the table gives, where a waiting clock counts as the phase 7 before it:
+
+========================== ==========================
+access phase of the write  arrival
+========================== ==========================
+phase 0 to 5 of slot w     phase k + 2 of slot w
+phase 6 of slot w          phase 0 of slot w + 1
+phase 7, or a waiting      phase 1 of slot w + 1
+clock after it
+========================== ==========================
+
+An enable written during the init sweep arrives in the clock after the
+sweep ends, whatever the clock of its write. The clock
 in which it arrives sets the enable wait to ``DRAIN_TIME``, and the wait
 counts down at phase 0 of every later slot, so after an enable in slot w it
 runs out at phase 0 of slot w + ``DRAIN_TIME``. The walk is open in a clock
@@ -536,10 +549,22 @@ example, at the chip-test size with every port enabled and in port mode, a
 resync of port 6 in instance 1 (local output 2) grants (6, 4, 0) in slot H +
 1, (0, 6, 0) to (5, 6, 0) in slots H + 2 to H + 7, (6, 5, 0), (6, 6, 0),
 (6, 7, 0) and the multicast domain of row 6 in slots H + 8 to H + 11, and
-(7, 6, 0) to (15, 6, 0) in slots H + 12 to H + 20. A request that sent a revoke completes in the first slot from its last grant
-at whose end no grant of the instance waits, the enable wait and enable
-grants included, so a drain that meets the enable of another port
-completes after that port's grants.
+(7, 6, 0) to (15, 6, 0) in slots H + 12 to H + 20.
+
+A request that sent a revoke completes in the first slot from its last
+grant at whose end no grant of the instance waits, the enable wait and
+enable grants included, so a drain that meets the enable of another port
+completes after that port's grants. The walker judges this from phase 6 of
+the slot: a grant waits when the enable wait has not run out in phase 6,
+when a domain waits for its enable grant (it is live, has had no grant since
+it became live, is in no set and is not held by a revoke) with the enables
+that arrived up to phase 6, or when a set domain waits. An enable that
+arrives in phase 7 therefore does not hold back a request that completes in
+that slot. For example, with ``DRAIN_TIME`` 40, a resync that grants its last
+domain in slot 500 while an enable written in slot 480 still waits (its
+wait runs out at phase 0 of slot 520) completes only in the slot of the last
+enable grant of that port, from slot 521 on, or later when set grants or
+revokes hold those grants back.
 
 The limit of unicast domain (i, p, s) is ``min(UC_LIMIT[p], area)``, where
 the area is ``XP_DEPTH - MC_AREA[i]`` in port mode and ``floor((XP_DEPTH -
@@ -1508,7 +1533,8 @@ only.
    request covers row p and output o, the output's set is handed to the ingress credit manager
    one slot after the row's, so such a request completes in slot A + 1 at
    the earliest, except a disable, which leaves nothing live. The request
-   completes in the slot of its last grant, or in slot A when there is none:
+   completes in the slot of its last grant, or in slot A when there is none,
+   or later while enable grants of the instance wait (Order of the grants):
    ``IRQ_STATUS.DRAIN_DONE`` is set, and the next request can start in the
    following slot.
 

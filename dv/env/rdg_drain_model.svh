@@ -83,6 +83,27 @@ class rdg_drain_model;
   int recalls_dropped;
   int recalls_granted;
 
+  // grant walker: the PORT_EN bits it sees, the enable wait at the end of
+  // the slot, the enable grant chosen for the next slot and the domains
+  // granted since they became live
+  bit [NUM_PORTS-1:0] walk_enabled;
+  int walk_wait;
+  enable_arrival_t arrivals[$];
+  int choice_slot;
+  int choice_row;
+  int choice_domain;
+  bit issue_now;
+  bit walk_granted[NUM_INPUTS][NUM_DOMAINS];
+  int enable_grants;
+  int enable_grants_withheld;
+  int finishes_held;
+  // the slot being run, clock by clock: the wait during each phase, an
+  // enable arriving in it, and the enables seen from it on
+  bit walk_aligned;
+  int wait_at[SLOT_CYCLES];
+  bit arrival_at[SLOT_CYCLES];
+  bit [NUM_PORTS-1:0] enabled_at[SLOT_CYCLES];
+
   // history, for the status reads
   int busy_from[$];
   int busy_to[$];
@@ -114,6 +135,18 @@ class rdg_drain_model;
     finish_slot.delete();
     finish_aborted.delete();
     reads.delete();
+    walk_enabled = '0;
+    walk_wait = 0;
+    arrivals.delete();
+    choice_slot = -1;
+    issue_now = 0;
+    for (int row = 0; row < NUM_INPUTS; row++)
+      for (int domain = 0; domain < NUM_DOMAINS; domain++) walk_granted[row][domain] = 0;
+    for (int phase = 0; phase < SLOT_CYCLES; phase++) begin
+      wait_at[phase] = 0;
+      arrival_at[phase] = 0;
+      enabled_at[phase] = '0;
+    end
   endfunction
 
   function int port_of(int output_number);
@@ -151,7 +184,11 @@ class rdg_drain_model;
   function void slot_start(int u);
     now = u;
     if (!running) try_start(u);
-    if (!running) return;
+    if (running) drain_step(u);
+    walk_start(u);
+  endfunction
+
+  function void drain_step(int u);
     case (step)
       STEP_WAIT: begin
         if (u == check_start) begin
@@ -197,8 +234,13 @@ class rdg_drain_model;
         start_grants(u + 1);
       end
       if (step == STEP_GRANT) send_grants(u);
-      if (step == STEP_GRANT && u == done_slot) finish(u);
     end
+    walk_end(u);
+    // a request that sent a revoke ends only when no grant of the instance
+    // waits, enable grants included
+    if (running && step == STEP_GRANT && u >= done_slot && (direct || !walk_busy())) finish(u);
+    if (running && step == STEP_RECALL && recall_grant_slot >= 0 && u >= recall_grant_slot && !walk_busy())
+      end_recall(u);
     check_reads(u);
   endfunction
 
@@ -288,6 +330,12 @@ class rdg_drain_model;
     else model.grant_earliest[recall_item.row][domain] = -1;
     recalls_granted++;
     model.coverage.share_cg.sample(SHARE_RECALL_GRANT);
+  endfunction
+
+  function void end_recall(int u);
+    if (u > recall_grant_slot)
+      tb_info($sformatf("instance %0d: the recall granted in slot %0d ends in slot %0d, after the enable grants", group,
+                        recall_grant_slot, u));
     running = 0;
     busy_to[busy_to.size() - 1] = u;
     recall_revoke_slot = -1;
@@ -394,6 +442,8 @@ class rdg_drain_model;
   function void enable_now();
     int port = job.port;
     cfg.set_enable_in(group, port, 1);
+    // the apply at phase 0 reaches the grant walker at phase 2
+    arrivals.push_back('{now, 2, -1, NUM_PORTS'(1) << port});
     model.share.apply_reset_row(group, port);
     if (owner) model.share.apply_reset_column(port);
     if (owner) begin
@@ -518,6 +568,7 @@ class rdg_drain_model;
 
   // A grant of the row in slot u, which looks up the row's occupancy
   function bit looks_up(int row, int u);
+    if (choice_slot == u && choice_row == row) return 1;
     if (running && step == STEP_RECALL)
       return u == recall_grant_slot && row == recall_item.row &&
              cfg.domain_live(row, recall_item.port * NUM_SUBPORTS + recall_item.subport);
@@ -540,6 +591,7 @@ class rdg_drain_model;
       DRAIN_ENABLE: begin
         if (owner) model.flush_on[port] = 0;
         cfg.set_enable_in(group, port, 0);
+        walk_enabled[port] = 1'b0;
         if (owner) cfg.share_to_live(port);
       end
       default: ;
@@ -694,6 +746,11 @@ class rdg_drain_model;
   endfunction
 
   function void finish(int u);
+    if (u > done_slot) begin
+      finishes_held++;
+      tb_info($sformatf("instance %0d drain of port %0d: last set grant in slot %0d, done in slot %0d after the enable grants",
+                        group, job.port, done_slot, u));
+    end
     running = 0;
     busy_to[busy_to.size() - 1] = u;
     finish_slot.push_back(u);
@@ -734,6 +791,148 @@ class rdg_drain_model;
     item.flushed = 1;
     model.discarded++;
     if (item.pending == '0) model.cell_by_id.delete(item.id);
+  endfunction
+
+  // Grant walker
+  // Every enable grant is predicted here from the PORT_EN writes, the enable
+  // requests and the drains of the instance.
+  function bit walk_live(bit [NUM_PORTS-1:0] enables, int row, int domain);
+    if (!enables[row]) return 0;
+    if (domain >= MC_DOMAIN_BASE) return cfg.mc_area[group][row] != 0;
+    return enables[domain / NUM_SUBPORTS] && !cfg.domain_unused(domain);
+  endfunction
+
+  function bit walk_fresh(bit [NUM_PORTS-1:0] enables, int row, int domain);
+    return walk_live(enables, row, domain) && !walk_granted[row][domain] && model.grant_earliest[row][domain] != GRANT_HOLD;
+  endfunction
+
+  function int row_domain(int row, int index);
+    if (index == NUM_OUTPUTS * NUM_SUBPORTS) return MC_DOMAIN_BASE + group;
+    return (group * NUM_OUTPUTS + index / NUM_SUBPORTS) * NUM_SUBPORTS + index % NUM_SUBPORTS;
+  endfunction
+
+  // The first row with a domain waiting for its enable grant, by the
+  // enables of one clock, and its first such domain by those of the next
+  function bit first_fresh(bit [NUM_PORTS-1:0] row_enables, bit [NUM_PORTS-1:0] domain_enables, output int row,
+                           output int domain);
+    row = -1;
+    domain = -1;
+    for (int candidate = 0; candidate < NUM_INPUTS && row < 0; candidate++)
+      for (int index = 0; index <= NUM_OUTPUTS * NUM_SUBPORTS; index++)
+        if (walk_fresh(row_enables, candidate, row_domain(candidate, index))) begin
+          row = candidate;
+          break;
+        end
+    if (row < 0) return 0;
+    for (int index = 0; index <= NUM_OUTPUTS * NUM_SUBPORTS; index++)
+      if (walk_fresh(domain_enables, row, row_domain(row, index))) begin
+        domain = row_domain(row, index);
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  function bit revoke_in(int u);
+    if (!running) return 0;
+    if (step == STEP_RECALL) return u == recall_revoke_slot;
+    return u == row_revoke_slot || u == output_revoke_slot;
+  endfunction
+
+  function bit walk_open(int phase);
+    return walk_aligned && wait_at[phase] == 0 && !arrival_at[phase];
+  endfunction
+
+  // Phase 0 of slot u, after the drain's step: the enables that arrive in
+  // each clock, the enable wait, which an arrival sets to DRAIN_TIME and the
+  // phase 0 clock counts down, and whether the choice of u - 1 goes out
+  function void walk_start(int u);
+    int wait_left = walk_wait;
+    bit [NUM_PORTS-1:0] enables = walk_enabled;
+    walk_aligned = model.aligned_before(u);
+    while (model.share.enable_arrivals[group].size() > 0) arrivals.push_back(model.share.enable_arrivals[group].pop_front());
+    // An enable written during the init sweep arrives in the clock after
+    // the sweep. We run slot u in the clock of phase 3 of u + 1, so slot u
+    // began eleven clocks ago when it had no waiting clocks.
+    foreach (arrivals[position]) begin
+      int sweep_end = model.release_cycle + XP_DEPTH + 8;
+      int slot_base = model.now_cycle - PH_EGRESS - SLOT_CYCLES;
+      if (arrivals[position].cycle < 0 || arrivals[position].cycle > sweep_end) continue;
+      if (sweep_end + 1 >= slot_base + SLOT_CYCLES) begin
+        arrivals[position].slot = u + 1 + (sweep_end + 1 - slot_base - SLOT_CYCLES) / SLOT_CYCLES;
+        continue;
+      end
+      arrivals[position].slot = u;
+      arrivals[position].phase = sweep_end + 1 < slot_base ? 0 : sweep_end + 1 - slot_base;
+      arrivals[position].cycle = -1;
+    end
+    for (int phase = 0; phase < SLOT_CYCLES; phase++) begin
+      bit [NUM_PORTS-1:0] rising = '0;
+      foreach (arrivals[position]) begin
+        if (arrivals[position].slot < u)
+          tb_error($sformatf("instance %0d: an enable of slot %0d phase %0d reached the model in slot %0d", group,
+                             arrivals[position].slot, arrivals[position].phase, u));
+        if (arrivals[position].slot < u || (arrivals[position].slot == u && arrivals[position].phase == phase))
+          rising |= arrivals[position].ports & ~enables;
+      end
+      for (int position = arrivals.size() - 1; position >= 0; position--)
+        if (arrivals[position].slot < u || (arrivals[position].slot == u && arrivals[position].phase == phase))
+          arrivals.delete(position);
+      arrival_at[phase] = rising != '0;
+      enables |= rising;
+      enabled_at[phase] = enables;
+      wait_at[phase] = wait_left;
+      if (arrival_at[phase]) wait_left = cfg.drain_time[group];
+      else if (phase == 0 && walk_aligned && wait_left > 0) wait_left--;
+    end
+    walk_wait = wait_left;
+    walk_enabled = enables;
+    issue_now = choice_slot == u && !revoke_in(u) && walk_open(3);
+    if (choice_slot == u && !issue_now) begin
+      enable_grants_withheld++;
+      tb_info($sformatf("instance %0d: the enable grant of input %0d domain %0d chosen for slot %0d is withheld (%s)", group,
+                        choice_row, choice_domain, u, revoke_in(u) ? "revoke" : "walk closed"));
+    end
+  endfunction
+
+  // A set domain waits for its grant at the end of slot u
+  function bit set_waits(int u);
+    if (!running) return 0;
+    if (step == STEP_RECALL)
+      return recall_grant_slot == u + 1 && cfg.domain_live(recall_item.row, recall_item.port * NUM_SUBPORTS + recall_item.subport);
+    return step == STEP_GRANT && turns.size() > 0 && turns[0].slot == u + 1;
+  endfunction
+
+  // Phase 7 of slot u, after the set grants: the enable grant of u, the
+  // grants that lapse with their domain, and the choice for u + 1
+  function void walk_end(int u);
+    int row;
+    int domain;
+    if (issue_now) begin
+      enable_grants++;
+      model.grant_sent(choice_row, choice_domain, u, 1);
+    end
+    issue_now = 0;
+    for (row = 0; row < NUM_INPUTS; row++)
+      for (int index = 0; index <= NUM_OUTPUTS * NUM_SUBPORTS; index++) begin
+        domain = row_domain(row, index);
+        if (!walk_live(walk_enabled, row, domain)) walk_granted[row][domain] = 0;
+      end
+    choice_slot = -1;
+    if (set_waits(u) || !walk_open(5)) return;
+    if (!first_fresh(enabled_at[5], enabled_at[6], row, domain)) return;
+    choice_slot = u + 1;
+    choice_row = row;
+    choice_domain = domain;
+  endfunction
+
+  // Grants outstanding at the slot boundary, as the walker shows them in
+  // phase 6: the enable wait, a domain waiting for its enable grant, or a
+  // set domain
+  function bit walk_busy();
+    int row;
+    int domain;
+    if (wait_at[6] != 0 || turns.size() > 0) return 1;
+    return first_fresh(enabled_at[6], enabled_at[6], row, domain);
   endfunction
 
   // Status reads are checked once the model has passed their slot

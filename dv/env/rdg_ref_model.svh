@@ -165,8 +165,12 @@ class rdg_ref_model;
   int revoke_seen_slot[NUM_INPUTS][NUM_DOMAINS];
   int domain_departures[NUM_INPUTS][NUM_DOMAINS];
   int grant_earliest[NUM_INPUTS][NUM_DOMAINS];
-  // a grant the core has sent and the egress headers have not yet shown
+  // a grant the core has sent and the egress headers have not yet shown,
+  // and whether it was an enable grant
   bit grant_unseen[NUM_INPUTS][NUM_DOMAINS];
+  bit enable_unseen[NUM_INPUTS][NUM_DOMAINS];
+  // a domain that a test lets follow its updates, where the model cannot
+  // tell a fence's slot
   int loose_until[NUM_INPUTS][NUM_DOMAINS];
   int discarded;
 
@@ -324,6 +328,7 @@ class rdg_ref_model;
         domain_departures[row][domain] = 0;
         grant_earliest[row][domain] = -1;
         grant_unseen[row][domain] = 0;
+        enable_unseen[row][domain] = 0;
         loose_until[row][domain] = -1;
       end
   endfunction
@@ -756,12 +761,13 @@ class rdg_ref_model;
     return uc_occ[xp_index(domain / NUM_SUBPORTS, row)][domain % NUM_SUBPORTS];
   endfunction
 
-  // Grant of a drain, resync or recall in slot u, after the departures and
-  // credit records of u: the limit, or A = max(G, n) at a sharing
-  // crosspoint, less the occupancy, which counts the release records of
-  // the row still to go out. The domain takes records from slot u + 1.
-  function void grant_sent(int row, int domain, int u);
+  // Grant of slot u, after the departures and credit records of u: the
+  // limit, or A = max(G, n) at a sharing crosspoint, less the occupancy,
+  // which counts the release records of the row still to go out. The domain
+  // takes records from slot u + 1.
+  function void grant_sent(int row, int domain, int u, bit enable_grant = 0);
     int bound, occupancy, amount;
+    int group = domain >= MC_DOMAIN_BASE ? domain - MC_DOMAIN_BASE : domain / NUM_SUBPORTS / NUM_OUTPUTS;
     if (!frozen[row][domain])
       tb_error($sformatf("input %0d domain %0d: grant in slot %0d of a domain that is not frozen", row, domain, u));
     if (share.domain_shares(domain))
@@ -770,12 +776,16 @@ class rdg_ref_model;
     occupancy = domain_occupancy(row, domain);
     if (domain >= MC_DOMAIN_BASE) occupancy += row_records_pending(domain - MC_DOMAIN_BASE, row, u);
     amount = bound > occupancy ? bound - occupancy : 0;
-    coverage.grant_cg.sample(cfg.round_trip(row), bound, cfg.subport_mode[domain / NUM_SUBPORTS], 1);
+    if (!cfg.domain_live(row, domain))
+      tb_error($sformatf("input %0d domain %0d: grant in slot %0d of a domain that is not live", row, domain, u));
+    coverage.grant_cg.sample(cfg.round_trip(row), bound, cfg.subport_mode[domain / NUM_SUBPORTS], !enable_grant);
     if (bound == 1 && cfg.round_trip(row) == 64) coverage.corner_cg.sample(CORNER_LIMIT1_RTT64);
     total[row][domain] = mod256(frozen_total[row][domain] + amount);
     frozen[row][domain] = 0;
     grant_earliest[row][domain] = -1;
     grant_unseen[row][domain] = 1;
+    enable_unseen[row][domain] = enable_grant;
+    drains[group].walk_granted[row][domain] = 1;
     dirty_since[row][domain] = u;
   endfunction
 
@@ -1321,26 +1331,11 @@ class rdg_ref_model;
         revokes_seen[row][domain]++;
         revoke_seen_slot[row][domain] = slot;
       end else begin
-        // Every grant but an enable grant is sent by the model in its slot.
-        // An enable grant meets an empty domain, so it carries the limit,
-        // or G at a sharing crosspoint, whatever its slot.
-        int pending = domain >= MC_DOMAIN_BASE ? releases_pending(row, domain) : 0;
-        int expected;
-        if (share.domain_shares(domain))
-          share.grant(xp_index(domain / NUM_SUBPORTS, row), domain % NUM_SUBPORTS, domain_occupancy(row, domain));
-        limit = domain_bound(row, domain);
-        expected = mod256(frozen_total[row][domain] + limit - domain_occupancy(row, domain) - pending);
-        if (grant_earliest[row][domain] == GRANT_HOLD) begin
-          tb_error($sformatf("input %0d domain %0d: update without revoke (total %0d) before the slot of its grant, %0d revokes seen",
-                             row, domain, value, revokes_seen[row][domain]));
-        end else if (!cfg.domain_live(row, domain)) begin
-          tb_error($sformatf("input %0d domain %0d granted while not live", row, domain));
-        end else if (value != expected && loose_until[row][domain] < slot) begin
-          tb_error($sformatf("input %0d domain %0d: grant brings total %0d, expected %0d (limit %0d, occupancy %0d)",
-                             row, domain, value, expected, limit, domain_occupancy(row, domain) + pending));
-        end
-        coverage.grant_cg.sample(cfg.round_trip(row), limit, cfg.subport_mode[domain / NUM_SUBPORTS], 0);
-        if (limit == 1 && cfg.round_trip(row) == 64) coverage.corner_cg.sample(CORNER_LIMIT1_RTT64);
+        // Every grant, enable grants included, is sent by the model in its
+        // slot, so a frozen domain shows only revokes
+        tb_error($sformatf("input %0d domain %0d: update without revoke (total %0d) and no grant of the model, %0d revokes seen%s",
+                           row, domain, value, revokes_seen[row][domain],
+                           grant_earliest[row][domain] == GRANT_HOLD ? ", held by a drain" : ""));
         frozen[row][domain] = 0;
         granted[row][domain] = 1;
         grant_earliest[row][domain] = -1;
@@ -1355,10 +1350,13 @@ class rdg_ref_model;
         share_wait[row][domain].delete();
       end else begin
         // the first update after a grant of the model shows it
+        // the repeats of a revoke must show before a drain's grant; an
+        // enable grant can come before them when DRAIN_TIME is short
         if (grant_unseen[row][domain]) begin
-          if (revokes_seen[row][domain] == 0)
+          if (revokes_seen[row][domain] == 0 && !enable_unseen[row][domain])
             tb_error($sformatf("input %0d domain %0d granted with no revoke on its egress header", row, domain));
           grant_unseen[row][domain] = 0;
+          enable_unseen[row][domain] = 0;
           granted[row][domain] = 1;
         end
         if (value != total[row][domain]) begin
@@ -1504,12 +1502,10 @@ class rdg_ref_model;
   // record is deferred when the grant walker looks up the row in slot u,
   // or when a reinit at the end of u - 1 cleared some of its bits.
   function void mc_release(int group, int row, int addr, int core_slot, int header_slot = -1);
-    int lookup = drains[group].looks_up(row, core_slot);
+    bit lookup = drains[group].looks_up(row, core_slot);
     bit after_reinit = reinit_cleared[group][row][addr] == core_slot - 1;
     reinit_cleared[group][row][addr] = -1;
-    // the model does not follow the slots of the enable grants
-    if (lookup == 0 && enable_grant_waits(group, row)) lookup = -1;
-    if (lookup > 0 || after_reinit) begin
+    if (lookup || after_reinit) begin
       release_from[group][row].push_back(core_slot + 1);
       deferred_now[group][row]++;
       deferred_count++;
@@ -1518,21 +1514,7 @@ class rdg_ref_model;
                           core_slot, after_reinit ? "bits cleared by the reinit before" : "grant of the row"));
       return;
     end
-    // a grant whose row is not known here: the total follows what is seen
-    if (lookup < 0) loose_until[row][MC_DOMAIN_BASE + group] = core_slot + 2 * NUM_DOMAINS + 64;
     mc_records.push_back('{mc_release_land(core_slot), row, MC_DOMAIN_BASE + group, 0, header_slot});
-  endfunction
-
-  // A live domain of the row that waits for its enable grant: frozen and
-  // not held by a revoke of the drain sequencer
-  function bit enable_grant_waits(int group, int row);
-    for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++)
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++) begin
-        int domain = (group * NUM_OUTPUTS + output_index) * NUM_SUBPORTS + subport;
-        if (cfg.domain_live(row, domain) && frozen[row][domain] && grant_earliest[row][domain] == -1) return 1;
-      end
-    return cfg.domain_live(row, MC_DOMAIN_BASE + group) && frozen[row][MC_DOMAIN_BASE + group] &&
-           grant_earliest[row][MC_DOMAIN_BASE + group] == -1;
   endfunction
 
   // An address that a reinit at phase 7 of slot A leaves with no bit is

@@ -7,6 +7,15 @@ typedef struct {
   int subport;
 } recall_offer_t;
 
+// An enable that reaches the grant walker of an instance: its slot and
+// phase, the clock of its arrival, and the PORT_EN bits that its write sets
+typedef struct {
+  int slot;
+  int phase;
+  int cycle;
+  bit [NUM_PORTS-1:0] ports;
+} enable_arrival_t;
+
 class rdg_share_model;
   rdg_cfg cfg;
   rdg_coverage coverage;
@@ -31,6 +40,9 @@ class rdg_share_model;
   // w - 1 and restarts the look counter in slot w
   int idle_write_slot[NUM_GROUPS][$];
   int idle_write_value[NUM_GROUPS][$];
+
+  // PORT_EN writes, as they reach the grant walkers
+  enable_arrival_t enable_arrivals[NUM_GROUPS][$];
 
   int loans;
   int takes;
@@ -65,7 +77,22 @@ class rdg_share_model;
       recall_pointer[group] = 0;
       idle_write_slot[group].delete();
       idle_write_value[group].delete();
+      enable_arrivals[group].delete();
     end
+  endfunction
+
+  // A PORT_EN write reaches the grant walker two clocks after its access
+  // phase, waiting clocks not counted. A waiting clock counts as the phase 7
+  // before it.
+  function void note_enable_write(int group, bit high, logic [31:0] data, logic [3:0] strobe, int slot, int phase);
+    bit [NUM_PORTS-1:0] ports = '0;
+    int arrival = (phase < 0 ? SLOT_CYCLES - 1 : phase) + 2;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      int bit_index = high ? port - 32 : port;
+      if (bit_index >= 0 && bit_index < 32 && strobe[bit_index / 8] && data[bit_index] === 1'b1) ports[port] = 1'b1;
+    end
+    if (ports == '0) return;
+    enable_arrivals[group].push_back('{slot + arrival / SLOT_CYCLES, arrival % SLOT_CYCLES, current_cycle + 2, ports});
   endfunction
 
   // A register write seen on the APB: SHARE and RECALL_IDLE, and the
@@ -93,6 +120,8 @@ class rdg_share_model;
       for (int lane = 0; lane < 2; lane++) if (strobe[lane]) merged[8*lane +: 8] = data[8*lane +: 8];
       // a write in phase 7 or in a waiting clock lands at the slot boundary
       note_idle_write(group, phase >= 0 && phase < SLOT_CYCLES - 1 ? slot : slot + 1, merged[15:0]);
+    end else if (offset == REG_PORT_EN_LO || offset == REG_PORT_EN_HI) begin
+      note_enable_write(group, offset == REG_PORT_EN_HI, data, strobe, slot, phase);
     end else if (offset == REG_SUBPORT_MODE) begin
       for (int output_index = 0; output_index < NUM_OUTPUTS; output_index++) begin
         int port = group * NUM_OUTPUTS + output_index;
