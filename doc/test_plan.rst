@@ -35,7 +35,9 @@ Features and tests
      - ``plane_*``, and the drained bit in every chip test
    * - Unicast and multicast allocation
      - fresh and freed addresses, area sizes, shared multicast pools and
-       their release on the last copy, credit violations and their capture
+       their release on the last copy, the slot of every deferred and reinit
+       release record by the order of lanes and immediate records, credit
+       violations and their capture
      - ``qm_*``, ``mcam_*``, ``chip_uc_mc_areas``, ``chip_mc_*``,
        ``chip_err_violation``, ``review_mixed_areas``
    * - Queues and memories
@@ -55,7 +57,9 @@ Features and tests
        ``review_egress_loop*``
    * - Drain sequencer
      - mode change, resize, enable and disable with flush, resync, hardware
-       resync after a CRC error, time-out, queued and refused requests
+       resync after a CRC error, time-out, queued and refused requests; the
+       slot of every grant, enable grants included, and drains that meet the
+       enable grants of another port (``drain_meets_enable``)
      - ``drain_unit_*``, ``drain_*``, ``cover_drain_outcomes``
    * - Registers and interrupts
      - reset values, shadows and commit, counters, captures, every interrupt

@@ -129,6 +129,7 @@ package rdg_drain_test_pkg;
         "drain_credit_4": test_mode_lost_revoke();
         "drain_credit_5": test_short_drain_time();
         "drain_credit_6": test_reset_enable();
+        "drain_meets_enable": test_meets_enable();
         default: $fatal(1, "unknown test %s", name);
       endcase
       settle();
@@ -651,6 +652,63 @@ package rdg_drain_test_pkg;
       for (int group = 1; group < NUM_GROUPS; group++) env.apb.write(group, REG_PORT_EN_LO, wide[31:0]);
       env.cfg.port_enable = enables;
       env.wait_granted(1024 + 8 * NUM_DOMAINS + 200);
+      env.wait_slots(300);
+      env.sources_on = 0;
+    endtask
+
+    // Drains that meet the enable grants of another port. Port 6 is enabled
+    // and a resync of port 9 revokes in the middle of its enable grants, so
+    // that the walk waits for the revokes and leaves the held domains to the
+    // resync's sets. Then a resync of port 3 runs while the enable wait of
+    // port 12 has not run out, and completes only after port 12's grants.
+    task test_meets_enable();
+      int first_enable = 6;
+      int first_resync = 9;
+      int second_enable = 12;
+      int second_resync = 3;
+      int drain_time = 48;
+      int withheld = 0;
+      int held = 0;
+      int held_before = 0;
+      set_modes("random");
+      set_delays(2, 8);
+      for (int group = 0; group < NUM_GROUPS; group++) plan.drain_time[group] = drain_time;
+      enables[first_enable] = 1'b0;
+      enables[second_enable] = 1'b0;
+      bring_up();
+      set_sources(SOURCE_UNIFORM, 600000, 0, 1);
+      env.sources_on = 1;
+      env.wait_slots(200);
+
+      // the resync's revokes come four slots into the enable walk
+      enables[first_enable] = 1'b1;
+      env.regs.set_port_enable(enables);
+      for (int row = 0; row < NUM_INPUTS; row++) env.ingress[row].dest_mask = enables;
+      env.wait_slots(drain_time + 4);
+      request_all(DRAIN_RESYNC, first_resync, 0);
+      env.wait_drains_idle(drain_wait);
+      env.wait_slots(100);
+      for (int group = 0; group < NUM_GROUPS; group++) withheld += env.model.drains[group].enable_grants_withheld;
+      if (withheld == 0) tb_error("no enable grant was held back by the resync's revokes");
+
+      // the enable wait outlasts the resync's grants
+      for (int group = 0; group < NUM_GROUPS; group++) held_before += env.model.drains[group].finishes_held;
+      request_all(DRAIN_RESYNC, second_resync, 0);
+      env.wait_slots(4);
+      enables[second_enable] = 1'b1;
+      env.regs.set_port_enable(enables);
+      for (int row = 0; row < NUM_INPUTS; row++) env.ingress[row].dest_mask = enables;
+      env.wait_drains_idle(drain_wait);
+      for (int group = 0; group < NUM_GROUPS; group++) held += env.model.drains[group].finishes_held;
+      begin
+        int predicted = 0;
+        for (int group = 0; group < NUM_GROUPS; group++) predicted += env.model.drains[group].enable_grants;
+        tb_info($sformatf("%0d enable grants predicted, %0d held back, %0d resyncs done after enable grants", predicted,
+                          withheld, held));
+      end
+      if (held - held_before < NUM_GROUPS)
+        tb_error($sformatf("%0d of %0d resyncs waited for the enable grants of port %0d", held - held_before, NUM_GROUPS,
+                           second_enable));
       env.wait_slots(300);
       env.sources_on = 0;
     endtask
