@@ -1655,6 +1655,14 @@ commit of the shadows in one clock        write, and the write stays in the shad
                                           next commit.
 two grants in one slot                    Cannot happen: one control record per instance per
                                           slot, and each names a domain of its own group.
+deferred or reinit records of several     The lowest row with records at the start of the
+rows in one slot                          slot takes the free lanes. Every other row waits for
+                                          its immediate record of the next slot or for the
+                                          lanes of a later slot.
+drain and the enable grants of another    The drain's revokes hold back the enable grant of
+port                                      their slots, its sets go first, and the walk grants
+                                          no domain that its revokes hold. The drain
+                                          completes after the last enable grant that waits.
 write of ``COMMIT`` in a phase 7 clock    A write takes effect at the end of its access phase,
                                           which is the slot boundary itself, so the commit
                                           waits for the next boundary and the shadows move
