@@ -561,8 +561,8 @@ it became live, is in no set and is not held by a revoke) with the enables
 that arrived up to phase 6, or when a set domain waits. An enable that
 arrives in phase 7 therefore does not hold back a request that completes in
 that slot. For example, with ``DRAIN_TIME`` 40, a resync that grants its last
-domain in slot 500 while an enable written in slot 480 still waits (its
-wait runs out at phase 0 of slot 520) completes only in the slot of the last
+domain in slot 500 while an enable written in phase 2 of slot 480 still
+waits (its wait runs out at phase 0 of slot 520) completes only in the slot of the last
 enable grant of that port, from slot 521 on, or later when set grants or
 revokes hold those grants back.
 
