@@ -848,7 +848,9 @@ class rdg_drain_model;
   function void walk_start(int u);
     int wait_left = walk_wait;
     bit [NUM_PORTS-1:0] enables = walk_enabled;
-    walk_aligned = model.aligned_before(u);
+    // slot u is aligned, and the tick of its phase 0 needs an aligned u - 1
+    bit tick = model.aligned_before(u);
+    walk_aligned = model.aligned_before(u + 1);
     while (model.share.enable_arrivals[group].size() > 0) arrivals.push_back(model.share.enable_arrivals[group].pop_front());
     // An enable written during the init sweep arrives in the clock after
     // the sweep. We run slot u in the clock of phase 3 of u + 1, so slot u
@@ -882,7 +884,7 @@ class rdg_drain_model;
       enabled_at[phase] = enables;
       wait_at[phase] = wait_left;
       if (arrival_at[phase]) wait_left = cfg.drain_time[group];
-      else if (phase == 0 && walk_aligned && wait_left > 0) wait_left--;
+      else if (phase == 0 && tick && wait_left > 0) wait_left--;
     end
     walk_wait = wait_left;
     walk_enabled = enables;
