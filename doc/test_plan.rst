@@ -407,15 +407,14 @@ crosspoint without a multicast area has U = 32 and floor(U / 4) = 8. The
 reference model predicts the allocation of every unicast domain of a sharing
 crosspoint, the count of every record and every grant, and the scoreboard
 checks the credit invariant against the allocation, as it checks it against
-the limit elsewhere. The model sends each grant of a drain, a resync or a
-recall in the slot that the order of the grants gives it (interface
-specification, Revoke and grant), with the allocation max(G, n) from the
+the limit elsewhere. The model sends every grant, of a drain, a resync, a
+recall or an enable, in the slot that the order of the grants gives it
+(interface specification, Revoke and grant), with the allocation max(G, n) from the
 occupancy after the departures of that slot. The invariant, the allocation
 bounds and the flags of every departure are therefore checked in every
 slot, ``CNT_LOAN`` and ``CNT_TAKE`` must equal the model's counts, and an
 egress header that shows a grant before its slot or a revoke after it is an
-error. Enable grants are learned from their updates (known issues,
-Chip-level gaps). On top of that the tests take their figures from the
+error. On top of that the tests take their figures from the
 pins and from rules of the specification alone:
 
 * A small allocation follower in the test package replays the lend and
