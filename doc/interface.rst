@@ -375,13 +375,40 @@ Three cases defer a multicast release to a later slot:
 * the departing crosspoint was fenced at phase 1, after the arbiter's sample
   at phase 0 had found it eligible.
 
-A deferred release goes out like the release records of a reinit (Drain and
-resync, Steps): on the lane of an output that decides no multicast cell in
-that slot, or on the row's immediate record when no immediate release needs
-it, from the slot after the departure on. For example, when outputs 2 and 5
-take the last two copies of address 7 of row 9 in slot u, lane 2 carries the
-record of row 9 in slot u, unless the grant walker looked up row 9 in slot
-u.
+For example, when outputs 2 and 5 take the last two copies of address 7 of
+row 9 in slot u, lane 2 carries the record of row 9 in slot u, unless the
+grant walker looked up row 9 in slot u.
+
+Deferred and reinit records. Each row counts the deferred releases and the
+releases of a reinit (Drain and resync, Steps) that it still has to send. A
+release deferred from a departure in slot u joins the count at the end of
+slot u. The releases of a reinit at the end of slot A join it during slot
+A + 1, after the lanes of that slot have been given. The records go out in
+two ways:
+
+1. Lanes. The lanes of the outputs that decide no multicast cell in slot v
+   go to one row, the lowest row whose count is not zero at the start of
+   slot v. That row puts one record on each of them, lowest output first,
+   until its count is used up, and no other row uses a lane in slot v.
+2. Immediate records. At the end of slot v every row whose count is not
+   zero puts one record on its immediate record of slot v + 1, unless an
+   immediate release of the row's header of slot v needs it. Releases
+   deferred in slot v itself do not count here.
+
+So a release deferred in slot u goes out in slot u + 1 when its row is the
+lowest row with a count and a lane is free, and otherwise on the lanes of a
+later slot or on its immediate record from slot u + 2 on. The records of a
+reinit in slot A go out from slot A + 2. For example, when rows 3 and 11 each
+hold one record at the start of slot v and only outputs 0 and 2 decide no
+multicast cell, row 3 takes lane 0, lane 2 stays empty, and the record of
+row 11 goes out on its immediate record of slot v + 1. When the header of
+input 11 in slot v needs that record, row 11 waits for the lanes of slot
+v + 1 or its immediate record of slot v + 2. Giving the lanes to
+the lowest row holds a higher row back only while the rows below it have
+records, and those run out: a row's count grows only by its own deferred
+and reinit releases, and every row with a count also sends one record per
+slot on its immediate record, which only its own input's immediate releases
+can take.
 
 Coalescer
 ~~~~~~~~~
@@ -473,9 +500,22 @@ domain leaves its set when it is granted, when a revoke that covers it is
 sent and when it stops being live.
 
 The enable walk. An enable reaches the grant walker two clocks after
-``PORT_EN`` changes, waiting clocks not counted: in phase 2 of slot S0 for an
-enable request, and in the second clock after the access phase for a direct
-write. An init sweep that ends after the write stands in for it. The clock
+``PORT_EN`` changes, waiting clocks not counted, when it sets a bit that was
+clear. An enable request that applies at phase 0 of slot S0 arrives in phase
+2 of S0. A direct write whose access phase is phase k of slot w arrives as
+the table gives, where a waiting clock counts as the phase 7 before it:
+
+========================== ==========================
+access phase of the write  arrival
+========================== ==========================
+phase 0 to 5 of slot w     phase k + 2 of slot w
+phase 6 of slot w          phase 0 of slot w + 1
+phase 7, or a waiting      phase 1 of slot w + 1
+clock after it
+========================== ==========================
+
+An enable written during the init sweep arrives in the clock after the
+sweep ends, whatever the clock of its write. The clock
 in which it arrives sets the enable wait to ``DRAIN_TIME``, and the wait
 counts down at phase 0 of every later slot, so after an enable in slot w it
 runs out at phase 0 of slot w + ``DRAIN_TIME``. The walk is open in a clock
@@ -509,10 +549,22 @@ example, at the chip-test size with every port enabled and in port mode, a
 resync of port 6 in instance 1 (local output 2) grants (6, 4, 0) in slot H +
 1, (0, 6, 0) to (5, 6, 0) in slots H + 2 to H + 7, (6, 5, 0), (6, 6, 0),
 (6, 7, 0) and the multicast domain of row 6 in slots H + 8 to H + 11, and
-(7, 6, 0) to (15, 6, 0) in slots H + 12 to H + 20. A request that sent a revoke completes in the first slot from its last grant
-at whose end no grant of the instance waits, the enable wait and enable
-grants included, so a drain that meets the enable of another port
-completes after that port's grants.
+(7, 6, 0) to (15, 6, 0) in slots H + 12 to H + 20.
+
+A request that sent a revoke completes in the first slot from its last
+grant at whose end no grant of the instance waits, the enable wait and
+enable grants included, so a drain that meets the enable of another port
+completes after that port's grants. The walker judges this from phase 6 of
+the slot: a grant waits when the enable wait has not run out in phase 6,
+when a domain waits for its enable grant (it is live, has had no grant since
+it became live, is in no set and is not held by a revoke) with the enables
+that arrived up to phase 6, or when a set domain waits. An enable that
+arrives in phase 7 therefore does not hold back a request that completes in
+that slot. For example, with ``DRAIN_TIME`` 40, a resync that grants its last
+domain in slot 500 while an enable written in phase 2 of slot 480 still
+waits (its wait runs out at phase 0 of slot 520) completes only in the slot of the last
+enable grant of that port, from slot 521 on, or later when set grants or
+revokes hold those grants back.
 
 The limit of unicast domain (i, p, s) is ``min(UC_LIMIT[p], area)``, where
 the area is ``XP_DEPTH - MC_AREA[i]`` in port mode and ``floor((XP_DEPTH -
@@ -1481,7 +1533,8 @@ only.
    request covers row p and output o, the output's set is handed to the ingress credit manager
    one slot after the row's, so such a request completes in slot A + 1 at
    the earliest, except a disable, which leaves nothing live. The request
-   completes in the slot of its last grant, or in slot A when there is none:
+   completes in the slot of its last grant, or in slot A when there is none,
+   or later while enable grants of the instance wait (Order of the grants):
    ``IRQ_STATUS.DRAIN_DONE`` is set, and the next request can start in the
    following slot.
 
@@ -1498,10 +1551,8 @@ pending. The grants of the row follow from slot G + 1 and the output's set,
 for a request that covers both, in slot G + 1. A disable that applies is
 never held, because nothing is live after it.
 
-A row's reinit records go on the exchange lanes of outputs that decide no
-multicast cell in the slot, and in every slot in which the row's
-immediate record carries no immediate release, one goes on it. An input that
-sends nothing, as one being drained, therefore loses at least one record per
+A row's reinit records go out on free lanes and on the row's immediate
+record in the order of Departures and records. An input that sends nothing, as one being drained, therefore loses at least one record per
 slot from slot A + 2 on. With N records of row p pending at the end of slot
 A + 1 (N is at most the old ``MC_AREA[p]`` plus the records left from earlier
 reinits), the held set is handed over in slot A + N + 2 at the latest, and
@@ -1604,6 +1655,14 @@ commit of the shadows in one clock        write, and the write stays in the shad
                                           next commit.
 two grants in one slot                    Cannot happen: one control record per instance per
                                           slot, and each names a domain of its own group.
+deferred or reinit records of several     The lowest row with records at the start of the
+rows in one slot                          slot takes the free lanes. Every other row waits for
+                                          its immediate record of the next slot or for the
+                                          lanes of a later slot.
+drain and the enable grants of another    The drain's revokes hold back the enable grant of
+port                                      their slots, its sets go first, and the walk grants
+                                          no domain that its revokes hold. The drain
+                                          completes after the last enable grant that waits.
 write of ``COMMIT`` in a phase 7 clock    A write takes effect at the end of its access phase,
                                           which is the slot boundary itself, so the commit
                                           waits for the next boundary and the shadows move

@@ -35,7 +35,9 @@ Features and tests
      - ``plane_*``, and the drained bit in every chip test
    * - Unicast and multicast allocation
      - fresh and freed addresses, area sizes, shared multicast pools and
-       their release on the last copy, credit violations and their capture
+       their release on the last copy, the slot of every deferred and reinit
+       release record by the order of lanes and immediate records, credit
+       violations and their capture
      - ``qm_*``, ``mcam_*``, ``chip_uc_mc_areas``, ``chip_mc_*``,
        ``chip_err_violation``, ``review_mixed_areas``
    * - Queues and memories
@@ -55,7 +57,9 @@ Features and tests
        ``review_egress_loop*``
    * - Drain sequencer
      - mode change, resize, enable and disable with flush, resync, hardware
-       resync after a CRC error, time-out, queued and refused requests
+       resync after a CRC error, time-out, queued and refused requests; the
+       slot of every grant, enable grants included, and drains that meet the
+       enable grants of another port (``drain_meets_enable``)
      - ``drain_unit_*``, ``drain_*``, ``cover_drain_outcomes``
    * - Registers and interrupts
      - reset values, shadows and commit, counters, captures, every interrupt
@@ -403,15 +407,14 @@ crosspoint without a multicast area has U = 32 and floor(U / 4) = 8. The
 reference model predicts the allocation of every unicast domain of a sharing
 crosspoint, the count of every record and every grant, and the scoreboard
 checks the credit invariant against the allocation, as it checks it against
-the limit elsewhere. The model sends each grant of a drain, a resync or a
-recall in the slot that the order of the grants gives it (interface
-specification, Revoke and grant), with the allocation max(G, n) from the
+the limit elsewhere. The model sends every grant, of a drain, a resync, a
+recall or an enable, in the slot that the order of the grants gives it
+(interface specification, Revoke and grant), with the allocation max(G, n) from the
 occupancy after the departures of that slot. The invariant, the allocation
 bounds and the flags of every departure are therefore checked in every
 slot, ``CNT_LOAN`` and ``CNT_TAKE`` must equal the model's counts, and an
 egress header that shows a grant before its slot or a revoke after it is an
-error. Enable grants are learned from their updates (known issues,
-Chip-level gaps). On top of that the tests take their figures from the
+error. On top of that the tests take their figures from the
 pins and from rules of the specification alone:
 
 * A small allocation follower in the test package replays the lend and
