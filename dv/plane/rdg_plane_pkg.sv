@@ -499,31 +499,83 @@ package rdg_plane_pkg;
       switch_over(PLANE_X);
     endtask
 
-    // A disable of an input on the other plane while its row holds cells
-    // behind an output without egress credit aborts at DRAIN_TIMEOUT
+    // A silent input is disabled on the old plane in the middle of a
+    // switch-over, while its row holds cells there behind an output of each
+    // instance without egress credit. Every instance aborts the disable at
+    // its time-out with the input still enabled, so the input holds the
+    // plane's drained bits back until it answers again, and the switch-over
+    // then completes without loss.
     task test_disable_abort();
       int row = rng.below(NUM_INPUTS);
-      int port = (row + 1 + rng.below(NUM_PORTS - 1)) % NUM_PORTS;
+      int held[NUM_GROUPS];
+      int aborts_before[NUM_GROUPS];
+      int timeout_slots = 150;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        int output_number = rng.below(NUM_OUTPUTS);
+        int port = group * NUM_OUTPUTS + output_number;
+        if (port == row) port = group * NUM_OUTPUTS + (output_number + 1) % NUM_OUTPUTS;
+        held[group] = port;
+        plan.subport_mode[port] = 0;
+        plan.eg_limit[port][0] = 4;
+      end
       set_delays(2, 10);
       bring_up();
-      for (int group = 0; group < NUM_GROUPS; group++) planes[PLANE_Y].regs.set_drain_timeout(group, 150);
+      for (int group = 0; group < NUM_GROUPS; group++) planes[PLANE_Y].regs.set_drain_timeout(group, timeout_slots);
       bench.dest_mask[row] = 0;
       warm_up(100);
       switch_over(PLANE_Y);
+
+      // the row's cells wait in plane Y
       bench.source_on[row] = 0;
-      planes[PLANE_Y].egress[port].stalled = 1;
-      for (int count = 0; count < 12; count++) planes[PLANE_Y].ingress[row].enqueue_unicast(port, 0, 1);
+      foreach (held[group]) begin
+        planes[PLANE_Y].egress[held[group]].stalled = 1;
+        planes[PLANE_Y].ingress[row].enqueue_unicast(held[group], 0, 1, 12);
+      end
       wait_slots(40);
-      if (planes[PLANE_Y].model.port_queued[port] == 0) tb_error($sformatf("no cell held at port %0d of plane Y", port));
-      disable_port(PLANE_Y, row, 0);
-      wait_slots(plan.drain_time[0] + 150 + 20);
-      planes[PLANE_Y].wait_drains_idle(3000);
-      if (!planes[PLANE_Y].cfg.port_enable[row]) tb_error($sformatf("the aborted disable of input %0d was applied", row));
-      planes[PLANE_Y].egress[port].stalled = 0;
+      foreach (held[group])
+        if (planes[PLANE_Y].model.drains[group].queues_empty(held[group], row, 0))
+          tb_error($sformatf("no cell of input %0d held at port %0d of plane Y", row, held[group]));
+      bench.silent[row] = 1;
+
+      fork
+        switch_over(PLANE_X);
+        begin
+          wait_slots(4);
+          for (int group = 0; group < NUM_GROUPS; group++) aborts_before[group] = planes[PLANE_Y].model.drains[group].aborts;
+          disable_port(PLANE_Y, row, 0);
+          wait_slots(plan.drain_time[0] + timeout_slots + 20);
+          planes[PLANE_Y].wait_drains_idle(3000);
+          check_abort(PLANE_Y, row, aborts_before);
+          for (int port = 0; port < NUM_PORTS; port++)
+            if (bench.reading[port] != PLANE_Y)
+              tb_error($sformatf("port %0d left plane Y while input %0d was silent and enabled there", port, row));
+          bench.silent[row] = 0;
+          foreach (held[group]) planes[PLANE_Y].egress[held[group]].stalled = 0;
+        end
+      join
       bench.source_on[row] = 1;
       bench.dest_mask[row] = 1;
-      wait_slots(60);
-      switch_over(PLANE_X);
+    endtask
+
+    // Each instance aborted one disable of the port and kept it enabled, as
+    // the model has it and as DRAIN_STATUS and PORT_EN_LO read
+    task check_abort(int plane, int port, int aborts_before[NUM_GROUPS]);
+      rdg_plane_env env = planes[plane];
+      logic [31:0] data;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        int aborts = env.model.drains[group].aborts - aborts_before[group];
+        tb_info($sformatf("%s instance %0d: %0d aborted drains of port %0d", env.label, group, aborts, port));
+        if (aborts != 1)
+          tb_error($sformatf("%s instance %0d: %0d drains aborted by the time-out, expected 1", env.label, group, aborts));
+        if (!env.cfg.enabled_in(group, port))
+          tb_error($sformatf("%s instance %0d applied the disable of port %0d", env.label, group, port));
+        env.read_drain_status(group, data);
+        if (data[1] !== 1'b1)
+          tb_error($sformatf("%s instance %0d DRAIN_STATUS reads %h, the last request not aborted", env.label, group, data));
+        env.apb.read(group, REG_PORT_EN_LO, data);
+        if (data[port] !== 1'b1)
+          tb_error($sformatf("%s instance %0d PORT_EN_LO reads %h, port %0d disabled", env.label, group, data, port));
+      end
     endtask
 
     // A double error fences crosspoints of one bank of plane X with cells in
