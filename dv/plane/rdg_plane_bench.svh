@@ -68,6 +68,7 @@ class rdg_plane_bench;
   int unsigned drained_set_checks;
   int unsigned drained_unknown;
   int first_drained_slot[2][NUM_PORTS];
+  int first_drained_header[2][NUM_PORTS];
   int left_set_slot[2][NUM_INPUTS];
   int switch_start_slot;
 
@@ -289,10 +290,8 @@ class rdg_plane_bench;
   // Drained prediction
   function void reset_prediction(int plane);
     for (int row = 0; row < NUM_INPUTS; row++) left[plane][row] = 0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      drained_now[plane][port] = 1;
-      first_drained_slot[plane][port] = -1;
-    end
+    for (int port = 0; port < NUM_PORTS; port++) drained_now[plane][port] = 1;
+    forget_drained(plane);
     for (int group = 0; group < NUM_GROUPS; group++) begin
       group_and[plane][group] = 1;
       drained_rises[plane][group] = 0;
@@ -301,6 +300,15 @@ class rdg_plane_bench;
     drained_slot[plane] = -1;
     column_slot[plane] = -1;
     headers_slot[plane] = -1;
+  endfunction
+
+  // First slot predicted drained and first drained idle header seen, from
+  // here on
+  function void forget_drained(int plane);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      first_drained_slot[plane][port] = -1;
+      first_drained_header[plane][port] = -1;
+    end
   endfunction
 
   function void note_reset(int plane);
@@ -379,8 +387,10 @@ class rdg_plane_bench;
   // The egress header of slot t + 1 carries drained(o, t) on an idle header
   function void check_drained(int plane, int port, int slot, logic [32:0] word, bit cell_valid);
     int expected;
-    if (!follow_prediction && !cell_valid && word[31] === 1'b1 && egress_crc_good(word))
-      notices[plane][port].push_back(slot + planes[plane].cfg.credit_delay[port]);
+    if (!cell_valid && word[31] === 1'b1 && egress_crc_good(word)) begin
+      if (first_drained_header[plane][port] < 0) first_drained_header[plane][port] = slot;
+      if (!follow_prediction) notices[plane][port].push_back(slot + planes[plane].cfg.credit_delay[port]);
+    end
     if (drained_slot[plane] != slot - 1) return;
     expected = drained_now[plane][port];
     if (expected < 0) begin

@@ -242,7 +242,7 @@ package rdg_plane_pkg;
       bench.source_on[quiet] = 1;
       forced_offset[quiet] = switch_window - 1;
       wait_slots(10);
-      for (int port = 0; port < NUM_PORTS; port++) bench.first_drained_slot[PLANE_Y][port] = -1;
+      bench.forget_drained(PLANE_Y);
       switch_over(PLANE_X);
       forced_offset[quiet] = -1;
       tb_info($sformatf("input %0d left plane Y in slot %0d", quiet, bench.left_set_slot[PLANE_Y][quiet]));
@@ -331,33 +331,76 @@ package rdg_plane_pkg;
     endtask
 
     // One output held by its port bucket and one with no egress credit
-    // through a switch-over
+    // through each of two switch-overs. The unicast backlog of the shaped
+    // output is bounded (port mode, limit 8, cells only from the batches
+    // below), so that its old column empties at a quarter cell a slot within
+    // the switch-over's time-out.
     task test_shaper_credit();
       int shaped = rng.below(NUM_PORTS);
       int starved = (shaped + 1 + rng.below(NUM_PORTS - 1)) % NUM_PORTS;
+      int held_slots = switch_window + 150;
+      plan.subport_mode[shaped] = 0;
+      plan.uc_limit[shaped] = 8;
       set_delays(2, 12);
       bring_up();
       foreach (planes[plane]) begin
-        planes[plane].shape_regs.set(shaped, PORT_BUCKET, 1, 4096, 2);
+        planes[plane].shape_regs.set(shaped, PORT_BUCKET, 1, 16384, 2);
         planes[plane].shape_regs.commit();
       end
+      bench.dest_mask[shaped] = 0;
       warm_up(100);
-      foreach (planes[plane]) planes[plane].egress[starved].stalled = 1;
-      fork
-        switch_over(1 - bench.target);
-        begin
-          wait_slots(switch_window + 150);
-          foreach (planes[plane]) planes[plane].egress[starved].stalled = 0;
+      for (int round = 0; round < 2; round++) begin
+        int from = bench.target;
+        int release_slot = -1;
+        int held_at_release[2];
+
+        // both columns of the old plane hold cells when the switch-over starts
+        foreach (planes[plane]) planes[plane].egress[starved].stalled = 1;
+        for (int row = 0; row < NUM_INPUTS; row++) begin
+          planes[from].ingress[row].enqueue_unicast(shaped, 0, row % NUM_CLASSES, 8);
+          planes[from].ingress[row].enqueue_unicast(starved, 0, row % NUM_CLASSES, 4);
         end
-      join
-      tb_info($sformatf("shaped port %0d, port %0d without egress credit for %0d slots", shaped, starved,
-                        switch_window + 150));
-      switch_over(1 - bench.target);
+        wait_slots(30);
+        bench.forget_drained(from);
+        fork
+          switch_over(1 - from);
+          begin
+            wait_slots(held_slots);
+            release_slot = bench.now();
+            held_at_release[0] = planes[from].model.port_queued[shaped];
+            held_at_release[1] = planes[from].model.port_queued[starved];
+            foreach (planes[plane]) planes[plane].egress[starved].stalled = 0;
+          end
+        join
+        tb_info($sformatf("%s: shaped port %0d and port %0d without egress credit hold %0d and %0d cells in slot %0d",
+                          planes[from].label, shaped, starved, held_at_release[0], held_at_release[1], release_slot));
+        if (held_at_release[0] == 0) tb_error($sformatf("port %0d is not held by its port bucket", shaped));
+        if (held_at_release[1] == 0) tb_error($sformatf("port %0d is not held by its egress credit", starved));
+        check_drained_slot(from, shaped, release_slot, "shaped");
+        check_drained_slot(from, starved, release_slot, "egress credit back");
+      end
       foreach (planes[plane]) begin
-        planes[plane].shape_regs.set(shaped, PORT_BUCKET, 0, 4096, 2);
+        planes[plane].shape_regs.set(shaped, PORT_BUCKET, 0, 16384, 2);
         planes[plane].shape_regs.commit();
       end
+      bench.dest_mask[shaped] = 1;
     endtask
+
+    // A held output of the old plane shows drained on the idle header of
+    // the slot after the one our prediction gives, and not while it is held
+    function void check_drained_slot(int plane, int port, int held_until, string what);
+      int predicted = bench.first_drained_slot[plane][port];
+      int seen = bench.first_drained_header[plane][port];
+      tb_info($sformatf("%s port %0d (%s): drained in slot %0d, first drained idle header in slot %0d",
+                        planes[plane].label, port, what, predicted, seen));
+      if (predicted < 0) tb_error($sformatf("%s port %0d (%s) never predicted drained", planes[plane].label, port, what));
+      else if (seen != predicted + 1)
+        tb_error($sformatf("%s port %0d (%s): first drained idle header in slot %0d, predicted for slot %0d",
+                           planes[plane].label, port, what, seen, predicted + 1));
+      if (predicted >= 0 && predicted < held_until)
+        tb_error($sformatf("%s port %0d (%s) drained in slot %0d, while held until slot %0d", planes[plane].label,
+                           port, what, predicted, held_until));
+    endfunction
 
     // A sub-port mode change and a multicast resize on both planes while
     // their inputs switch
