@@ -1,13 +1,14 @@
 // The four-instance chip on the pins of the testbench interface, with the pin checks
 
 module rdg_chip_dut (
-  rdg_chip_if bus
+  rdg_chip_if bus,
+  input logic strobe
 );
 
   rdg_chip dut (
     .clk_i(bus.clk),
     .rst_ni(bus.rst_n),
-    .slot_sync_i(bus.slot_sync),
+    .slot_sync_i(strobe),
     .hdr_valid_i(bus.hdr_valid),
     .hdr_i(bus.hdr),
     .egress_field_i(bus.egress_field),

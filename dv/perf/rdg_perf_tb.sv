@@ -10,7 +10,10 @@ module rdg_perf_tb;
 
   rdg_chip_if bus (.clk(clk));
 
-  rdg_chip_dut u_chip (.bus(bus));
+  rdg_chip_dut u_chip (
+    .bus(bus),
+    .strobe(bus.slot_sync)
+  );
 
   initial begin
     rdg_perf_test_pkg::rdg_perf_test perf_test;

@@ -6,4 +6,5 @@
 dv/env/rdg_chip_if.sv
 dv/env/rdg_tb_pkg.sv
 dv/plane/rdg_plane_pkg.sv
+dv/env/rdg_chip_dut.sv
 dv/plane/rdg_plane_tb.sv

@@ -10,7 +10,10 @@ module rdg_chip_tb;
 
   rdg_chip_if bus (.clk(clk));
 
-  rdg_chip_dut u_chip (.bus(bus));
+  rdg_chip_dut u_chip (
+    .bus(bus),
+    .strobe(bus.slot_sync)
+  );
 
   initial begin
     rdg_chip_test_pkg::rdg_chip_test chip_test;
