@@ -25,4 +25,5 @@ package rdg_tb_pkg;
   `include "rdg_shape_regs.svh"
   `include "rdg_mark_regs.svh"
   `include "rdg_env.svh"
+  `include "rdg_bank_fence.svh"
 endpackage

@@ -630,13 +630,8 @@ package rdg_plane_pkg;
       int group = port / NUM_OUTPUTS;
       int output_number = port % NUM_OUTPUTS;
       int row = rng.below(NUM_INPUTS);
-      int bank = (row / BANK_ROWS) * NUM_OUTPUTS + output_number;
-      logic [31:0] bank_rows = 32'((1 << BANK_ROWS) - 1) << ((row / BANK_ROWS) * BANK_ROWS);
-      logic [31:0] request = '0;
-      logic [31:0] fences = '0;
-      logic [31:0] data;
-      int lost_before;
-      rdg_cell extra;
+      rdg_bank_fence fence;
+      int lost;
       plan.subport_mode[port] = 0;
       plan.uc_limit[port] = 16;
       plan.eg_limit[port][0] = 2;
@@ -648,63 +643,23 @@ package rdg_plane_pkg;
       env.ingress[row].enqueue_unicast(port, 0, 1, 10);
       wait_slots(80);
 
-      // the slot of the fence is not seen outside, so the model follows the
-      // bank's crosspoints of the output loosely from here
-      env.model.sched_loose[port] = 1;
-      for (int other = 0; other < NUM_INPUTS; other++)
-        if (bank_rows[other])
-          for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-            env.model.loose_until[other][port * NUM_SUBPORTS + subport] = 1 << 30;
-      request[0] = 1'b1;
-      request[2] = 1'b1;
-      request[15:8] = 8'(bank);
-      request[23:16] = 8'd2;
-      env.apb.write(group, REG_ERR_INJECT, request);
-      extra = env.ingress[row].make_unicast(port, 0, 1);
-      extra.uncertain = 1;
-      env.ingress[row].enqueue(extra);
-      wait_slots(30);
-      env.cfg.drain_ppm[port][0] = 1000000;
-      for (int attempt = 0; attempt < 100 && !fences[row]; attempt++) begin
-        wait_slots(5);
-        env.apb.read(group, REG_FENCE + 8 * output_number, fences);
-      end
-      if (!fences[row]) tb_error($sformatf("crosspoint (row %0d, output %0d) not fenced after a double error", row, output_number));
-      for (int other = 0; other < NUM_INPUTS; other++)
-        if (fences[other] && bank_rows[other]) begin
-          // a fenced crosspoint takes no multicast copy, and its queued
-          // copies go with the recovery drain
-          bench.row_copies_in_doubt[other][port] = 1;
-          env.model.fenced[env.model.xp_index(port, other)] = 1;
-          env.model.fenced_count[port]++;
-        end
-      env.model.irq[group][4] = 1'b1;
-      env.model.counter_min[group][CNT_RAM_DOUBLE] = 1;
-      env.model.counter_max[group][CNT_RAM_DOUBLE] = 4;
+      fence = new(env, port, row);
+      fence.inject(1, 0);
+      // a fenced crosspoint takes no multicast copy, and its queued copies
+      // go with the recovery drain
+      for (int other = 0; other < NUM_INPUTS; other++) if (fence.fenced(other)) bench.row_copies_in_doubt[other][port] = 1;
       begin
         int held = 0;
         for (int other = 0; other < NUM_INPUTS; other++)
           if (env.model.fenced[env.model.xp_index(port, other)]) held += env.slices.live_in(group, other, output_number);
-        tb_info($sformatf("fence %h on port %0d of plane X, %0d cells held there", fences, port, held));
+        tb_info($sformatf("fence %h on port %0d of plane X, %0d cells held there", fence.fences, port, held));
         if (held == 0) tb_error("the fenced crosspoints hold no cell");
       end
 
       switch_over(PLANE_Y);
 
-      lost_before = env.model.counter[group][CNT_CELLS_LOST];
-      env.drain_request(group, DRAIN_RESYNC, port, 0);
-      env.wait_drains_idle(3000);
-      env.apb.read(group, REG_FENCE + 8 * output_number, data);
-      if (data != 0) tb_error($sformatf("FENCE[%0d] reads %h after the recovery drain", output_number, data));
-      begin
-        int lost = env.model.counter[group][CNT_CELLS_LOST] - lost_before;
-        tb_info($sformatf("%0d cells lost with the fenced crosspoints", lost));
-        env.model.counter_min[group][CNT_CELLS_LOST] = lost > 0 ? env.model.counter[group][CNT_CELLS_LOST] - 1 : 0;
-        env.model.counter_max[group][CNT_CELLS_LOST] = env.model.counter[group][CNT_CELLS_LOST];
-      end
-      env.model.sched_loose[port] = 0;
-      for (int other = 0; other < NUM_INPUTS; other++)
-        for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[other][port * NUM_SUBPORTS + subport] = -1;
+      fence.recover(3000, lost);
+      tb_info($sformatf("%0d cells lost with the fenced crosspoints", lost));
       bench.dest_mask[port] = 1;
       wait_slots(40);
       switch_over(PLANE_X);

@@ -296,14 +296,10 @@ package rdg_drain_test_pkg;
       int group = owner_of(port);
       int output_number = port % NUM_OUTPUTS;
       int row = 9;
-      int bank = (row / BANK_ROWS) * NUM_OUTPUTS + output_number;
-      logic [31:0] bank_rows = 32'((1 << BANK_ROWS) - 1) << ((row / BANK_ROWS) * BANK_ROWS);
-      int lost_before;
+      rdg_bank_fence fence;
+      int lost;
       int delivered_before;
       logic [31:0] data;
-      logic [31:0] request = '0;
-      logic [31:0] fences = '0;
-      rdg_cell extra;
       set_modes("port");
       set_delays(2, 6);
       plan.uc_limit[port] = 16;
@@ -316,59 +312,16 @@ package rdg_drain_test_pkg;
       env.ingress[row].enqueue_unicast(port, 0, 1, 10);
       env.wait_slots(80);
 
-      // The next write of the bank comes with one more cell. From here the
-      // model follows the bank's crosspoints of the output loosely, because
-      // the slot of the fence is not known outside.
-      env.model.sched_loose[port] = 1;
-      for (int other = 0; other < NUM_INPUTS; other++)
-        if (bank_rows[other])
-          for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-            env.model.loose_until[other][port * NUM_SUBPORTS + subport] = 1 << 30;
-      request[0] = 1'b1;
-      request[2] = 1'b1;
-      request[15:8] = 8'(bank);
-      request[23:16] = 8'd2;
-      env.apb.write(group, REG_ERR_INJECT, request);
-      extra = env.ingress[row].make_unicast(port, 0, 1);
-      extra.uncertain = 1;
-      env.ingress[row].enqueue(extra);
-      env.wait_slots(30);
-      env.cfg.drain_ppm[port][0] = 1000000;
-      for (int attempt = 0; attempt < 100 && !fences[row]; attempt++) begin
-        env.wait_slots(5);
-        read_register(group, REG_FENCE + 8 * output_number, fences);
-        if ((fences & ~bank_rows) != 0)
-          tb_error($sformatf("FENCE[%0d] reads %h, only rows of bank %0d (%h) can be fenced", output_number, fences, bank, bank_rows));
-      end
-      if (!fences[row]) tb_error($sformatf("crosspoint (row %0d, output %0d) not fenced after a double error", row, output_number));
-      for (int other = 0; other < NUM_INPUTS; other++)
-        if (fences[other] && bank_rows[other]) begin
-          env.model.fenced[env.model.xp_index(port, other)] = 1;
-          env.model.fenced_count[port]++;
-        end
+      fence = new(env, port, row);
+      fence.inject(1, 0);
       read_register(group, REG_RAM_ERROR_CAPTURE, data);
-      if (!data[31] || !bank_rows[data[21:16]] || data[11:8] != 4'(output_number))
-        tb_error($sformatf("RAM_ERROR_CAPTURE reads %h, expected a row of bank %0d and output %0d", data, bank, output_number));
-      env.model.irq[group][4] = 1'b1;
-      env.model.counter_min[group][CNT_RAM_DOUBLE] = 1;
-      env.model.counter_max[group][CNT_RAM_DOUBLE] = 4;
+      if (!data[31] || !fence.bank_rows[data[21:16]] || data[11:8] != 4'(output_number))
+        tb_error($sformatf("RAM_ERROR_CAPTURE reads %h, expected a row of bank %0d and output %0d", data, fence.bank,
+                           output_number));
 
       // the recovery drain covers the output's column
-      lost_before = env.model.counter[group][CNT_CELLS_LOST];
-      env.drain_request(group, DRAIN_RESYNC, port, 0);
-      env.wait_drains_idle(drain_wait);
-      read_register(group, REG_FENCE + 8 * output_number, data);
-      if (data != 0) tb_error($sformatf("FENCE[%0d] reads %h after the recovery drain", output_number, data));
-      begin
-        int lost = env.model.counter[group][CNT_CELLS_LOST] - lost_before;
-        tb_info($sformatf("%0d cells lost with the fenced crosspoints", lost));
-        // the dequeue that found the error may have taken one cell already
-        env.model.counter_min[group][CNT_CELLS_LOST] = lost > 0 ? env.model.counter[group][CNT_CELLS_LOST] - 1 : 0;
-        env.model.counter_max[group][CNT_CELLS_LOST] = env.model.counter[group][CNT_CELLS_LOST];
-      end
-      env.model.sched_loose[port] = 0;
-      for (int other = 0; other < NUM_INPUTS; other++)
-        for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[other][port * NUM_SUBPORTS + subport] = -1;
+      fence.recover(drain_wait, lost);
+      tb_info($sformatf("%0d cells lost with the fenced crosspoints", lost));
 
       // the crosspoint carries traffic again
       delivered_before = env.model.delivered_port[port];

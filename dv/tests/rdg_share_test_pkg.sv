@@ -1178,17 +1178,11 @@ package rdg_share_test_pkg;
     // resync of its output reinitializes it through the drain
     task test_fence_reinit();
       int port = 6;
-      int group = port / NUM_OUTPUTS;
-      int output_number = port % NUM_OUTPUTS;
       int row = 9;
-      int bank = (row / BANK_ROWS) * NUM_OUTPUTS + output_number;
-      logic [31:0] bank_rows = 32'((1 << BANK_ROWS) - 1) << ((row / BANK_ROWS) * BANK_ROWS);
-      logic [31:0] request = '0;
-      logic [31:0] fences = '0;
-      logic [31:0] data;
       int low[NUM_SUBPORTS], high[NUM_SUBPORTS];
       bit active[NUM_SUBPORTS] = '{1, 0, 0, 0};
-      rdg_cell extra;
+      rdg_bank_fence fence;
+      int lost;
       base_plan(4);
       plan.eg_limit[port][0] = 2;
       bring_up_shared(16'(1) << port, 1, 3);
@@ -1200,50 +1194,10 @@ package rdg_share_test_pkg;
       env.cfg.drain_ppm[port][0] = 0;
       env.wait_slots(60);
 
-      env.model.sched_loose[port] = 1;
-      for (int other = 0; other < NUM_INPUTS; other++)
-        if (bank_rows[other])
-          for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-            env.model.loose_until[other][port * NUM_SUBPORTS + subport] = 1 << 30;
-      request[0] = 1'b1;
-      request[2] = 1'b1;
-      request[15:8] = 8'(bank);
-      request[23:16] = 8'd2;
-      env.apb.write(group, REG_ERR_INJECT, request);
-      extra = env.ingress[row].make_unicast(port, 0, 0);
-      extra.uncertain = 1;
-      env.ingress[row].enqueue_urgent(extra);
-      env.wait_slots(30);
-      env.cfg.drain_ppm[port][0] = 1000000;
-      for (int attempt = 0; attempt < 100 && !fences[row]; attempt++) begin
-        env.wait_slots(5);
-        env.apb.read(group, REG_FENCE + 8 * output_number, fences);
-      end
-      if (!fences[row]) tb_error($sformatf("crosspoint (row %0d, port %0d) not fenced after a double error", row, port));
-      for (int other = 0; other < NUM_INPUTS; other++)
-        if (fences[other] && bank_rows[other]) begin
-          env.model.fenced[env.model.xp_index(port, other)] = 1;
-          env.model.fenced_count[port]++;
-        end
-      env.model.irq[group][4] = 1'b1;
-      env.model.counter_min[group][CNT_RAM_DOUBLE] = 1;
-      env.model.counter_max[group][CNT_RAM_DOUBLE] = 4;
-
-      begin
-        int lost_before = env.model.counter[group][CNT_CELLS_LOST];
-        int lost;
-        env.drain_request(group, DRAIN_RESYNC, port, 0);
-        env.wait_drains_idle(4000);
-        lost = env.model.counter[group][CNT_CELLS_LOST] - lost_before;
-        env.model.counter_min[group][CNT_CELLS_LOST] = lost > 0 ? env.model.counter[group][CNT_CELLS_LOST] - 1 : 0;
-        env.model.counter_max[group][CNT_CELLS_LOST] = env.model.counter[group][CNT_CELLS_LOST];
-        figure($sformatf("%0d cells lost with the fenced crosspoints", lost));
-      end
-      env.apb.read(group, REG_FENCE + 8 * output_number, data);
-      if (data != 0) tb_error($sformatf("FENCE[%0d] reads %h after the recovery drain", output_number, data));
-      env.model.sched_loose[port] = 0;
-      for (int other = 0; other < NUM_INPUTS; other++)
-        for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[other][port * NUM_SUBPORTS + subport] = -1;
+      fence = new(env, port, row);
+      fence.inject(0, 1);
+      fence.recover(4000, lost);
+      figure($sformatf("%0d cells lost with the fenced crosspoints", lost));
       wait_quiet(1000);
       expect_crosspoint(row, port, 1, "after the reinit");
 
