@@ -16,6 +16,16 @@ package rdg_drain_test_pkg;
       return port / NUM_OUTPUTS;
     endfunction
 
+    // The pin loop runs beside the test from here
+    task begin_test(string name);
+      this.name = name;
+      tb_info($sformatf("test %s", name));
+      env.drive_idle();
+      fork
+        env.run();
+      join_none
+    endtask
+
     // Software writes a request to every instance that holds state of the
     // port: the owner for a mode change, all four for the others
     task request_all(int op, int port, int value);
@@ -106,12 +116,7 @@ package rdg_drain_test_pkg;
 
     // Tests
     task run(string name);
-      this.name = name;
-      tb_info($sformatf("test %s", name));
-      env.drive_idle();
-      fork
-        env.run();
-      join_none
+      begin_test(name);
       case (name)
         "drain_mode_load": test_mode_load();
         "drain_resize_mixed": test_resize_mixed();

@@ -31,11 +31,8 @@ package rdg_mc_test_pkg;
     endfunction
 
     task run(string name);
-      this.name = name;
-      tb_info($sformatf("test %s", name));
-      env.drive_idle();
+      begin_test(name);
       fork
-        env.run();
         feed();
       join_none
       case (name)
@@ -251,6 +248,49 @@ package rdg_mc_test_pkg;
       env.model.counter_min[group][CNT_CELLS_LOST] = lost > 0 ? env.model.counter[group][CNT_CELLS_LOST] - 1 : 0;
       env.model.counter_max[group][CNT_CELLS_LOST] = env.model.counter[group][CNT_CELLS_LOST];
     endfunction
+
+    // A double error written by the first departure after the injection is
+    // armed: the scrubber is off and the bank's only traffic is the row's
+    // unicast cells to the output, held while it is armed. In the link
+    // memory that write is the departure's free-list push, and the pop that
+    // later reaches the word fences the crosspoint. In the pointer memory it
+    // is the new head, and the next dequeue fences it.
+    task fence_by_departure(int group, int row, int output_number, bit pointer_memory);
+      int port = group * NUM_OUTPUTS + output_number;
+      logic [31:0] request = '0;
+      for (int other = 0; other < NUM_GROUPS; other++) env.apb.write(other, REG_SCRUB_CTRL, 32'h0);
+      // every location of the crosspoint used once, so the free list is long
+      env.ingress[row].enqueue_unicast(port, 0, 2, 2 * XP_DEPTH);
+      env.wait_slots(2 * XP_DEPTH + 40);
+
+      env.cfg.drain_ppm[port][0] = 0;
+      env.ingress[row].enqueue_unicast(port, 0, 2, 12);
+      env.wait_slots(40);
+      env.model.sched_loose[port] = 1;
+      env.model.fence_risk[env.model.xp_index(port, row)] = 1;
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[row][port * NUM_SUBPORTS + subport] = 1 << 30;
+      request[0] = 1'b1;
+      request[1] = pointer_memory;
+      request[2] = 1'b1;
+      request[15:8] = 8'((row / BANK_ROWS) * NUM_OUTPUTS + output_number);
+      request[23:16] = 8'd1;
+      env.apb.write(group, REG_ERR_INJECT, request);
+      env.cfg.drain_ppm[port][0] = 1000000;
+      env.ingress[row].enqueue_unicast(port, 0, 2, 3 * XP_DEPTH);
+      wait_fence(group, row, output_number, pointer_memory);
+    endtask
+
+    // The resync of the output reinitializes the fenced crosspoint, and the
+    // model follows it exactly again
+    task recover_by_resync(int group, int row, int output_number);
+      int port = group * NUM_OUTPUTS + output_number;
+      int lost_before = env.model.counter[group][CNT_CELLS_LOST];
+      env.drain_request(group, DRAIN_RESYNC, port, 0);
+      env.wait_drains_idle(drain_wait);
+      lost_range(group, lost_before);
+      env.model.sched_loose[port] = 0;
+      for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[row][port * NUM_SUBPORTS + subport] = -1;
+    endtask
 
     task expect_no_violation();
       logic [31:0] data;
@@ -497,54 +537,23 @@ package rdg_mc_test_pkg;
       expect_no_violation();
     endtask
 
-    // A double error written by the first departure after the injection is
-    // armed: the scrubber is off and the bank's only traffic is one row's
-    // unicast cells, held while it is armed. In the link memory that write
-    // is the departure's free-list push, and the pop that later reaches the
-    // word fences the crosspoint. In the pointer memory it is the new head,
-    // and the next dequeue fences it.
+    // A double error written by the first departure after the injection,
+    // in the link memory or in the pointer memory
     task test_unicast_double(bit pointer_memory);
       int group = 3;
       int row = 5;
       int output_number = 0;
       int port = group * NUM_OUTPUTS + output_number;
       int domain;
-      int lost_before;
-      logic [31:0] request = '0;
       set_modes("port");
       set_delays(2, 4);
       plan.uc_limit[port] = 8;
       plan.eg_limit[port][0] = 4;
       bring_up();
       domain = env.cfg.uc_domain_of(port, 0);
-      for (int other = 0; other < NUM_GROUPS; other++) env.apb.write(other, REG_SCRUB_CTRL, 32'h0);
-      // every location of the crosspoint used once, so the free list is long
-      env.ingress[row].enqueue_unicast(port, 0, 2, 2 * XP_DEPTH);
-      env.wait_slots(2 * XP_DEPTH + 40);
-
-      env.cfg.drain_ppm[port][0] = 0;
-      env.ingress[row].enqueue_unicast(port, 0, 2, 12);
-      env.wait_slots(40);
-      env.model.sched_loose[port] = 1;
-      env.model.fence_risk[env.model.xp_index(port, row)] = 1;
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[row][port * NUM_SUBPORTS + subport] = 1 << 30;
-      request[0] = 1'b1;
-      request[1] = pointer_memory;
-      request[2] = 1'b1;
-      request[15:8] = 8'((row / BANK_ROWS) * NUM_OUTPUTS + output_number);
-      request[23:16] = 8'd1;
-      env.apb.write(group, REG_ERR_INJECT, request);
-      env.cfg.drain_ppm[port][0] = 1000000;
-      env.ingress[row].enqueue_unicast(port, 0, 2, 3 * XP_DEPTH);
-      wait_fence(group, row, output_number, pointer_memory);
+      fence_by_departure(group, row, output_number, pointer_memory);
       env.wait_slots(50);
-
-      lost_before = env.model.counter[group][CNT_CELLS_LOST];
-      env.drain_request(group, DRAIN_RESYNC, port, 0);
-      env.wait_drains_idle(drain_wait);
-      lost_range(group, lost_before);
-      env.model.sched_loose[port] = 0;
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[row][port * NUM_SUBPORTS + subport] = -1;
+      recover_by_resync(group, row, output_number);
       env.ingress[row].enqueue_unicast(port, 0, 2, 2 * XP_DEPTH);
       env.wait_slots(2 * XP_DEPTH + 100);
 

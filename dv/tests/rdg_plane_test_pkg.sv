@@ -109,12 +109,7 @@ package rdg_plane_test_pkg;
 
     // Tests
     task run(string name);
-      this.name = name;
-      tb_info($sformatf("test %s", name));
-      env.drive_idle();
-      fork
-        env.run();
-      join_none
+      begin_test(name);
       case (name)
         "plane_standby_up": test_standby_up();
         "plane_busy_drain": test_busy_drain();
@@ -359,32 +354,13 @@ package rdg_plane_test_pkg;
       int row = 5;
       int output_number = 0;
       int port = group * NUM_OUTPUTS + output_number;
-      int lost_before;
-      logic [31:0] request = '0;
       set_modes("port");
       set_delays(2, 4);
       plan.uc_limit[port] = 8;
       plan.eg_limit[port][0] = 4;
       all_standby(0, ~(16'h1 << row));
       bring_up();
-      for (int other = 0; other < NUM_GROUPS; other++) env.apb.write(other, REG_SCRUB_CTRL, 32'h0);
-      env.ingress[row].enqueue_unicast(port, 0, 2, 2 * XP_DEPTH);
-      env.wait_slots(2 * XP_DEPTH + 40);
-
-      env.cfg.drain_ppm[port][0] = 0;
-      env.ingress[row].enqueue_unicast(port, 0, 2, 12);
-      env.wait_slots(40);
-      env.model.sched_loose[port] = 1;
-      env.model.fence_risk[env.model.xp_index(port, row)] = 1;
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[row][port * NUM_SUBPORTS + subport] = 1 << 30;
-      request[0] = 1'b1;
-      request[2] = 1'b1;
-      request[15:8] = 8'((row / BANK_ROWS) * NUM_OUTPUTS + output_number);
-      request[23:16] = 8'd1;
-      env.apb.write(group, REG_ERR_INJECT, request);
-      env.cfg.drain_ppm[port][0] = 1000000;
-      env.ingress[row].enqueue_unicast(port, 0, 2, 3 * XP_DEPTH);
-      wait_fence(group, row, output_number, 0);
+      fence_by_departure(group, row, output_number, 0);
       env.wait_slots(20);
 
       // the last input leaves with its cells stuck behind the fence
@@ -398,12 +374,7 @@ package rdg_plane_test_pkg;
       read_plane_all();
       expect_drained_headers("fenced crosspoint");
 
-      lost_before = env.model.counter[group][CNT_CELLS_LOST];
-      env.drain_request(group, DRAIN_RESYNC, port, 0);
-      env.wait_drains_idle(drain_wait);
-      lost_range(group, lost_before);
-      env.model.sched_loose[port] = 0;
-      for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[row][port * NUM_SUBPORTS + subport] = -1;
+      recover_by_resync(group, row, output_number);
       read_plane_all();
     endtask
 
