@@ -242,7 +242,7 @@ package rdg_plane_pkg;
       bench.source_on[quiet] = 1;
       forced_offset[quiet] = switch_window - 1;
       wait_slots(10);
-      for (int port = 0; port < NUM_PORTS; port++) bench.first_drained_slot[PLANE_Y][port] = -1;
+      bench.forget_drained(PLANE_Y);
       switch_over(PLANE_X);
       forced_offset[quiet] = -1;
       tb_info($sformatf("input %0d left plane Y in slot %0d", quiet, bench.left_set_slot[PLANE_Y][quiet]));
@@ -331,33 +331,76 @@ package rdg_plane_pkg;
     endtask
 
     // One output held by its port bucket and one with no egress credit
-    // through a switch-over
+    // through each of two switch-overs. The unicast backlog of the shaped
+    // output is bounded (port mode, limit 8, cells only from the batches
+    // below), so that its old column empties at a quarter cell a slot within
+    // the switch-over's time-out.
     task test_shaper_credit();
       int shaped = rng.below(NUM_PORTS);
       int starved = (shaped + 1 + rng.below(NUM_PORTS - 1)) % NUM_PORTS;
+      int held_slots = switch_window + 150;
+      plan.subport_mode[shaped] = 0;
+      plan.uc_limit[shaped] = 8;
       set_delays(2, 12);
       bring_up();
       foreach (planes[plane]) begin
-        planes[plane].shape_regs.set(shaped, PORT_BUCKET, 1, 4096, 2);
+        planes[plane].shape_regs.set(shaped, PORT_BUCKET, 1, 16384, 2);
         planes[plane].shape_regs.commit();
       end
+      bench.dest_mask[shaped] = 0;
       warm_up(100);
-      foreach (planes[plane]) planes[plane].egress[starved].stalled = 1;
-      fork
-        switch_over(1 - bench.target);
-        begin
-          wait_slots(switch_window + 150);
-          foreach (planes[plane]) planes[plane].egress[starved].stalled = 0;
+      for (int round = 0; round < 2; round++) begin
+        int from = bench.target;
+        int release_slot = -1;
+        int held_at_release[2];
+
+        // both columns of the old plane hold cells when the switch-over starts
+        foreach (planes[plane]) planes[plane].egress[starved].stalled = 1;
+        for (int row = 0; row < NUM_INPUTS; row++) begin
+          planes[from].ingress[row].enqueue_unicast(shaped, 0, row % NUM_CLASSES, 8);
+          planes[from].ingress[row].enqueue_unicast(starved, 0, row % NUM_CLASSES, 4);
         end
-      join
-      tb_info($sformatf("shaped port %0d, port %0d without egress credit for %0d slots", shaped, starved,
-                        switch_window + 150));
-      switch_over(1 - bench.target);
+        wait_slots(30);
+        bench.forget_drained(from);
+        fork
+          switch_over(1 - from);
+          begin
+            wait_slots(held_slots);
+            release_slot = bench.now();
+            held_at_release[0] = planes[from].model.port_queued[shaped];
+            held_at_release[1] = planes[from].model.port_queued[starved];
+            foreach (planes[plane]) planes[plane].egress[starved].stalled = 0;
+          end
+        join
+        tb_info($sformatf("%s: shaped port %0d and port %0d without egress credit hold %0d and %0d cells in slot %0d",
+                          planes[from].label, shaped, starved, held_at_release[0], held_at_release[1], release_slot));
+        if (held_at_release[0] == 0) tb_error($sformatf("port %0d is not held by its port bucket", shaped));
+        if (held_at_release[1] == 0) tb_error($sformatf("port %0d is not held by its egress credit", starved));
+        check_drained_slot(from, shaped, release_slot, "shaped");
+        check_drained_slot(from, starved, release_slot, "egress credit back");
+      end
       foreach (planes[plane]) begin
-        planes[plane].shape_regs.set(shaped, PORT_BUCKET, 0, 4096, 2);
+        planes[plane].shape_regs.set(shaped, PORT_BUCKET, 0, 16384, 2);
         planes[plane].shape_regs.commit();
       end
+      bench.dest_mask[shaped] = 1;
     endtask
+
+    // A held output of the old plane shows drained on the idle header of
+    // the slot after the one our prediction gives, and not while it is held
+    function void check_drained_slot(int plane, int port, int held_until, string what);
+      int predicted = bench.first_drained_slot[plane][port];
+      int seen = bench.first_drained_header[plane][port];
+      tb_info($sformatf("%s port %0d (%s): drained in slot %0d, first drained idle header in slot %0d",
+                        planes[plane].label, port, what, predicted, seen));
+      if (predicted < 0) tb_error($sformatf("%s port %0d (%s) never predicted drained", planes[plane].label, port, what));
+      else if (seen != predicted + 1)
+        tb_error($sformatf("%s port %0d (%s): first drained idle header in slot %0d, predicted for slot %0d",
+                           planes[plane].label, port, what, seen, predicted + 1));
+      if (predicted >= 0 && predicted < held_until)
+        tb_error($sformatf("%s port %0d (%s) drained in slot %0d, while held until slot %0d", planes[plane].label,
+                           port, what, predicted, held_until));
+    endfunction
 
     // A sub-port mode change and a multicast resize on both planes while
     // their inputs switch
@@ -499,31 +542,83 @@ package rdg_plane_pkg;
       switch_over(PLANE_X);
     endtask
 
-    // A disable of an input on the other plane while its row holds cells
-    // behind an output without egress credit aborts at DRAIN_TIMEOUT
+    // A silent input is disabled on the old plane in the middle of a
+    // switch-over, while its row holds cells there behind an output of each
+    // instance without egress credit. Every instance aborts the disable at
+    // its time-out with the input still enabled, so the input holds the
+    // plane's drained bits back until it answers again, and the switch-over
+    // then completes without loss.
     task test_disable_abort();
       int row = rng.below(NUM_INPUTS);
-      int port = (row + 1 + rng.below(NUM_PORTS - 1)) % NUM_PORTS;
+      int held[NUM_GROUPS];
+      int aborts_before[NUM_GROUPS];
+      int timeout_slots = 150;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        int output_number = rng.below(NUM_OUTPUTS);
+        int port = group * NUM_OUTPUTS + output_number;
+        if (port == row) port = group * NUM_OUTPUTS + (output_number + 1) % NUM_OUTPUTS;
+        held[group] = port;
+        plan.subport_mode[port] = 0;
+        plan.eg_limit[port][0] = 4;
+      end
       set_delays(2, 10);
       bring_up();
-      for (int group = 0; group < NUM_GROUPS; group++) planes[PLANE_Y].regs.set_drain_timeout(group, 150);
+      for (int group = 0; group < NUM_GROUPS; group++) planes[PLANE_Y].regs.set_drain_timeout(group, timeout_slots);
       bench.dest_mask[row] = 0;
       warm_up(100);
       switch_over(PLANE_Y);
+
+      // the row's cells wait in plane Y
       bench.source_on[row] = 0;
-      planes[PLANE_Y].egress[port].stalled = 1;
-      for (int count = 0; count < 12; count++) planes[PLANE_Y].ingress[row].enqueue_unicast(port, 0, 1);
+      foreach (held[group]) begin
+        planes[PLANE_Y].egress[held[group]].stalled = 1;
+        planes[PLANE_Y].ingress[row].enqueue_unicast(held[group], 0, 1, 12);
+      end
       wait_slots(40);
-      if (planes[PLANE_Y].model.port_queued[port] == 0) tb_error($sformatf("no cell held at port %0d of plane Y", port));
-      disable_port(PLANE_Y, row, 0);
-      wait_slots(plan.drain_time[0] + 150 + 20);
-      planes[PLANE_Y].wait_drains_idle(3000);
-      if (!planes[PLANE_Y].cfg.port_enable[row]) tb_error($sformatf("the aborted disable of input %0d was applied", row));
-      planes[PLANE_Y].egress[port].stalled = 0;
+      foreach (held[group])
+        if (planes[PLANE_Y].model.drains[group].queues_empty(held[group], row, 0))
+          tb_error($sformatf("no cell of input %0d held at port %0d of plane Y", row, held[group]));
+      bench.silent[row] = 1;
+
+      fork
+        switch_over(PLANE_X);
+        begin
+          wait_slots(4);
+          for (int group = 0; group < NUM_GROUPS; group++) aborts_before[group] = planes[PLANE_Y].model.drains[group].aborts;
+          disable_port(PLANE_Y, row, 0);
+          wait_slots(plan.drain_time[0] + timeout_slots + 20);
+          planes[PLANE_Y].wait_drains_idle(3000);
+          check_abort(PLANE_Y, row, aborts_before);
+          for (int port = 0; port < NUM_PORTS; port++)
+            if (bench.reading[port] != PLANE_Y)
+              tb_error($sformatf("port %0d left plane Y while input %0d was silent and enabled there", port, row));
+          bench.silent[row] = 0;
+          foreach (held[group]) planes[PLANE_Y].egress[held[group]].stalled = 0;
+        end
+      join
       bench.source_on[row] = 1;
       bench.dest_mask[row] = 1;
-      wait_slots(60);
-      switch_over(PLANE_X);
+    endtask
+
+    // Each instance aborted one disable of the port and kept it enabled, as
+    // the model has it and as DRAIN_STATUS and PORT_EN_LO read
+    task check_abort(int plane, int port, int aborts_before[NUM_GROUPS]);
+      rdg_plane_env env = planes[plane];
+      logic [31:0] data;
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        int aborts = env.model.drains[group].aborts - aborts_before[group];
+        tb_info($sformatf("%s instance %0d: %0d aborted drains of port %0d", env.label, group, aborts, port));
+        if (aborts != 1)
+          tb_error($sformatf("%s instance %0d: %0d drains aborted by the time-out, expected 1", env.label, group, aborts));
+        if (!env.cfg.enabled_in(group, port))
+          tb_error($sformatf("%s instance %0d applied the disable of port %0d", env.label, group, port));
+        env.read_drain_status(group, data);
+        if (data[1] !== 1'b1)
+          tb_error($sformatf("%s instance %0d DRAIN_STATUS reads %h, the last request not aborted", env.label, group, data));
+        env.apb.read(group, REG_PORT_EN_LO, data);
+        if (data[port] !== 1'b1)
+          tb_error($sformatf("%s instance %0d PORT_EN_LO reads %h, port %0d disabled", env.label, group, data, port));
+      end
     endtask
 
     // A double error fences crosspoints of one bank of plane X with cells in
@@ -535,13 +630,8 @@ package rdg_plane_pkg;
       int group = port / NUM_OUTPUTS;
       int output_number = port % NUM_OUTPUTS;
       int row = rng.below(NUM_INPUTS);
-      int bank = (row / BANK_ROWS) * NUM_OUTPUTS + output_number;
-      logic [31:0] bank_rows = 32'((1 << BANK_ROWS) - 1) << ((row / BANK_ROWS) * BANK_ROWS);
-      logic [31:0] request = '0;
-      logic [31:0] fences = '0;
-      logic [31:0] data;
-      int lost_before;
-      rdg_cell extra;
+      rdg_bank_fence fence;
+      int lost;
       plan.subport_mode[port] = 0;
       plan.uc_limit[port] = 16;
       plan.eg_limit[port][0] = 2;
@@ -553,63 +643,23 @@ package rdg_plane_pkg;
       env.ingress[row].enqueue_unicast(port, 0, 1, 10);
       wait_slots(80);
 
-      // the slot of the fence is not seen outside, so the model follows the
-      // bank's crosspoints of the output loosely from here
-      env.model.sched_loose[port] = 1;
-      for (int other = 0; other < NUM_INPUTS; other++)
-        if (bank_rows[other])
-          for (int subport = 0; subport < NUM_SUBPORTS; subport++)
-            env.model.loose_until[other][port * NUM_SUBPORTS + subport] = 1 << 30;
-      request[0] = 1'b1;
-      request[2] = 1'b1;
-      request[15:8] = 8'(bank);
-      request[23:16] = 8'd2;
-      env.apb.write(group, REG_ERR_INJECT, request);
-      extra = env.ingress[row].make_unicast(port, 0, 1);
-      extra.uncertain = 1;
-      env.ingress[row].enqueue(extra);
-      wait_slots(30);
-      env.cfg.drain_ppm[port][0] = 1000000;
-      for (int attempt = 0; attempt < 100 && !fences[row]; attempt++) begin
-        wait_slots(5);
-        env.apb.read(group, REG_FENCE + 8 * output_number, fences);
-      end
-      if (!fences[row]) tb_error($sformatf("crosspoint (row %0d, output %0d) not fenced after a double error", row, output_number));
-      for (int other = 0; other < NUM_INPUTS; other++)
-        if (fences[other] && bank_rows[other]) begin
-          // a fenced crosspoint takes no multicast copy, and its queued
-          // copies go with the recovery drain
-          bench.row_copies_in_doubt[other][port] = 1;
-          env.model.fenced[env.model.xp_index(port, other)] = 1;
-          env.model.fenced_count[port]++;
-        end
-      env.model.irq[group][4] = 1'b1;
-      env.model.counter_min[group][CNT_RAM_DOUBLE] = 1;
-      env.model.counter_max[group][CNT_RAM_DOUBLE] = 4;
+      fence = new(env, port, row);
+      fence.inject(1, 0);
+      // a fenced crosspoint takes no multicast copy, and its queued copies
+      // go with the recovery drain
+      for (int other = 0; other < NUM_INPUTS; other++) if (fence.fenced(other)) bench.row_copies_in_doubt[other][port] = 1;
       begin
         int held = 0;
         for (int other = 0; other < NUM_INPUTS; other++)
           if (env.model.fenced[env.model.xp_index(port, other)]) held += env.slices.live_in(group, other, output_number);
-        tb_info($sformatf("fence %h on port %0d of plane X, %0d cells held there", fences, port, held));
+        tb_info($sformatf("fence %h on port %0d of plane X, %0d cells held there", fence.fences, port, held));
         if (held == 0) tb_error("the fenced crosspoints hold no cell");
       end
 
       switch_over(PLANE_Y);
 
-      lost_before = env.model.counter[group][CNT_CELLS_LOST];
-      env.drain_request(group, DRAIN_RESYNC, port, 0);
-      env.wait_drains_idle(3000);
-      env.apb.read(group, REG_FENCE + 8 * output_number, data);
-      if (data != 0) tb_error($sformatf("FENCE[%0d] reads %h after the recovery drain", output_number, data));
-      begin
-        int lost = env.model.counter[group][CNT_CELLS_LOST] - lost_before;
-        tb_info($sformatf("%0d cells lost with the fenced crosspoints", lost));
-        env.model.counter_min[group][CNT_CELLS_LOST] = lost > 0 ? env.model.counter[group][CNT_CELLS_LOST] - 1 : 0;
-        env.model.counter_max[group][CNT_CELLS_LOST] = env.model.counter[group][CNT_CELLS_LOST];
-      end
-      env.model.sched_loose[port] = 0;
-      for (int other = 0; other < NUM_INPUTS; other++)
-        for (int subport = 0; subport < NUM_SUBPORTS; subport++) env.model.loose_until[other][port * NUM_SUBPORTS + subport] = -1;
+      fence.recover(3000, lost);
+      tb_info($sformatf("%0d cells lost with the fenced crosspoints", lost));
       bench.dest_mask[port] = 1;
       wait_slots(40);
       switch_over(PLANE_X);
