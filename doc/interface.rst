@@ -4,7 +4,10 @@ Roding-CICQ interface specification
 This document says what is seen at the ports and registers of one instance
 (``rdg_cicq``) and of the chip top (``rdg_chip``, four instances). A
 testbench and a reference model are written from it alone. Where the RTL and
-this document disagree, this document decides which one is fixed.
+this document disagree, this document decides which one is fixed. The
+split build, which puts half of every instance on each of two chips, is
+described under Split across two chips. A paragraph marked "Split build"
+applies to that build alone, and every other rule holds for both.
 
 An instance owns one multicast group of ``NUM_OUTPUTS`` outputs and sees the
 header channels of all ``NUM_INPUTS`` inputs. Crosspoint (i, o) is input row
@@ -38,6 +41,10 @@ NUM_DOMAINS    260       68          260        flow-control domains per input
 The chip-test size is selected by the define ``RDG_SIZE_CHIPTEST``, the
 layout size by ``RDG_SIZE_LAYOUT``, and the full size needs none.
 
+Split build: ``RDG_SPLIT`` selects the split build, which has its own
+sizes, ``GROUP_OUTPUTS`` and ``OWNED_ROWS`` (Split across two chips, Sizes
+and numbering). ``NUM_PORTS`` is ``NUM_GROUPS * GROUP_OUTPUTS`` there.
+
 Input port numbers run from 0 to ``NUM_INPUTS - 1``. The inputs whose port
 numbers instance g owns are ``g * NUM_OUTPUTS`` to ``g * NUM_OUTPUTS +
 NUM_OUTPUTS - 1``; we call them its local inputs.
@@ -50,6 +57,9 @@ An instance has one clock (``clk_i``, 533 MHz) and one active-low reset
 synchronously to ``clk_i``; the integrator provides the synchronizer. APB
 runs on the same clock and reset. The chip top drives the same clock, reset
 and slot strobe to all four instances.
+
+Split build: the two chips of a pair share the clock and the slot strobe,
+and each chip has its own reset (Split across two chips, Reset of one chip).
 
 A slot is eight clocks, numbered phase 0 to 7. The phase counter takes the
 rising edge of ``slot_sync_i``: the first clock in which the strobe is high
@@ -113,6 +123,9 @@ exchange in            in        sampled in 6     every slot
 APB                    in/out    any clock        zero wait states
 ====================== ========= ================ =========================================
 
+Split build: the split link and the other chip's exchange buses have the
+phases given under Split across two chips (The split link).
+
 The egress header phase (3) comes before the header sampling phase (5), so a
 credit can be spent in the slot in which it leaves. The ingress interface has
 phases 3 to 5 to turn a credit into a header, which is what a delay line of
@@ -157,6 +170,11 @@ R - 2. A round trip of 2 is two delay lines of zero. With a credit limit
 equal to the round trip a single flow keeps its output busy in every slot
 except that a refresh turn (one slot in ``REFRESH_PERIOD``) can hold its
 credit back by one slot.
+
+Split build: every unicast path keeps the two-slot share, and a multicast
+domain whose copies reach the follower half has a share of four slots, so
+its round trip is at least 4 (Split across two chips, The exchange among
+eight halves).
 
 Formats
 -------
@@ -280,6 +298,10 @@ fanout    NUM_OUTPUTS    one bit per local output; one bit for unicast
 addr      log2 XP_DEPTH  location in each crosspoint of the fan-out
 ========= ============== =====================================================
 
+Split build: ``fanout`` has ``GROUP_OUTPUTS`` bits, one per output of the
+group, and a store command comes from the half that holds the allocation
+(Split across two chips, Split chip top).
+
 Retrieve command
 ~~~~~~~~~~~~~~~~
 
@@ -349,6 +371,10 @@ counted in ``CNT_XCH_SINGLE``. A double error drops the record, counts in
 ``CNT_XCH_DOUBLE`` and sets the fatal ``IRQ_STATUS.XCH_DOUBLE``; software
 recovers with a resync of the affected ports.
 
+Split build: a half receives seven buses, three from its own chip and four
+from the other chip, and its bus has ``GROUP_OUTPUTS`` multicast lanes
+(Split across two chips, The exchange among eight halves).
+
 Credit flow
 -----------
 
@@ -383,10 +409,15 @@ take the last two copies of address 7 of row 9 in slot u, lane 2 carries the
 record of row 9 in slot u, unless the grant walker looked up row 9 in slot
 u.
 
+Split build: the owner of a row also clears fan-out bits and releases
+addresses through the follower's copy, drop and reinit records (Split
+across two chips, Multicast across the halves).
+
 Coalescer
 ~~~~~~~~~
 
-Instance g keeps the coalescer of its local inputs. Per local input and
+Instance g keeps the coalescer of its local inputs (split build: a half
+keeps those of its ``NUM_OUTPUTS`` local inputs). Per local input and
 domain it holds a running total T (mod 256), a frozen flag and a count of
 revoke repeats still to send. Each record of a non-frozen domain adds its
 count to T: one, or two for a unicast record with loan set (Dynamic sharing),
@@ -528,7 +559,8 @@ for one input, counting refresh turns:
 n is 65 when one instance freezes every domain of an input and 260 after a
 reset, so at a round trip of 64 the drain time must be at least 582 slots.
 Its reset value is 1,024 slots. This rule was found with the credit protocol
-model (model/README.rst).
+model (model/README.rst). Split build: the rule has one more slot (Split
+across two chips, Joint requests).
 
 Credit invariant
 ~~~~~~~~~~~~~~~~
@@ -742,6 +774,10 @@ check decides:
    ``CNT_FENCE_DROP``.
 10. Otherwise the cell is accepted: a location is allocated, the cell is
     queued, and the store command follows.
+
+Split build: checks 6, 7 and 9 differ, and after check 6 a half ignores a
+unicast for the other half and a multicast of a row that the other half
+owns (Split across two chips, Header checks of a half).
 
 A credit violation drops the cell, counts in ``CNT_VIOLATION``, captures the
 first violation's input, output and area in ``VIOLATION_CAPTURE`` and sets
@@ -1168,6 +1204,10 @@ is the state that the phase 0 sample of the queue flags sees.
 * The cell is last when it is the only cell of its queue (for multicast, of
   output o's chain of the class).
 
+Split build: the multicast backlog of a copy queued by the follower of its
+row is the follower's own count of that row's copies for output o (Split
+across two chips, Multicast across the halves).
+
 With the settings of ``MARK[o]`` that are live at the phase 0 sample of slot
 u, the cell is marked when bit c of the class mask is set and at least one of
 these holds:
@@ -1360,6 +1400,712 @@ from that is the interfaces' part. A reset of one plane is such a loss for
 the cells it held. After the reset the plane shows drained on every output,
 because none of its inputs is enabled.
 
+Split across two chips
+----------------------
+
+The split build puts half of every instance on each of two identical chips,
+as the split master chip of the reference paper on the 4-Tb/s CICQ switch
+does (section 5.4). Half h of group g owns group outputs ``h *
+NUM_OUTPUTS`` to ``h * NUM_OUTPUTS + NUM_OUTPUTS - 1`` and sees all
+``NUM_INPUTS`` rows. A split chip holds the four halves with the same h,
+one per group, and learns h from a strap. Both chips receive every header
+channel and egress credit field. Each chip drives the store commands of its
+own allocations and the retrieve commands and egress headers of its own
+outputs. The two chips share the clock and the slot strobe, and each has its
+own reset. The rest of this document holds for each half as for an
+instance, except where a paragraph is marked as applying to the split build.
+Nothing in this section applies to the unsplit build.
+
+Most state lives with one output and never crosses: arbitration, shaping,
+sharing with its recall, plane switch-over, egress credit and the egress
+header. Three things cross between the halves of a group, over the split
+link between the chips: multicast, credits and the drains that cover both
+halves.
+
+Sizes and numbering
+~~~~~~~~~~~~~~~~~~~
+
+The define ``RDG_SPLIT`` selects the split build. It combines with
+``RDG_SIZE_CHIPTEST`` and ``RDG_SIZE_LAYOUT`` as in the unsplit build.
+
+============== ========= =========== ========== ========================================
+name           full size chip test   layout     meaning
+============== ========= =========== ========== ========================================
+NUM_INPUTS     64        16          16         input rows seen by a half
+NUM_OUTPUTS    8         2           8          outputs owned by a half
+GROUP_OUTPUTS  16        4           16         outputs of a group, bitmap bits in use
+OWNED_ROWS     32        8           8          rows whose multicast pool a half owns
+XP_DEPTH       128       32          32         cell locations per crosspoint
+MC_AREA_MAX    64        16          16         largest multicast area
+NUM_PORTS      64        16          64         NUM_GROUPS * GROUP_OUTPUTS
+BANK_ROWS      2         2           2          input rows per queue bank
+NUM_DOMAINS    260       68          260        flow-control domains per input
+============== ========= =========== ========== ========================================
+
+``NUM_GROUPS``, ``NUM_CLASSES``, ``NUM_SUBPORTS`` and ``SLOT_CYCLES`` keep
+their values. In the unsplit build ``GROUP_OUTPUTS`` equals ``NUM_OUTPUTS``
+and ``OWNED_ROWS`` equals ``NUM_INPUTS``, so the formulas below hold there
+too. A bank serves two rows of one column, so a half has as many banks as
+an unsplit instance, each with half the words. The reason is the follower's
+arrivals (Multicast across the halves, below).
+
+Local output o of half h in group g is group output ``k = h * NUM_OUTPUTS
++ o``, which is bit 13 + k of a cell header's bitmap, and global port ``g *
+GROUP_OUTPUTS + k``. The local inputs of a half are the inputs with the
+port numbers of its local outputs, so its coalescer serves ``NUM_OUTPUTS``
+inputs. Row i is owned by half ``floor(i / OWNED_ROWS)``: half 0 owns rows
+0 to 31 and half 1 rows 32 to 63 (0 to 7 and 8 to 15 at the chip-test
+size). We call the half that owns a row its owner and the other half its
+follower.
+
+For example, at full size port 27 is group 1, group output 11, which is
+local output 3 of half 1. Input 27 is a local input of that half, and row
+27 is owned by half 0 of every group.
+
+Header checks of a half
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each half checks every header itself, with the order of the Arrival path
+and these differences:
+
+* Check 6 counts a header as malformed when a bitmap bit at or above
+  ``GROUP_OUTPUTS`` is set, or a unicast has two or more bitmap bits set.
+* After check 6, a unicast whose output belongs to the other half, and a
+  multicast of a row that the other half owns, are ignored and not counted,
+  as a header for another group is. The follower of a row therefore never
+  uses its own copy of that row's multicast headers, and a CRC error or a
+  different enable on its side cannot make the halves disagree.
+* Check 7 filters a multicast fan-out against all ``GROUP_OUTPUTS``
+  outputs. For an output of the other half it takes this half's own
+  ``PORT_EN``, its own flush state of a joint disable (Joint requests) and
+  the link: while the link is down every output of the other half counts
+  as disabled.
+* The fence check of check 9 removes only the half's own fenced
+  crosspoints. The follower handles its own when the multicast record comes.
+
+CRC errors, disabled inputs and malformed headers count in every half of
+both chips, and plane markers set the left bits of every half.
+
+Multicast across the halves
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A multicast cell is written at one address in every crosspoint of its
+fan-out in both halves, and that address is released only when its last
+copy leaves. Each row's pool therefore has one owner, which keeps the pool
+and the fan-out bits of its ``OWNED_ROWS`` rows over all ``GROUP_OUTPUTS``
+outputs.
+
+The owner alone decides a multicast arrival of its row: the checks, the
+filter over all 16 outputs, the allocation, the credit violation, the
+immediate release and the store command, whose fan-out covers all 16
+outputs. When the filtered fan-out holds outputs of the follower, the owner
+sends a multicast record with the address, the class and the follower's
+fan-out bits.
+
+The follower queues exactly the copies that the record names, one slot
+after the owner. For a header of slot t the owner allocates and queues its
+own copies at phase 7 of slot t, and the follower queues its copies at
+phase 7 of slot t + 1, in the multicast queue of the record's class in each
+named crosspoint. A copy of the follower departs in slot t + 2 at the
+earliest, and its retrieve command comes in slot t + 3, which is the
+latency target exactly. A follower row can take the unicast arrival of its
+own header of slot t + 1 and the copies of the record of slot t in one
+slot, so a bank of two rows sees at most four arrivals and one departure.
+
+The follower drops a copy, instead of queueing it, when its output is
+disabled or flushing, when its crosspoint is fenced, and when its
+crosspoint is reinitialized in the slot of the queueing. Each copy dropped
+at a fenced or reinitialized crosspoint counts in ``CNT_FENCE_DROP``, and a
+record that loses copies of disabled or flushing outputs counts once in
+``CNT_DISABLED_OUTPUT``. The follower answers each record with drops at once
+with a drop record, which names the address and the dropped outputs, in the
+slot after the queueing.
+
+Every copy of a followed row that leaves a queue of the follower is
+reported to the owner with a copy record (row, address), on the lane of its
+output: a departure, a flush discard and a dequeue refused by a double error
+alike. A crosspoint of the follower that is reinitialized is reported with
+one reinit record per row, which names the outputs whose crosspoints of that
+row were reinitialized in the slot. A copy record, a drop record and a
+reinit record are all sent in the slot after the event at the latest (the
+split link, below).
+
+The owner takes the records that it receives in slot s at the end of phase
+5 of slot s + 1, with its own departures of that slot:
+
+* a copy record clears the one fan-out bit of its output at its address;
+* a drop record clears the named bits at its address;
+* a reinit record clears the named outputs' bits from every live address of
+  its row, except the addresses of the row that the owner allocated in
+  slots s - 1 and s.
+
+The exception is the window between the follower's reinit and the owner's
+handling of its record. The follower reinitialized in slot s - 1, so the
+copies of an address allocated in slot s - 1 or s were queued after the
+reinit, in the clean crosspoint, or dropped and answered with a drop record.
+Those copies come back through their own records. An address allocated in
+slot s - 2 had its copy queued in slot s - 1 itself, which the reinit
+refused, so its drop record and the reinit record clear the same bit in the
+same slot. A bit that several records clear in one slot is cleared once.
+The window holds at most two addresses of a row, because a row allocates at
+most one address per slot.
+
+An address whose last bit is cleared by a copy record is released as by a
+departure of the copy record's group output in slot s + 1, with the same
+lane rule and the same cases of deferral (Departures and records): its
+record goes on the exchange in slot s + 1 unless it is deferred, and the
+address is free for allocation from slot s + 2. An address whose last bit is cleared by a drop or reinit record
+is released as by a reinit: it is free for allocation from slot s + 2, and
+its record goes out from slot s + 3 on, like the release records of a
+reinit (Drain and resync, Steps). The occupancy lookup counts it until
+then.
+
+Multicast backlog. The multicast backlog B of a follower's copy
+(Congestion marking) is the number of copies of its row that the follower
+holds for its output, counted from the queueing to the departure, flush
+discard, reinit or link-down discard. The follower keeps these counts for
+its followed rows, and the owner keeps the fan-out counts of its own rows
+and outputs as the unsplit build does. Both are sampled at the decision's
+sample point, so a copy that the follower queues in slot t + 1 counts for
+the decisions from slot t + 2 on.
+
+The exchange among eight halves
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The exchange grows from four instances to eight halves. Every half sends one
+bus and receives the seven others: three from its own chip and four from the
+other chip, its own partner among them. Every domain still has a single
+source. A unicast domain (i, p, s) is fed by the half of output p, and the
+multicast domain (i, g) by the owner of row i in group g, so all records of
+a slot are still absorbed at once.
+
+The bus of a half has this layout (``rdg_pkg::xch_bus_t``, the data bits of
+each record followed by its check bits, in this order):
+
+============ ======== ================================= ===============================
+record       lanes    content                           meaning
+============ ======== ================================= ===============================
+uc[o]        8        valid, loan, row, sub-port        a unicast departure of local
+                                                        output o of the sender
+mc[k]        16       valid, row                        a release of a row that the
+                                                        sender owns, on the lane of
+                                                        group output k
+immediate    2 × 16   one bit per owned row r of the    an immediate, deferred or
+                      sender (row ``h * OWNED_ROWS +    reinit release of the row, as
+                      r``)                              in the unsplit build
+ctrl         1        kind, scope, mc, row, local       revoke or grant of the
+                      output of the sender, sub-port,   sender's domains of one input
+                      amount                            row
+============ ======== ================================= ===============================
+
+The lane counts are those of the full size: ``NUM_OUTPUTS`` unicast lanes,
+``GROUP_OUTPUTS`` multicast lanes and ``OWNED_ROWS`` immediate bits in
+chunks of up to 16. At full size the bus has 386 bits (code words of 15
+bits per uc, 12 per mc, 22 per immediate chunk and 30 for ctrl), and at the
+chip-test size 105. The control record's scope input means every
+domain of the row that the sender feeds: the unicast domains of its local
+outputs and, when it owns the row, the multicast domain of its group. The
+16 multicast lanes cover the at most 8 last copies of the owner's own
+outputs and 8 applied copy records of a slot. An immediate release has its
+row's own bit, and releases beyond the free lanes of a slot wait as deferred
+releases do.
+
+The buses of the same chip arrive as before: a half drives ``xch_o`` during
+phase 5, the chip top registers it once, and the other halves of the chip
+sample it in phase 6 (``xch_i[0..2]``, input j of group k from group (k + 1
++ j) mod 4). The buses of the other chip are registered at the sending
+chip's link output and at the receiving chip's link input. They are on the
+pins during phase 6 and reach the halves during phase 7
+(``xch_far_i[0..3]``, input j from group j), one clock after the buses of
+the same chip. Their records count as records of the slot in which they
+were sent, so the update picked at phase 0 of the next slot includes them.
+
+Core share. The proof is the phase table of a unicast cell whose header
+comes in slot t on a crosspoint of output o, with the coalescer of its input
+in the same half, in another half of the same chip, or in a half of the
+other chip:
+
+===================================== ============= ============= =============
+step                                  same half     same chip     other chip
+===================================== ============= ============= =============
+allocation, queueing                  t, 7          t, 7          t, 7
+decision, record encoded              t + 1, 4      t + 1, 4      t + 1, 4
+bus driven by the sender              t + 1, 5      t + 1, 5      t + 1, 5
+bus at the receiving half             t + 1, 6      t + 1, 6      t + 1, 7
+record taken by the coalescer         t + 1         t + 1         t + 1
+update picked                         t + 2, 0      t + 2, 0      t + 2, 0
+egress header with the credit         t + 2, 3      t + 2, 3      t + 2, 3
+===================================== ============= ============= =============
+
+The header of input i's port leaves from the half that owns port i, which
+is the half of input i's coalescer. Every unicast path therefore keeps the
+two-slot share, local or across the link. A multicast whose copies all sit
+in the owner keeps it too.
+
+A multicast domain whose copies reach the follower has a core share of four
+slots: header in slot t, follower departure in slot t + 2, the copy record
+taken by the owner and the release on the exchange in slot t + 3, and the
+credit in the egress header of slot t + 4. In the split build the round trip
+of a multicast domain is therefore at least 4, and a credit limit equal to
+the round trip keeps a multicast flow to follower outputs at full rate only
+from a round trip of 4.
+
+Joint requests
+~~~~~~~~~~~~~~
+
+A resize of row p, and an enable change or a resync of port p, change state
+in both halves of a group. Both halves must apply such a request in the same
+slot, or a grown multicast area could meet unicast cells still queued at the
+same addresses in the other half. These requests are joint. Software writes
+each of them to both chips. A mode change of output port p stays local to
+the half that owns p, and the other half completes it at once with no
+revoke. A hardware resync after a CRC error stays local to each half that
+saw the error, and only the owner of the row resyncs its multicast domain.
+A recall is local.
+
+Half 0 decides every joint request, so the halves never decide apart. When
+a joint request comes to the head of half 1 and its sequencer would start
+it, half 1 proposes it: it sends the request word (operation, port, value)
+in every slot until half 0 decides. When a joint request comes to the head
+of half 0, half 0 waits for the proposal of half 1. Both sequencers count
+as busy while they wait. Half 0 decides in slot d from the words of slot d,
+and every decision takes effect at phase 0 of slot d + 3. It is sent in
+slot d + 1 with countdown 2 and in slot d + 2 with countdown 1, so it is
+repeated 2L ahead (L = 1, the link latency of the design in slots). Half 1
+acts on the first good copy.
+
+========== =================================================================
+decision   made in slot d when
+========== =================================================================
+start      half 0 has a joint request at its head and half 1's proposal
+           names the same operation, port and value; both start it in slot
+           S0 = d + 3, and the decision carries half 0's ``DRAIN_TIME``
+mismatch   half 0 has a joint request at its head and the proposal differs;
+           both drop their head request in slot d + 3
+withdraw   half 1's proposal has waited ``DRAIN_TIMEOUT`` slots (half 0's
+           value) while half 0 had no joint request at its head; half 1
+           drops it in slot d + 3
+apply      the joint check below passes for the first time in slot d = E;
+           both apply in slot A = E + 3
+abort      the joint check has not passed in slots S1 to S1 +
+           ``DRAIN_TIMEOUT`` - 1; it is made in slot d = S1 +
+           ``DRAIN_TIMEOUT`` - 1 and both abort in slot X = S1 +
+           ``DRAIN_TIMEOUT`` + 2
+link up    the link-up conditions hold (Link down and link up); the link is
+           up from slot U = d + 3
+========== =================================================================
+
+When half 0's own joint request has waited ``DRAIN_TIMEOUT`` slots with no
+proposal from half 1, half 0 drops it alone, because half 1 holds nothing
+to drop. A mismatch, a withdraw and a dropped wait count in
+``CNT_JOINT_ABORT`` on each half that drops a request and set
+``IRQ_STATUS.JOINT_ABORT`` there. The request is not run, and the next one
+is taken as usual.
+
+A started joint request runs the steps of Drain and resync on both halves,
+with these slots. Both start in S0 and send their revokes as the steps say.
+Both use S1 = S0 + D, with D the ``DRAIN_TIME`` that the start decision
+carries (0 acts as 1), and half 1 does not use its own ``DRAIN_TIME`` or
+``DRAIN_TIMEOUT`` for the request. Each half runs its own empty check of the
+crosspoints it holds from S1. Half 1 sends its ready bit in the request word
+of every slot from the first one whose check passed. The joint check of
+slot E passes when half 0's own check has passed in slot E or earlier and
+the request word of slot E carries half 1's ready bit. A disable flushes its
+output from S1 in the half that owns it, and both halves clear that output
+from the multicast fan-outs of their own rows from header slot S1. An
+enable applies in S0 and a resync in S1 on both halves, so they need no
+further decision. Both halves apply in slot A as step 4 says, or abort in
+slot X as a time-out does, and each half grants its own domains from the
+next slot as the steps say.
+
+The owner's grant set of row p waits for the follower's reinit records. In
+a joint request that reinitializes crosspoints of row p in the follower,
+the set is held as after a fenced crosspoint: it is handed over at phase 0
+of the first slot from A + 3 that follows a slot at whose end no record of
+row p is pending.
+
+Drain time. A cell sent under old credits can still be on its way to the
+follower one slot after it reached the owner, so in the split build
+``DRAIN_TIME`` must be at least ``W + max(R - 3, 0) + L`` with L = 1, one
+slot more than the unsplit rule (Revoke and grant). W is unchanged, because
+both halves' revokes of input p go to the one coalescer of input p (n = 65).
+At a round trip of 64 the drain time must be at least 583 slots.
+
+While the link is down each half runs its joint requests alone, as an
+unsplit instance does, with its own registers. A request that is running
+when the link goes down goes on alone from its current step. A decision
+that a half already holds (half 0 made it, half 1 received a good copy) is
+carried out in its slot. Otherwise a half whose empty check passes applies
+two slots after the first slot from the link loss in which it passes, and
+aborts at S1 plus its own ``DRAIN_TIMEOUT``. The two halves can then end
+with different settings, and the link check keeps the link down until
+software makes them agree.
+
+The split link
+~~~~~~~~~~~~~~
+
+The split link joins the two chips of a pair in both directions. Each chip
+drives ``link_o`` and samples ``link_i``, ``LINK_BEAT_W`` bits wide. A beat
+is driven from a register in the chip top during one phase and captured by
+the partner chip's input register at the end of the same phase, so it
+crosses in one clock. The integrator's serializer sits outside the block,
+between the link ports of the two chips. It must hold that timing and hold
+through waiting clocks as the data slices do. The design assumes it, so a
+record of the link always takes effect in the partner half in the slot it
+was sent or the next (L = 1). A slower link is not supported, because the
+follower's retrieve slot, the multicast share and the unicast share above
+depend on it.
+
+==== ============================================================== ========== =========
+beat content (each of the four halves of the chip, in group order)  full size  chip test
+==== ============================================================== ========== =========
+1    multicast records of owned rows 0 to OWNED_ROWS / 2 - 1        1,536      240
+2    multicast records of owned rows OWNED_ROWS / 2 to              1,536      240
+     OWNED_ROWS - 1
+3    drop records of followed rows 0 to OWNED_ROWS / 2 - 1          1,344      192
+4    drop records of followed rows OWNED_ROWS / 2 to OWNED_ROWS - 1 1,344      192
+5    reinit records, drain word, alive word                         2,104      528
+6    exchange bus and copy records                                  2,152      532
+==== ============================================================== ========== =========
+
+Beats 0 and 7 carry nothing and are driven low. ``LINK_BEAT_W`` is the
+widest beat, 2,152 bits at full size and 532 at the chip-test size, and
+every beat is zero-padded to it. A slot carries 10,016 bits each way at
+full size (about 668 Gb/s), and 1,924 at the chip-test size. Followed row r
+of a half is the partner's owned row r. A half hands its records to the chip
+top one phase before their beat and takes the partner's one phase after it,
+so a multicast record of beat 2 reaches the follower during phase 3.
+
+Every record has its own SEC-DED code (extended Hamming, doc/secded.rst).
+Its data bits below are packed from the first field down, most significant
+bit first, and followed by the check bits.
+
+============== ======== ========================================= ===== ====== ==========
+record         lanes    data fields                               data  code   chip test
+                                                                  bits  word   code word
+============== ======== ========================================= ===== ====== ==========
+multicast      one per  valid, address (log2 MC_AREA_MAX), class, 18    24     15
+               owned    follower fan-out (NUM_OUTPUTS, bit o for
+               row      its local output o)
+copy           one per  valid, row (log2 NUM_INPUTS), address     13    19     14
+               local    (log2 MC_AREA_MAX)
+               output
+drop           one per  valid, address, dropped outputs           15    21     12
+               followed (NUM_OUTPUTS)
+               row
+reinit         one per  valid, reinitialized outputs              9     14     7
+               followed (NUM_OUTPUTS)
+               row
+decision       one      kind (3), countdown (2), drain time (20), 42    49     47
+(half 0)                operation (3), port (log2 NUM_PORTS),
+                        value (8)
+request        one      proposed, operation (3), port, value (8), 19    25     23
+(half 1)                ready
+alive          one      aligned, init done, up, busy, half, group 23    29     29
+                        (2), check (16)
+============== ======== ========================================= ===== ====== ==========
+
+A half sends each record in the slot given here, with s the slot of the
+event:
+
+* multicast record: beat 1 or 2 of slot t + 1, for an allocation at phase 7
+  of slot t;
+* drop record and reinit record: beat 3 or 4 and beat 5 of slot s + 1, for
+  a queueing or a reinit at phase 7 of slot s;
+* copy record: beat 6 of slot s, for a decision of slot s;
+* decision word, request word and alive word: beat 5 of every slot. The
+  request word and the ready bit give the state at phase 0 of the slot,
+  and the alive word that of phase 0 after the slot's applies.
+
+The drain word of beat 5 is 49 bits at full size. Half 0 puts its decision
+word there and half 1 its request word, in the low 25 bits with the rest
+zero. The decision kinds are 0 none, 1 start, 2 apply, 3 abort, 4
+mismatch, 5 withdraw and 6 link up. A decision names the request that it
+decides, and the drain time field is used by a start only. Unused fields
+are zero.
+
+The alive word carries the state of its sender: aligned, its init sweep
+ended, the link up, its sequencer busy (a request running or waiting for
+the partner, or grants waiting), its half strap and group, and the check.
+The check is the CRC-16 with the polynomial x^16 + x^12 + x^5 + 1 (0x1021),
+initial value 0xFFFF, no reflection and no final XOR, over the live
+``PORT_EN`` bits from port ``NUM_PORTS - 1`` down to port 0 and then the
+seven bits of ``MC_AREA[i]`` for i from 0 up, each most significant bit
+first. After reset it is 0xD6DA at full size and 0x6A0A at the chip-test
+size. With every port enabled and every area at 8 it is 0xA0B8 at the
+chip-test size.
+
+A half takes a link record of slot s only while the link is up and only
+when the alive word of slot s from the partner is good (Link down and link
+up). A multicast record is queued in the slot in which it arrives, and the
+copy, drop and reinit records and the decisions take effect in the slot
+after it. A single error in any record is corrected. In an exchange record
+it counts in ``CNT_XCH_SINGLE``, and in any other link record in
+``CNT_LINK_SINGLE``. A double error in an exchange record drops the record
+and counts and interrupts as on the chip's own exchange, because a lost
+credit record only loses credits. A double error in any other record takes
+the link down, because a lost multicast, copy, drop, reinit or drain record
+would leave the halves disagreeing about state that no resync repairs. A
+half 1 that has lost a copy of a decision therefore always goes down.
+
+Link down and link up
+~~~~~~~~~~~~~~~~~~~~~
+
+A half takes the link down in slot D when, in the beats of slot D, it finds
+any of these causes:
+
+======= ===============================================================
+cause   condition
+======= ===============================================================
+1       the partner's alive word has a double error, or says that the
+        partner is not aligned or its init sweep has not ended (a partner
+        in reset drives zeros)
+2       the partner's alive word says that the link is down while it is
+        up here
+3       the partner's check differs from this half's check of the slot
+4       a double error in a multicast, copy, drop, reinit or drain word
+5       the partner's group differs or its half strap equals this one
+======= ===============================================================
+
+It takes no link record of slot D, raises the fatal
+``IRQ_STATUS.LINK_DOWN``, counts in ``CNT_LINK_DOWN`` and records the cause
+in ``LINK_STATUS``. Its alive word says down from slot D + 1, so the partner
+goes down in slot D + 1 at the latest. From slot D + 1 the half treats every
+output of the partner as disabled in the fan-out filter of its own rows.
+Then:
+
+* At the end of slot D it discards every queued copy of the rows it
+  follows, after the departures of the slot, and counts them in
+  ``CNT_COPIES_LOST``. Those copies would alias new cells once the owner
+  allocates their addresses again.
+* At the end of slot D + 1 it clears every partner output's bit from the
+  live addresses of its own rows, releasing those that lose their last bit
+  as a reinit does. The extra slot keeps an address from a new cell while
+  the partner can still retrieve an old copy of it: the partner decides its
+  last departure of a followed copy in slot D + 1 at the latest, and the
+  address is free for allocation only from slot D + 2.
+
+The exchange is not part of the link state. A half takes the exchange
+records of the other chip's buses whatever its link state, because the
+credits of unicast departures must keep flowing. A partner in reset drives
+zeros, so its records are not valid.
+
+While the link is down the halves share nothing but the exchange. Each
+half runs joint requests alone, so software can bring the two chips'
+settings into agreement with requests or with direct writes, which take
+effect only while the link is down.
+
+Half 0 decides the link up in slot d when all of these hold for slot d:
+
+* its own link is down and the partner's alive word is good and says down;
+* both halves are aligned with their init sweeps ended, the groups are
+  equal and the half straps differ;
+* both checks are equal;
+* neither sequencer is busy.
+
+The link is up on both halves from phase 0 of slot U = d + 3. Half 0
+starts no request from slot d, and half 1 none from the slot after it has
+the decision. A half that finds a down cause before U, or whose sequencer
+is busy in slot U - 1, stays down, and the other then goes down again from
+the alive word of slot U. From U the owner stops filtering the partner's
+outputs, so its records from the allocations of slot U on reach the
+follower, which queues them from slot U + 1. Two halves whose ``MC_AREA``
+differ therefore never share a row, and a setting that changes on one half
+alone takes the link down before any cell can use it: a change applies at
+phase 0 of slot A, the partner sees the new check in slot A, and the first
+cell under the new setting arrives in slot A + 2 at the earliest.
+
+After a link down software resyncs every port on both chips, with a resync
+request written to both chips once the link is up again, as after an
+exchange double error. The owner has released the partner's copies as
+credits, and the resyncs restore the credits of the lost unicast cells and
+those of the partner's coalescers. No location is ever given to two cells.
+
+Reset of one chip
+~~~~~~~~~~~~~~~~~
+
+A reset of one chip resets its four halves as the Reset section says, and
+the other chip is not reset. The link output registers take the assertion
+of ``rst_ni`` at a clock edge, so the partner never captures a beat that is
+half old and half zero. While ``rst_ni`` is low the chip drives every beat
+low and takes nothing from ``link_i`` or the far buses. After reset its
+alive word says not aligned until it aligns, and not initialized until its
+init sweep ends, so the link stays down.
+
+The other chip sees cause 1 in the first slot whose alive word is zero. A
+reset in mid-traffic in slot D therefore costs the other chip the follower
+copies of the reset chip's rows (counted in ``CNT_COPIES_LOST``), its
+fan-out bits of the reset chip's outputs, and every link record from slot D
+on. Its own unicast traffic, its own multicast copies and the exchange go
+on. The reset chip comes out with every port disabled, so its alive check
+differs from the other chip's until software has written the same
+``PORT_EN`` and ``MC_AREA`` there. The link then comes up, and software
+resyncs every port on both chips.
+
+An APB access in the first clock after the reset ends completes as on an
+unsplit chip: a read returns the reset value (``LINK_STATUS`` reads 0, the
+link down) and a write takes effect. A direct write of ``PORT_EN`` or
+``MC_AREA`` in that clock takes effect, because the link is down.
+
+Registers of the split build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers use free addresses of the map. In the unsplit build they
+are not mapped, the split fields of ``CONFIG`` and ``STATUS`` read 0 and
+the split interrupt bits stay clear.
+
+====== =================== ====== ===== =================================================
+offset name                access reset fields
+====== =================== ====== ===== =================================================
+0x004  CONFIG              RO     size  adds [26] half strap, [27] split build; [15:8]
+                                        reads NUM_OUTPUTS of a half (8)
+0x008  STATUS              RO     0     adds [4] LINK_UP, [5] JOINT_WAIT (a joint
+                                        request proposed or waiting for the partner)
+0x06C  LINK_STATUS         RO     0     [0] up, [1] partner alive (the last alive word
+                                        good, aligned and initialized), [2] checks
+                                        equal, [3] link up decided, [6:4] cause of the
+                                        last link down (0 none since reset), [31:16]
+                                        this half's check
+0x070  LINK_CHECK          RO     0     [15:0] the partner's check from the last good
+                                        alive word
+0x14C  CNT_LINK_SINGLE     RW     0     link records other than exchange records with a
+                                        corrected error
+0x150  CNT_LINK_DOWN       RW     0     link downs
+0x154  CNT_COPIES_LOST     RW     0     follower copies discarded at a link down
+0x158  CNT_JOINT_ABORT     RW     0     joint requests dropped by a mismatch, a
+                                        withdraw or a wait time-out
+====== =================== ====== ===== =================================================
+
+The new interrupt bits are [11] LINK_DOWN (fatal), [12] LINK_UP, set in the
+clock after the link comes up, and [13] JOINT_ABORT. ``PORT_EN`` covers all
+``NUM_PORTS`` ports as before. ``SUBPORT_MODE``, ``PLANE_DRAINED`` and every
+per-output table have ``NUM_OUTPUTS`` (8) local outputs, and their words of
+local outputs 8 to 15 are not mapped. A direct write of ``PORT_EN`` or
+``MC_AREA`` is ignored while the link is up, and enable changes and resizes
+go through ``DRAIN_REQ`` as joint requests.
+
+These definitions are to be added to the register header:
+
+.. code-block:: c
+
+   #define RDG_CONFIG_HALF               0x04000000u
+   #define RDG_CONFIG_SPLIT              0x08000000u
+   #define RDG_STATUS_LINK_UP            0x00000010u
+   #define RDG_STATUS_JOINT_WAIT         0x00000020u
+   #define RDG_LINK_STATUS               0x06Cu
+   #define RDG_LINK_CHECK                0x070u
+   #define RDG_LINK_STATUS_UP            0x00000001u
+   #define RDG_LINK_STATUS_PARTNER_ALIVE 0x00000002u
+   #define RDG_LINK_STATUS_CHECK_EQUAL   0x00000004u
+   #define RDG_LINK_STATUS_UP_DECIDED    0x00000008u
+   #define RDG_LINK_STATUS_CAUSE_SHIFT   4
+   #define RDG_LINK_STATUS_CAUSE_MASK    0x00000070u
+   #define RDG_LINK_STATUS_CHECK_SHIFT   16
+   #define RDG_LINK_STATUS_CHECK_MASK    0xFFFF0000u
+   #define RDG_LINK_CHECK_MASK           0x0000FFFFu
+   #define RDG_CNT_LINK_SINGLE           0x14Cu
+   #define RDG_CNT_LINK_DOWN             0x150u
+   #define RDG_CNT_COPIES_LOST           0x154u
+   #define RDG_CNT_JOINT_ABORT           0x158u
+   #define RDG_IRQ_LINK_DOWN             0x00000800u
+   #define RDG_IRQ_LINK_UP               0x00001000u
+   #define RDG_IRQ_JOINT_ABORT           0x00002000u
+
+Requests that meet in the split build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========================================= =====================================================
+case                                      outcome
+========================================= =====================================================
+multicast record and unicast arrival of   Both are queued at phase 7 of the slot, the copy in
+one follower row in one slot              the multicast queue of its class and the unicast
+                                          cell in its own queue, with no order between them.
+                                          The unicast cell takes a location of the unicast
+                                          range and the copy the owner's address below
+                                          ``MC_AREA[i]``. The owner's store command of the
+                                          multicast came in the slot before, and the
+                                          follower's of the unicast comes in the next.
+copy record and local departure clearing  Both bits clear at the end of phase 5 of slot s + 1.
+the last two bits of an address           The address is released by them with one record in
+                                          slot s + 1, on the lane of the lower numbered group
+                                          output, and is free from slot s + 2.
+reinit record beside an allocation in     A record received in slot s leaves alone the
+flight                                    addresses of its row allocated in slots s - 1 and
+                                          s. For example, half 1 reinitializes (5, 9) at
+                                          phase 7 of slot a while half 0 allocates x for row 5
+                                          to outputs 3 and 9 in slot a. Half 1 queues x in the
+                                          clean crosspoint in slot a + 1, half 0 applies the
+                                          reinit record in slot a + 2 and keeps bit 9 of x,
+                                          and the copy record of x's departure clears it
+                                          later.
+copy record and a reinit of the same      The departure leaves first and its copy record is
+crosspoint in one slot                    sent. The reinit record of that slot clears the same
+                                          bit one slot later, which does nothing, because no
+                                          address is reused in between.
+joint decision and link loss              A decision that half 1 has a good copy of is carried
+                                          out in its slot on both halves. Otherwise half 0
+                                          carries it out and half 1 goes on alone. A double
+                                          error on a decision copy takes the link down.
+partner reset during a joint resize       The other half takes the link down in the first
+                                          slot whose alive word is zero, runs the resize on
+                                          alone and applies or aborts by its own check. The
+                                          reset half has every port disabled and
+                                          ``MC_AREA`` at 0. The link comes up only after
+                                          software gives both halves the same ``PORT_EN`` and
+                                          ``MC_AREA``.
+enable written while the link is down     A ``PORT_EN`` write takes effect at once on its own
+                                          chip, and an enable request runs alone. The checks
+                                          then differ, and no link up is decided until the
+                                          other chip has the same setting.
+enable written while the link is up       A direct write is ignored. A ``DRAIN_REQ`` enable
+                                          runs as a joint request.
+link down in the slot of an allocation    The allocation of slot D is kept, its partner bits
+with partner bits                         are cleared at the end of slot D + 1, and an address
+                                          left with no bit is released as by a reinit. Its
+                                          multicast record is not taken.
+drop record and copy record of one        Each clears its own bit. Both cannot name one bit,
+address                                   because a dropped copy is never queued.
+request at the head during the link-up    It waits until slot U and then starts as a joint
+window                                    request.
+========================================= =====================================================
+
+Split chip top
+~~~~~~~~~~~~~~
+
+``rdg_chip_split`` holds the four halves with group straps 0 to 3 and the
+chip's half strap, and the link port registers. It has the ports of
+``rdg_chip``, with these differences: ``NUM_GROUPS * NUM_INPUTS`` store
+command ports whose fan-out has ``GROUP_OUTPUTS`` bits, ``NUM_PORTS / 2``
+retrieve commands and egress headers (port ``g * GROUP_OUTPUTS + h *
+NUM_OUTPUTS + o`` at index ``g * NUM_OUTPUTS + o``), a ``half_i`` strap,
+and ``link_o`` and ``link_i`` of ``LINK_BEAT_W`` bits. It registers the
+same-chip exchange buses once, as ``rdg_chip`` does, and sends its four buses
+to the other chip in beat 6.
+
+Store commands. A store command of row i and group g comes from the half
+that holds the allocation: the half of the output for a unicast cell, with
+the bit of its group output set, and the owner of row i for a multicast,
+with all of its fan-out bits. Exactly one header of row i is taken in a
+slot, so in every slot at most one of the two chips' store commands (i, g)
+is valid, and the data slices take that one. A follower issues no store
+command for the copies it queues. Its retrieve commands name the owner's
+address.
+
+The instance top ``rdg_cicq`` of the split build has these ports in
+addition:
+
+============== ====== ================================ ================================
+port           dir    type                             meaning
+============== ====== ================================ ================================
+half_i         in     logic                            half strap
+xch_far_i      in     xch_bus_t [NUM_GROUPS-1:0]       the other chip's buses, valid
+                                                       during phase 7
+link_o         out    split_link_t                     this half's link records, valid
+                                                       one phase before their beat
+link_i         in     split_link_t                     the partner's link records,
+                                                       valid one phase after their beat
+============== ====== ================================ ================================
+
 Drain and resync
 ----------------
 
@@ -1426,6 +2172,11 @@ as the new ``MC_AREA[p]``, and an enable change takes ``value[0]`` as the new
 enable of port p (0 disables it). A resync ignores ``value``. A hardware
 resync covers row p only, because a header with a bad CRC can only have
 cost credits of its own input's domains.
+
+Split build: a resize, an enable change and a resync are joint requests,
+which the two halves of a group start, apply and abort in the same slots as
+half 0 decides. A mode change, a hardware resync and a recall stay local
+(Split across two chips, Joint requests).
 
 Steps
 ~~~~~
@@ -1536,6 +2287,11 @@ writes a request to every instance that holds state of the port:
 The instances run their drains independently. A port counts as disabled
 once all four have applied the disable.
 
+Split build: software writes every resize, enable change and resync to both
+chips, which run it as one joint request in each group. A mode change of
+output port p goes to the half that owns p, and the other half completes it
+at once.
+
 Direct writes
 ~~~~~~~~~~~~~
 
@@ -1550,6 +2306,10 @@ output o is disabled, and ignore it otherwise, because a limit lowered below
 the cells already queued could not be granted back without a credit
 violation.
 
+Split build: a direct write of ``PORT_EN`` or ``MC_AREA`` is also ignored
+while the split link is up, because the two chips could not apply it in the
+same slot.
+
 Drain time
 ~~~~~~~~~~
 
@@ -1562,6 +2322,10 @@ The empty check waits for cells behind shaped outputs at their rates, and
 
 Requests that meet
 ------------------
+
+Split build: the cases of the split link are listed under Split across two
+chips (Requests that meet in the split build), and every case below holds
+in each half.
 
 ========================================= =====================================================
 case                                      outcome
@@ -1724,6 +2488,17 @@ drain time-out                     abort; ``CNT_DRAIN_ABORT``; IRQ DRAIN_ABORT
 arbiter context parity error       take the context's values as zeros and the winner from its
                                    fallback pointer, update as usual; ``CNT_CONTEXT_PARITY``;
                                    IRQ CONTEXT_PARITY
+split link single-bit error        correct; ``CNT_XCH_SINGLE`` for an exchange record of the
+(split build)                      other chip, ``CNT_LINK_SINGLE`` for any other link record
+split link double-bit error        an exchange record: as an exchange double-bit error; any
+(split build)                      other record: take the link down
+link down (split build)            partner lost, not aligned or in reset, partner down, check
+                                   mismatch, double error or wrong partner; ``CNT_LINK_DOWN``;
+                                   IRQ LINK_DOWN (fatal); follower copies discarded and counted
+                                   in ``CNT_COPIES_LOST``, partner bits cleared, partner
+                                   outputs filtered as disabled until the link is up
+joint request mismatch or wait     drop the request; ``CNT_JOINT_ABORT``; IRQ JOINT_ABORT
+time-out (split build)
 ================================== ===========================================================
 
 Reset
@@ -1749,12 +2524,17 @@ A reset of ``rst_ni`` resets every register of the instance:
 
 Cells queued before a reset are lost, and the ingress interface learns of it
 through the revokes. While ``rst_ni`` is low no port accepts a transfer:
-header channels, the exchange and APB are ignored, and every valid output is
-low. An APB access whose setup phase is in the first clock after reset
+header channels, the exchange and APB are ignored (in the split build the
+split link too), and every valid output is low. An APB access whose setup phase is in the first clock after reset
 completes in the second clock with no wait state: a read returns the
 register's reset value and a write takes effect.
 A port enable written during the init sweep takes effect when the sweep
 ends.
+
+Split build: each chip has its own reset, and the other chip takes the link
+down and goes on (Split across two chips, Reset of one chip). After reset
+the link is down, ``LINK_STATUS`` and the split counters are zero and the
+follower holds no copies.
 
 Registers
 ---------
@@ -1928,6 +2708,10 @@ clamps G. ``SHARE_LIVE`` changes as described under Dynamic sharing.
 
 The C register header for software is ``sw/rdg_regs.h``.
 
+Split build: the link registers, counters and interrupt bits and the split
+fields of ``CONFIG`` and ``STATUS`` are listed under Split across two chips
+(Registers of the split build).
+
 Chip top
 --------
 
@@ -1938,6 +2722,9 @@ row i of instance g is at index ``g * NUM_INPUTS + i``), the retrieve commands a
 output port (port p from instance p / NUM_OUTPUTS), and registers the
 exchange buses once. Its APB slave has an 18-bit address, and bits 17:16
 select the instance. ``irq_o`` is the OR of the four interrupts.
+
+Split build: the chip top is ``rdg_chip_split``, which holds four halves and
+the link registers (Split across two chips, Split chip top).
 
 Ports of rdg_cicq
 -----------------
@@ -1973,6 +2760,10 @@ irq_o              out    logic                                   level interrup
 ``rdg_chip`` has the same ports, with ``NUM_GROUPS * NUM_INPUTS`` store
 commands, ``NUM_PORTS`` retrieve commands and egress headers, no exchange
 ports, no group strap and an 18-bit ``paddr_i``.
+
+Split build: ``rdg_cicq`` has the ports ``half_i``, ``xch_far_i``,
+``link_o`` and ``link_i`` in addition (Split across two chips, Split chip
+top).
 
 Unit interfaces
 ---------------
