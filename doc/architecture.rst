@@ -113,7 +113,7 @@ and all of them went with the stretch.
 This is the budget behind the two-slot core share of the round trip, for
 unicast and multicast alike. A
 foreign credit crosses the exchange in the same phases as a local one,
-because every record of a slot travels in parallel on one wide bus (535 bits
+because every record of a slot travels in parallel on one wide bus (551 bits
 at full size) instead of being serialized over the slot, and local records
 are delayed by the same clock to keep one timing. Each clock above holds at
 most a SEC-DED decode, a counter increment or one level of a 260-way round
@@ -267,7 +267,6 @@ register file rather than in flops:
   one row every decision of its context.
 
 Egress credits
---------------Egress credits
 --------------
 
 ``rdg_ecrd`` keeps, per output and area, the running total of cells sent and
