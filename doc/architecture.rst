@@ -480,6 +480,191 @@ marker from reset on and no longer malformed, and an idle header carries the
 drained bit, which is set after reset because no input is enabled and every
 column is empty.
 
+Split across two chips
+----------------------
+
+A full-size chip of four instances is too large for one die, so the split
+build puts half of every instance on each of two identical chips, as the
+split master chip of the reference paper does (section 5.4). It is a second
+build of the same RTL, chosen by ``RDG_SPLIT``. Half h of group g holds the
+eight outputs 8h to 8h + 7 of the group and all 64 rows, so 512 crosspoints,
+and a split chip holds the four halves of one h. Both chips see every header
+channel. The unsplit build is unchanged.
+
+Most of a half works as an instance does, because each output's state is in
+one place. What crosses the chip boundary is multicast, credits and the
+drains that change state in both halves. We give each multicast row one
+owner, which decides everything about its arrivals and tells the other half,
+the follower, which copies to queue. The follower reports every copy that
+leaves, and the owner releases an address when its last bit clears, as it
+does for its own outputs. Credits use the exchange, which now joins eight
+halves. Drains that cover both halves are joint requests, and half 0 decides
+each of their steps so that the two halves never apply apart.
+
+::
+
+        header channels and egress credit fields (all 64, to both chips)
+                 |                                        |
+   chip h = 0    v                          chip h = 1    v
+  +-----------------------------------+    +-----------------------------------+
+  | rdg_cicq g0 h0    rdg_cicq g1 h0  |    | rdg_cicq g0 h1    rdg_cicq g1 h1  |
+  | rdg_cicq g2 h0    rdg_cicq g3 h0  |    | rdg_cicq g2 h1    rdg_cicq g3 h1  |
+  |   each with rdg_split_link        |    |   each with rdg_split_link        |
+  |                                   |    |                                   |
+  | same-chip exchange register       |    | same-chip exchange register       |
+  | link output and input registers <======> link output and input registers  |
+  +-----------------------------------+    +-----------------------------------+
+     |               |                        |               |
+     | store (4x64)  | retrieve, egress       | store (4x64)  | retrieve, egress
+     v               v headers (32 ports)     v               v headers (32 ports)
+   data slices take, per row and group, the one valid store command of a slot
+
+The link carries, per group and direction, the multicast records of the
+sender's 32 owned rows, the drop and reinit records of the 32 rows it
+follows, the copy records of its 8 outputs, the drain and alive words, and
+once per chip the four exchange buses. That is 10,016 bits a slot each way
+at full size, in six beats of at most 2,152 bits. The beats are balanced so
+that no clock carries much more than the exchange beat, which cannot move.
+
+Units
+~~~~~
+
+=================== ==========================================================
+unit                in the split build
+=================== ==========================================================
+``rdg_hdr_rx``      ignores, after the malformed check, a unicast for the other
+                    half and a multicast of a row the other half owns; filters
+                    fan-outs over 16 outputs with the partner's enables, the
+                    joint flush and the link state
+``rdg_mcam``        pools and fan-out bits of the 32 owned rows over 16
+                    outputs (32,768 bits, half of the unsplit 65,536); applies
+                    copy, drop and reinit records, with the reinit window kept
+                    as the row's allocations of the last two slots; feeds the
+                    slot's copy records into the last-copy lookup; clears the
+                    partner's bits at a link down; keeps the copy counts of the
+                    followed rows for marking
+``rdg_qm``          two-row banks; queues the follower's copies from the
+                    multicast records with their drops; forms the copy record
+                    from the head copy of the decided row; discards the
+                    followed rows' multicast queues at a link down
+``rdg_fcx``         seven input buses, three of the chip and four of the other
+                    chip, and 16 multicast lanes out
+``rdg_icrd``        coalescers of 8 local inputs; takes the other chip's
+                    records one clock late (below)
+``rdg_drain``       joint requests: proposal, ready bit and decisions through
+                    the link; runs them alone while the link is down; holds
+                    the owner's grant set for the follower's reinit records
+``rdg_csr``         link status, check, counters and interrupts; ignores
+                    direct writes of ``PORT_EN`` and ``MC_AREA`` while the link
+                    is up
+``rdg_dsc``         store commands with the 16-bit group fan-out
+``rdg_split_link``  new: encodes and decodes the link records, keeps the link
+                    state and the cause of a down, computes the CRC-16 check
+                    of ``PORT_EN`` and ``MC_AREA``, repeats the decisions of
+                    half 0 and hands half 1's decisions to the sequencer
+``rdg_chip_split``  new chip top: four halves, the link output and input
+                    registers, the same-chip exchange register and the
+                    distribution of the other chip's buses
+=================== ==========================================================
+
+The follower's multicast queues are ordinary multicast queues of its
+crosspoints, so its arbiters, shapers and header builders need nothing new.
+Its copies sit at the owner's addresses below ``MC_AREA[i]``, which its own
+unicast allocation never uses, so the two halves never share a location.
+
+Slot steps of the link
+~~~~~~~~~~~~~~~~~~~~~~
+
+The link adds these steps to the slot table, for a multicast of slot t with
+copies in both halves:
+
+======= ======= ==================================================================
+slot    phase   work
+======= ======= ==================================================================
+t       7       owner allocates; multicast record registered
+t+1     0       records handed to the chip top
+t+1     1, 2    multicast beats on the pins, captured by the partner at the end
+                of the phase
+t+1     3       follower decodes the records of its followed rows
+t+1     5       drain and alive beat; follower checks the alive word of the slot
+t+1     6       follower's enable, flush, fence and reinit checks of the copies
+t+1     7       follower queues the copies beside its own arrivals; drop records
+                registered
+t+2     4       follower decision; copy record registered from the head copy of
+                the decided row
+t+2     5       copy record and exchange bus handed to the chip top
+t+2     6       exchange and copy beat on the pins
+t+2     7       owner decodes the copy records; other chip's exchange records
+                decoded
+t+3     0       other chip's records enter the coalescers; copy records mask the
+                fan-out bits of the last-copy lookup
+t+3     2 to 4  last-copy lookup with the copy records; release record encoded
+t+3     5       fan-out bits of departures and copy records clear; release on the
+                exchange
+t+4     3       egress header with the credit
+======= ======= ==================================================================
+
+The other chip's exchange buses reach a half one clock after those of its
+own chip, during phase 7, so their decode and the coalescer's add do not fit
+in one clock. We decode them in phase 7 and add them at the end of phase 0
+of the next slot. The pick of that phase 0 treats their domains as changed,
+and the total is read in phase 1, so the update includes them exactly as if
+they had landed at the end of phase 7, and the two-slot share holds on
+every unicast path.
+
+Drops, reinit and the window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A follower cannot queue a copy for an output that is disabled or flushing,
+or in a crosspoint that is fenced or being reinitialized. It drops the copy
+and answers with a drop record that names the address, so the owner clears
+exactly that bit. A reinit empties crosspoints whose copies the follower
+cannot list, so the reinit record names only the row and the outputs, and
+the owner clears those outputs from every live address of the row. The
+follower queued the copies of the owner's allocations of the two slots
+before the owner handles the record after its reinit, so the owner leaves the addresses allocated in those two slots
+alone. It keeps each row's allocations of the last two slots, an address and
+a valid bit each, in flops for that.
+
+In a joint disable both halves start their flush filters in S1, so the
+owner stops sending copies for the disabled output from the same header
+slot in which the follower's own filter starts. The one record already on
+its way meets the flushing output and comes back as a drop record.
+
+Link down
+~~~~~~~~~
+
+A link down is the recovery for anything that could make the halves
+disagree: a double error in any record but an exchange record, a lost or
+zero alive word, a check mismatch or a partner that went down. The follower
+clears the non-empty flags of its followed rows' multicast queues and sums
+their copy counts into ``CNT_COPIES_LOST``. The owner clears the partner's
+bits one slot later, because the partner may still decide a departure of an
+old copy in the slot after the down, and its retrieve command must come
+before any store to the address. While down, the owner filters the
+partner's outputs as disabled ones, so no partner bit is set again. The
+check is a CRC-16 over ``PORT_EN`` and every ``MC_AREA``, computed over
+phases 0 to 3 from the settings of phase 0 and carried in every alive word.
+A setting that changes on one half alone therefore shows in the partner in
+the same slot, before any cell can use it.
+
+The link output registers take the reset at a clock edge through a reset
+synchronizer, so the pins switch from a beat to zero between clocks and the
+partner never captures a mixture of the two, which SEC-DED could miscorrect.
+
+Joint requests
+~~~~~~~~~~~~~~
+
+Half 1 proposes the joint request at its head and sends its ready bit once
+its empty check has passed. Half 0 decides start, apply and abort from its
+own state and half 1's word of the same slot, and sends each decision in the
+two slots before it takes effect. A decision therefore takes effect three
+slots after the slot in which it is made, which is one slot later than an
+unsplit apply. A lost copy is a double error and takes the link down, so
+half 1 never waits for a decision that half 0 has made. The start decision
+carries half 0's ``DRAIN_TIME``, so both halves flush and check from the
+same slot S1 whatever the other chip's register holds.
+
 Configuration
 -------------
 
