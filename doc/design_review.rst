@@ -684,3 +684,110 @@ in the specification (Plane switch-over) was written from the fixed plan.
      - ``hdr_rx_*`` (a unicast with no bitmap bit is a marker), ``ehb_*``
        and every chip test (bit 31 of every idle header against the plane
        model), ``chip_err_malformed``
+
+Review of the split across two chips
+------------------------------------
+
+The split across two chips was reviewed before its specification and RTL
+were written. One reviewer had the requirements and the plan with its
+section on the split, and worked follower arrivals, release lanes, joint
+disables, reinits of follower crosspoints and lost link records through it.
+Rows 55 to 59 are the review's rows 37 to 41. The rules in the
+specification (Split across two chips) were written from the fixed plan. No
+test of the split build exists yet, so every test named below is planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 55
+     - Half 1 follows rows 0 to 3, which share the bank of output 8. Each
+       row multicasts to output 8 in slot t and sends a unicast to output 8
+       in slot t + 1, so in slot t + 1 the bank links four follower copies
+       and four unicast cells while output 8 departs: nine pointer reads and
+       nine link writes in eight phases, every other slot.
+     - serious
+     - The split build uses banks of two rows (``BANK_ROWS`` = 2), so a bank
+       again sees at most four arrivals and one departure.
+     - planned: ``qm_bank_rows2`` (bank at ``BANK_ROWS`` = 2 with two
+       arrivals per row every slot and a departure) and
+       ``split2_mc_uc_alternate`` (every follower row alternating multicast
+       and unicast at full load, no stall, no loss)
+   * - 56
+     - Half 0 of group 2 has eight local last-copy departures and eight copy
+       records clearing last bits in one slot, and row 5 sends a multicast
+       whose filtered fan-out is empty, so 17 releases meet 16 lanes.
+     - rejected
+     - An immediate release has its row's own bit, not a lane, and releases
+       beyond the free lanes of a slot wait as deferred releases do. The 16
+       lanes cover the at most 8 local and 8 remote last copies of a slot.
+     - planned: ``split2_release_lanes`` (every output of a group releasing
+       in one slot beside an immediate release, every credit returned in
+       the reference model's slot)
+   * - 57
+     - Port 8 (output 8, in half 1) is being disabled. Both halves are
+       ready in slot X and apply in X + 1. In X, row 3 (owned by half 0, not
+       covered) multicasts to {2, 8}, half 0 sets bit 8, and half 1 queues
+       the copy in (3, 8) after the apply, where the disabled output never
+       sends it. The address stays live, and at a limit of 1 row 3's
+       multicast stops.
+     - serious
+     - Both halves run the same steps of a joint request from the slots
+       that half 0 decides, so the owner clears the follower's output from
+       its fan-outs from the same header slot S1 as the follower's own
+       filter. A follower drops a copy for a disabled or flushing output or
+       a fenced crosspoint and answers it at once with a drop record.
+     - planned: ``split2_joint_disable_mc`` (joint disable of a follower
+       output under multicast from rows of the other half, the address
+       released, no credit lost) and ``split2_fence_copy`` (a copy to a
+       fenced follower crosspoint answered and released)
+   * - 58
+     - Half 1 reinitializes fenced crosspoint (i, 8) in slot a and sends its
+       reinit record. In slot a half 0 allocates x for a row-i multicast to
+       {3, 8}. Half 1 queues x in the clean crosspoint in a + 1, half 0
+       handles the reinit record by clearing bit 8 of every live row-i
+       address, x included, output 3 sends x, and x is released and reused
+       in a + 2 while its old copy is still queued in (i, 8).
+     - serious
+     - The owner leaves alone the addresses of the row that it allocated in
+       the two slots between the reinit and its handling of the record, at
+       most one per slot. Their copies come back through their own copy or
+       drop records.
+     - planned: the split link model with a reinit beside an allocation in
+       flight (``make model``), and ``split2_reinit_window`` (fence and
+       reinit of a follower crosspoint under multicast, the data-slice
+       model sees no live overwrite)
+   * - 59
+     - A joint resize of row p grows its area from 16 to 32. Half 1 is
+       ready, half 0 becomes ready in T - 1, and a double error drops half
+       0's ready bit, so half 0 applies and half 1 aborts at its time-out.
+       Half 0 then stores multicasts at 16 to 31 in crosspoints where half 1
+       still allocates unicast cells, and no resync changes an area. A lost
+       multicast or copy record also leaves a follower bit that nothing
+       clears, and a resync counts that address as occupied for good.
+     - serious
+     - Half 0 decides start, apply and abort of every joint request and
+       sends each decision in the two slots before it takes effect. A double
+       error in any record but an exchange record takes the link down, and
+       both halves recover as after a partner reset (follower copies
+       discarded, partner bits cleared, partner outputs filtered). The link
+       comes up again in a slot that half 0 decides, and only when both
+       alive words carry the same check of ``PORT_EN`` and ``MC_AREA``.
+     - planned: the split link model with lost records (``make model``),
+       ``split2_double_drain_word`` (double error on a drain word during a
+       joint resize) and ``split2_double_mc_record`` (double error on a
+       multicast record), each with the recovery and the resyncs, no live
+       overwrite and no address leak
+
+The reviewer also recomputed the multicast records per slot (at most 32 per
+half), the follower's retrieve slot (t + 3) and the multicast round trip
+(at least 4), and found them to hold. The review's link budget of about
+3,300 bits a slot each way matches the records of one pair of halves with
+the four exchange buses. The link of a chip carries the records of four
+pairs, which makes 10,016 bits a slot each way at full size, as the
+specification gives it.
