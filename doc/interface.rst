@@ -1518,8 +1518,8 @@ crosspoint is reinitialized in the slot of the queueing. Each copy dropped
 at a fenced or reinitialized crosspoint counts in ``CNT_FENCE_DROP``, and a
 record that loses copies of disabled or flushing outputs counts once in
 ``CNT_DISABLED_OUTPUT``. The follower answers each record with drops at once
-with a drop record, which names the address and the dropped outputs, in the
-slot after the queueing.
+with a drop record, the copy record of copies that never queued, which
+names the address and the dropped outputs, in the slot after the queueing.
 
 Every copy of a followed row that leaves a queue of the follower is
 reported to the owner with a copy record (row, address), on the lane of its
@@ -1554,10 +1554,10 @@ An address whose last bit is cleared by a copy record is released as by a
 departure of the copy record's group output in slot s + 1, with the same
 lane rule and the same cases of deferral (Departures and records): its
 record goes on the exchange in slot s + 1 unless it is deferred, and the
-address is free for allocation from slot s + 2. An address whose last bit is cleared by a drop or reinit record
-is released as by a reinit: it is free for allocation from slot s + 2, and
-its record goes out from slot s + 3 on, like the release records of a
-reinit (Drain and resync, Steps). The occupancy lookup counts it until
+address is free for allocation from slot s + 2. An address whose last bit
+is cleared by a drop or reinit record is released as by a reinit: it is
+free for allocation from slot s + 2, and its record goes out from slot
+s + 3 on, like the release records of a reinit (Drain and resync, Steps). The occupancy lookup counts it until
 then.
 
 Multicast backlog. The multicast backlog B of a follower's copy
@@ -1663,16 +1663,16 @@ revoke. A hardware resync after a CRC error stays local to each half that
 saw the error, and only the owner of the row resyncs its multicast domain.
 A recall is local.
 
-Half 0 decides every joint request, so the halves never decide apart. When
-a joint request comes to the head of half 1 and its sequencer would start
-it, half 1 proposes it: it sends the request word (operation, port, value)
-in every slot until half 0 decides. When a joint request comes to the head
-of half 0, half 0 waits for the proposal of half 1. Both sequencers count
-as busy while they wait. Half 0 decides in slot d from the words of slot d,
-and every decision takes effect at phase 0 of slot d + 3. It is sent in
-slot d + 1 with countdown 2 and in slot d + 2 with countdown 1, so it is
-repeated 2L ahead (L = 1, the link latency of the design in slots). Half 1
-acts on the first good copy.
+Half 0 decides every joint request, so the halves never decide apart. When a
+joint request comes to the head of half 1 and its sequencer would start it,
+half 1 proposes it: it sends the request word (operation, port, value) with
+proposed set in every slot until a decision on it takes effect. When a joint
+request comes to the head of half 0, half 0 waits for half 1's
+proposal. Both sequencers count as busy while they wait. Half 0 decides in slot d
+from the words of slot d, and every decision takes effect at phase 0 of slot
+d + 3. It is sent in slot d + 1 with countdown 2 and in slot d + 2 with
+countdown 1, so it is repeated 2L ahead (L = 1, the link latency of the
+design in slots). Half 1 acts on the first good copy.
 
 ========== =================================================================
 decision   made in slot d when
@@ -1682,9 +1682,9 @@ start      half 0 has a joint request at its head and half 1's proposal
            S0 = d + 3, and the decision carries half 0's ``DRAIN_TIME``
 mismatch   half 0 has a joint request at its head and the proposal differs;
            both drop their head request in slot d + 3
-withdraw   half 1's proposal has waited ``DRAIN_TIMEOUT`` slots (half 0's
-           value) while half 0 had no joint request at its head; half 1
-           drops it in slot d + 3
+withdraw   half 1's proposal has been in the request words of
+           ``DRAIN_TIMEOUT`` slots (half 0's value) with no start or
+           mismatch; half 1 drops it in slot d + 3
 apply      the joint check below passes for the first time in slot d = E;
            both apply in slot A = E + 3
 abort      the joint check has not passed in slots S1 to S1 +
@@ -1707,16 +1707,16 @@ with these slots. Both start in S0 and send their revokes as the steps say.
 Both use S1 = S0 + D, with D the ``DRAIN_TIME`` that the start decision
 carries (0 acts as 1), and half 1 does not use its own ``DRAIN_TIME`` or
 ``DRAIN_TIMEOUT`` for the request. Each half runs its own empty check of the
-crosspoints it holds from S1. Half 1 sends its ready bit in the request word
-of every slot from the first one whose check passed. The joint check of
-slot E passes when half 0's own check has passed in slot E or earlier and
-the request word of slot E carries half 1's ready bit. A disable flushes its
-output from S1 in the half that owns it, and both halves clear that output
-from the multicast fan-outs of their own rows from header slot S1. An
-enable applies in S0 and a resync in S1 on both halves, so they need no
-further decision. Both halves apply in slot A as step 4 says, or abort in
-slot X as a time-out does, and each half grants its own domains from the
-next slot as the steps say.
+crosspoints it holds from S1. From the first slot whose check passed until
+the apply or abort, half 1 sends a request word with the ready bit set and
+proposed clear. The joint check of slot E passes when half 0's own check has
+passed in slot E or earlier and the request word of slot E carries half 1's
+ready bit. A disable flushes its output from S1 in the half that owns it,
+and both halves clear that output from the multicast fan-outs of their own
+rows from header slot S1. An enable applies in S0 and a resync in S1 on both
+halves, so they need no further decision. Both halves apply in slot A as
+step 4 says, or abort in slot X as a time-out does, and each half grants its
+own domains from the next slot as the steps say.
 
 The owner's grant set of row p waits for the follower's reinit records. In
 a joint request that reinitializes crosspoints of row p in the follower,
@@ -1776,7 +1776,8 @@ of a half is the partner's owned row r. A half hands its records to the chip
 top one phase before their beat and takes the partner's one phase after it,
 so a multicast record of beat 2 reaches the follower during phase 3.
 
-Every record has its own SEC-DED code (extended Hamming, doc/secded.rst).
+Every record has its own code of the project's extended Hamming SEC-DED
+(SEC-DED code, Code word).
 Its data bits below are packed from the first field down, most significant
 bit first, and followed by the check bits.
 
@@ -1876,7 +1877,7 @@ Then:
 
 * At the end of slot D it discards every queued copy of the rows it
   follows, after the departures of the slot, and counts them in
-  ``CNT_COPIES_LOST``. Those copies would alias new cells once the owner
+  ``CNT_COPIES_LOST`` by the end of slot D + 1. Those copies would alias new cells once the owner
   allocates their addresses again.
 * At the end of slot D + 1 it clears every partner output's bit from the
   live addresses of its own rows, releasing those that lose their last bit
@@ -2085,9 +2086,9 @@ to the other chip in beat 6.
 Store commands. A store command of row i and group g comes from the half
 that holds the allocation: the half of the output for a unicast cell, with
 the bit of its group output set, and the owner of row i for a multicast,
-with all of its fan-out bits. Exactly one header of row i is taken in a
-slot, so in every slot at most one of the two chips' store commands (i, g)
-is valid, and the data slices take that one. A follower issues no store
+with all of its fan-out bits. At most one header of row i comes in a slot,
+so in every slot at most one of the two chips' store commands (i, g) is
+valid, and the data slices take that one. A follower issues no store
 command for the copies it queues. Its retrieve commands name the owner's
 address.
 
