@@ -1557,7 +1557,10 @@ record goes on the exchange in slot s + 1 unless it is deferred, and the
 address is free for allocation from slot s + 2. An address whose last bit
 is cleared by a drop or reinit record is released as by a reinit: it is
 free for allocation from slot s + 2, and its record goes out from slot
-s + 3 on, like the release records of a reinit (Drain and resync, Steps). The occupancy lookup counts it until
+s + 3 on, like the release records of a reinit (Drain and resync, Steps).
+For the lane rule of deferred and reinit releases, the lane of a follower
+output is free in every slot in which the owner applies no copy record of
+that output. The occupancy lookup counts it until
 then.
 
 Multicast backlog. The multicast backlog B of a follower's copy
@@ -2106,6 +2109,51 @@ link_o         out    split_link_t                     this half's link records,
 link_i         in     split_link_t                     the partner's link records,
                                                        valid one phase after their beat
 ============== ====== ================================ ================================
+
+Split build between units
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These records pass between the units of a half in the split build, with the
+conventions of Unit interfaces.
+
+=================== ==================== ======================= ============= ==========================
+from                to                   record                  valid during  content
+=================== ==================== ======================= ============= ==========================
+rdg_mcam            rdg_split_link       mc_link_t [OWNED_ROWS]  7             address, class and
+                                                                               follower fan-out of the
+                                                                               slot's allocations
+rdg_split_link      rdg_qm               follower_t [OWNED_ROWS] 6             the partner's multicast
+                                                                               records of the slot, to
+                                                                               queue at phase 7
+rdg_qm              rdg_split_link       drop_t [OWNED_ROWS]     0             copies dropped at phase 7
+                                                                               of the slot before
+rdg_qm              rdg_split_link       reinit_t [OWNED_ROWS]   0             followed crosspoints
+                                                                               reinitialized at phase 7
+                                                                               of the slot before
+rdg_qm              rdg_split_link       copy_t [NUM_OUTPUTS]    5             row and address of each
+                                                                               output's departing copy
+                                                                               of a followed row
+rdg_split_link      rdg_mcam             copy, drop and reinit   0             the partner's records of
+                                         records                               the slot before, applied
+                                                                               at the end of phase 5
+rdg_drain           rdg_split_link       request word            1             proposal or ready bit
+                                                                               from the phase 0 state
+rdg_split_link      rdg_drain            decision_t              0             a decision that takes
+                                                                               effect in this slot
+rdg_split_link      rdg_drain            request word            6             half 0 only: half 1's
+                                                                               request word of the slot
+rdg_drain           rdg_split_link       decision_t              7             half 0's decision of the
+                                                                               slot
+rdg_split_link      all units            link_up                 every clock   changes at a slot boundary
+rdg_split_link      rdg_qm, rdg_mcam     link_down               7             the slot D of a link down
+rdg_csr             rdg_split_link       ``PORT_EN``,            every clock   live values for the check
+                                         ``MC_AREA``
+rdg_drain           rdg_hdr_rx           flush                   every clock   flush of a joint disable,
+                                         [GROUP_OUTPUTS]                       for the fan-out filter
+rdg_fcx             rdg_icrd             far records             0             the other chip's records
+                                                                               of the slot before,
+                                                                               decoded in phase 7
+=================== ==================== ======================= ============= ==========================
 
 Drain and resync
 ----------------
