@@ -256,7 +256,19 @@ package rdg_plane_pkg;
     // during a switch-over counts and resyncs as any header CRC error
     task test_marker_crc();
       int victims[2];
+      int repeats = 2 * NUM_DOMAINS;
+      int period = plan.refresh_period[0];
+      int round_trip = 0;
       set_delays(2, 10);
+      // A CRC error resyncs its row in all four instances, which freezes
+      // every domain of the input at once. The drain time must cover the
+      // revokes of all of them (W + R - 3 with n = NUM_DOMAINS), or a domain
+      // can be granted before its revoke has reached the interface.
+      foreach (planes[plane])
+        for (int row = 0; row < NUM_INPUTS; row++)
+          if (planes[plane].cfg.round_trip(row) > round_trip) round_trip = planes[plane].cfg.round_trip(row);
+      for (int group = 0; group < NUM_GROUPS; group++)
+        plan.drain_time[group] = repeats + (repeats + period - 2) / (period - 1) + (round_trip > 3 ? round_trip - 3 : 0);
       bring_up();
       warm_up();
       victims[0] = rng.below(NUM_INPUTS);
