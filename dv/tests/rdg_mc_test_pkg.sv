@@ -51,6 +51,7 @@ package rdg_mc_test_pkg;
         "mc_err_free_list": test_unicast_double(0);
         "mc_err_pointer": test_unicast_double(1);
         "mc_err_egress_overflow": test_egress_overflow();
+        "mc_crc_resync_inflight": test_crc_resync_inflight();
         default: $fatal(1, "unknown test %s", name);
       endcase
       settle();
@@ -559,6 +560,99 @@ package rdg_mc_test_pkg;
                            env.egress[port].buffer[0].size(), env.cfg.eg_limit[port][0]));
       env.cfg.drain_ppm[port][0] = 1000000;
       env.wait_slots(60);
+    endtask
+
+    // An input on standby holds part of its multicast credits while copies
+    // of its cells wait behind stopped egress areas of the last group, whose
+    // multicast domain the coalescer revokes last. A marker with a CRC error
+    // resyncs the row in all four instances at once, so every domain of the
+    // input is frozen and the drain time is the rule's minimum for that. The
+    // copies leave around the grant slots of the row, deferring releases.
+    task test_crc_resync_inflight();
+      int group = NUM_GROUPS - 1;
+      int row = 2;
+      int domain = MC_DOMAIN_BASE + group;
+      int repeats = 2 * NUM_DOMAINS;
+      int rounds = 4;
+      int period;
+      int drain_time;
+      int deferred_before;
+      set_modes("random");
+      set_delays(2, 10);
+      mixed_multicast(8, 8);
+      plan.mc_area[group][row] = MC_AREA_MAX;
+      plan.mc_limit[group][row] = MC_AREA_MAX;
+      for (int output_number = 0; output_number < NUM_OUTPUTS; output_number++)
+        plan.eg_limit[group * NUM_OUTPUTS + output_number][MC_AREA_INDEX] = 1;
+      period = plan.refresh_period[group];
+      drain_time = repeats + (repeats + period - 2) / (period - 1);
+      if (env.cfg.round_trip(row) > 3) drain_time += env.cfg.round_trip(row) - 3;
+      for (int other = 0; other < NUM_GROUPS; other++) plan.drain_time[other] = drain_time;
+      tb_info($sformatf("DRAIN_TIME %0d for the %0d domains of input %0d, round trip %0d", drain_time, NUM_DOMAINS, row,
+                        env.cfg.round_trip(row)));
+      bring_up();
+
+      // unicast from the other inputs beside it
+      set_sources(SOURCE_UNIFORM, 300000, 0, 3);
+      set_multicast_load(0, 0);
+      env.ingress[row].source = SOURCE_NONE;
+      env.sources_on = 1;
+      env.wait_slots(100);
+      deferred_before = env.model.deferred_count;
+
+      for (int round = 0; round < rounds; round++) begin
+        int started_before = env.model.drains[group].started;
+        int live_at_start;
+        int apply_slot;
+        int start = env.slot;
+
+        // One-bit fan-outs over the four outputs: the first copy of each
+        // output leaves, two more per output stay in the core
+        for (int output_number = 0; output_number < NUM_OUTPUTS; output_number++)
+          env.cfg.drain_ppm[group * NUM_OUTPUTS + output_number][MC_AREA_INDEX] = 0;
+        if (round > 0) env.ingress[row].set_active(env.slot + 1);
+        env.wait_slots(2);
+        for (int index = 0; index < 3 * NUM_OUTPUTS; index++) begin
+          logic [BITMAP_W-1:0] bitmap = '0;
+          bitmap[index % NUM_OUTPUTS] = 1'b1;
+          env.ingress[row].enqueue(env.ingress[row].make_multicast(group, bitmap, 1 + round));
+        end
+        while (!env.ingress[row].idle() && env.slot - start < 200) env.wait_slots(1);
+        if (!env.ingress[row].idle()) tb_error($sformatf("input %0d did not send its multicast cells", row));
+        env.wait_slots(4);
+
+        // standby, and the first marker carries a CRC error
+        env.ingress[row].marker_crc_errors = 1;
+        env.ingress[row].set_standby(env.slot + 1);
+        wait_running(group, started_before);
+        live_at_start = env.model.mc_live[group][row];
+        apply_slot = env.model.drains[group].check_start;
+        tb_info($sformatf("round %0d: resync from slot %0d, %0d addresses live, %0d credits held, apply in slot %0d",
+                          round, env.model.drains[group].start_slot, live_at_start, env.ingress[row].credit[domain],
+                          apply_slot));
+        if (live_at_start == 0)
+          tb_error($sformatf("round %0d: no multicast copy of input %0d in the core at the resync", round, row));
+        if (env.ingress[row].credit[domain] == 0)
+          tb_error($sformatf("round %0d: input %0d holds no multicast credit at the resync", round, row));
+
+        // each round opens the egress areas three slots later
+        wait_until(apply_slot - 6 + 3 * round);
+        for (int output_number = 0; output_number < NUM_OUTPUTS; output_number++)
+          env.cfg.drain_ppm[group * NUM_OUTPUTS + output_number][MC_AREA_INDEX] = 1000000;
+        env.wait_drains_idle(drain_wait);
+        env.wait_slots(100);
+        if (env.ingress[row].credit[domain] != env.cfg.domain_limit(row, domain))
+          tb_error($sformatf("round %0d: input %0d holds %0d credits of domain %0d after the resync, limit %0d", round,
+                             row, env.ingress[row].credit[domain], domain, env.cfg.domain_limit(row, domain)));
+      end
+
+      tb_info($sformatf("%0d multicast releases deferred in %0d rounds", env.model.deferred_count - deferred_before,
+                        rounds));
+      if (env.model.deferred_count == deferred_before)
+        tb_error("no multicast release was deferred by a grant of the row");
+      env.ingress[row].set_active(env.slot + 1);
+      env.wait_slots(100);
+      env.sources_on = 0;
     endtask
   endclass
 endpackage
