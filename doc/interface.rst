@@ -525,8 +525,11 @@ headers that a drain is to survive. ``DRAIN_TIME`` must be at least
 slots the coalescer needs to send every repeat of the domains frozen at once
 for one input, counting refresh turns:
 ``W = n * REVOKE_REPEATS + ceil(n * REVOKE_REPEATS / (REFRESH_PERIOD - 1))``.
-n is 65 when one instance freezes every domain of an input and 260 after a
-reset, so at a round trip of 64 the drain time must be at least 582 slots.
+n is 65 when one instance freezes every domain of an input, and 260 when all
+four instances do so at once: after a reset, after a header CRC error, which
+starts a resync of its row in every instance, and for a resize, resync or
+disable of the port written to all four. At a round trip of 64 the drain
+time must therefore be at least 582 slots.
 Its reset value is 1,024 slots. This rule was found with the credit protocol
 model (model/README.rst).
 
