@@ -547,6 +547,8 @@ unit                in the split build
                     multicast records with their drops; forms the copy record
                     from the head copy of the decided row; discards the
                     followed rows' multicast queues at a link down
+``rdg_oarb``        the drained bit also waits for a follower copy queued for
+                    the output in the slot
 ``rdg_fcx``         seven input buses, three of the chip and four of the other
                     chip, and 16 multicast lanes out
 ``rdg_icrd``        coalescers of 8 local inputs; takes the other chip's

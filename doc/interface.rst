@@ -1344,6 +1344,15 @@ slot s + 1 until the decision that takes it. With the column empty at the
 sample, the output decides nothing in slot t, neither a cell nor a flush
 discard.
 
+Split build: a follower queues a copy one slot after its header, so the
+column would look empty at the sample of the slot in which the last copy
+is still on the link. An output of the split build is therefore drained in
+slot t only if, in addition, the follower queues no copy for it at phase 7
+of slot t. For example, a multicast of slot t from the last input to leave
+reaches the follower's output o at phase 7 of slot t + 1, and that input's
+marker of slot t + 1 would otherwise let o show drained in the idle header
+of slot t + 2, ahead of the copy.
+
 The drained bit of each local output is evaluated at the end of phase 7 of
 every aligned slot. It holds through waiting clocks and while the instance
 is unaligned, and it is set after reset, because no input is enabled and
@@ -1562,6 +1571,9 @@ For the lane rule of deferred and reinit releases, the lane of a follower
 output is free in every slot in which the owner applies no copy record of
 that output. The occupancy lookup counts it until
 then.
+
+A copy that the follower queues holds back the drained bit of its output
+from the slot of its queueing (Plane switch-over, Drained bits).
 
 Multicast backlog. The multicast backlog B of a follower's copy
 (Congestion marking) is the number of copies of its row that the follower
@@ -2071,6 +2083,10 @@ drop record and copy record of one        Each clears its own bit. Both cannot n
 address                                   because a dropped copy is never queued.
 request at the head during the link-up    It waits until slot U and then starts as a joint
 window                                    request.
+plane switch-over with a follower copy    The copy queued at phase 7 of the slot keeps its
+on the link                               output from showing drained in that slot, and the
+                                          sample of the next slot sees it queued, so the
+                                          drained idle header follows its cell header.
 ========================================= =====================================================
 
 Split chip top
@@ -2150,6 +2166,9 @@ rdg_csr             rdg_split_link       ``PORT_EN``,            every clock   l
                                          ``MC_AREA``
 rdg_drain           rdg_hdr_rx           flush                   every clock   flush of a joint disable,
                                          [GROUP_OUTPUTS]                       for the fan-out filter
+rdg_qm              rdg_oarb             follower_queued         7             a follower copy is queued
+                                         [NUM_OUTPUTS]                         for the output at the end
+                                                                               of the phase
 rdg_fcx             rdg_icrd             far records             0             the other chip's records
                                                                                of the slot before,
                                                                                decoded in phase 7
