@@ -1520,6 +1520,8 @@ earliest, and its retrieve command comes in slot t + 3, which is the
 latency target exactly. A follower row can take the unicast arrival of its
 own header of slot t + 1 and the copies of the record of slot t in one
 slot, so a bank of two rows sees at most four arrivals and one departure.
+The owner counts the cell in ``CNT_ARRIVALS``, and the follower's copies are
+not arrivals. Each half counts its own departures.
 
 The follower drops a copy, instead of queueing it, when its output is
 disabled or flushing, when its crosspoint is fenced, and when its
