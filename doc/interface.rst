@@ -1794,9 +1794,8 @@ top one phase before their beat and takes the partner's one phase after it,
 so a multicast record of beat 2 reaches the follower during phase 3.
 
 Every record has its own code of the project's extended Hamming SEC-DED
-(SEC-DED code, Code word).
-Its data bits below are packed from the first field down, most significant
-bit first, and followed by the check bits.
+(SEC-DED code, Code word). Its data bits below are packed from the first
+field down, most significant bit first, and followed by the check bits.
 
 ============== ======== ========================================= ===== ====== ==========
 record         lanes    data fields                               data  code   chip test
@@ -1881,7 +1880,8 @@ cause   condition
 2       the partner's alive word says that the link is down while it is
         up here
 3       the partner's check differs from this half's check of the slot
-4       a double error in a multicast, copy, drop, reinit or drain word
+4       a double error in a multicast, copy, drop or reinit record or in a
+        drain word
 5       the partner's group differs or its half strap equals this one
 ======= ===============================================================
 
@@ -1894,8 +1894,8 @@ Then:
 
 * At the end of slot D it discards every queued copy of the rows it
   follows, after the departures of the slot, and counts them in
-  ``CNT_COPIES_LOST`` by the end of slot D + 1. Those copies would alias new cells once the owner
-  allocates their addresses again.
+  ``CNT_COPIES_LOST`` by the end of slot D + 1. Those copies would alias
+  new cells once the owner allocates their addresses again.
 * At the end of slot D + 1 it clears every partner output's bit from the
   live addresses of its own rows, releasing those that lose their last bit
   as a reinit does. The extra slot keeps an address from a new cell while
