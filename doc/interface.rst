@@ -1793,9 +1793,11 @@ of a half is the partner's owned row r. A half hands its records to the chip
 top one phase before their beat and takes the partner's one phase after it,
 so a multicast record of beat 2 reaches the follower during phase 3.
 
-Every record has its own code of the project's extended Hamming SEC-DED
-(SEC-DED code, Code word). Its data bits below are packed from the first
-field down, most significant bit first, and followed by the check bits.
+Every record has its own code of the project's extended Hamming SEC-DED.
+The data fields are packed in the order of the table below, the first at
+the most significant end of the data bits, and each code word has the
+layout of the SEC-DED code document (Code word): data bits low, then the
+check bits and the overall parity.
 
 ============== ======== ========================================= ===== ====== ==========
 record         lanes    data fields                               data  code   chip test
