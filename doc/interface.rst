@@ -1692,24 +1692,24 @@ countdown 1, so it is repeated 2L ahead (L = 1, the link latency of the
 design in slots). Half 1 acts on the first good copy.
 
 ========== =================================================================
-decision   made in slot d when
+decision   made in slot d when, and its effect
 ========== =================================================================
-start      half 0 has a joint request at its head and half 1's proposal
-           names the same operation, port and value; both start it in slot
-           S0 = d + 3, and the decision carries half 0's ``DRAIN_TIME``
-mismatch   half 0 has a joint request at its head and the proposal differs;
-           both drop their head request in slot d + 3
-withdraw   half 1's proposal has been in the request words of
+start      Half 0 has a joint request at its head, and half 1's proposal
+           names the same operation, port and value. Both start it in slot
+           S0 = d + 3, and the decision carries half 0's ``DRAIN_TIME``.
+mismatch   Half 0 has a joint request at its head, and the proposal differs.
+           Both drop their head request in slot d + 3.
+withdraw   Half 1's proposal has been in the request words of
            ``DRAIN_TIMEOUT`` slots (half 0's value) with no start or
-           mismatch; half 1 drops it in slot d + 3
-apply      the joint check below passes for the first time in slot d = E;
-           both apply in slot A = E + 3
-abort      the joint check has not passed in slots S1 to S1 +
-           ``DRAIN_TIMEOUT`` - 1; it is made in slot d = S1 +
-           ``DRAIN_TIMEOUT`` - 1 and both abort in slot X = S1 +
-           ``DRAIN_TIMEOUT`` + 2
-link up    the link-up conditions hold (Link down and link up); the link is
-           up from slot U = d + 3
+           mismatch. Half 1 drops it in slot d + 3.
+apply      The joint check below passes for the first time in slot d = E.
+           Both apply in slot A = E + 3.
+abort      The joint check has not passed in slots S1 to S1 +
+           ``DRAIN_TIMEOUT`` - 1. The decision is made in slot d = S1 +
+           ``DRAIN_TIMEOUT`` - 1, and both abort in slot X = S1 +
+           ``DRAIN_TIMEOUT`` + 2.
+link up    The link-up conditions hold (Link down and link up). The link is
+           up from slot U = d + 3.
 ========== =================================================================
 
 When half 0's own joint request has waited ``DRAIN_TIMEOUT`` slots with no
