@@ -1561,18 +1561,18 @@ same slot. A bit that several records clear in one slot is cleared once.
 The window holds at most two addresses of a row, because a row allocates at
 most one address per slot.
 
-An address whose last bit is cleared by a copy record is released as by a
-departure of the copy record's group output in slot s + 1, with the same
-lane rule and the same cases of deferral (Departures and records): its
-record goes on the exchange in slot s + 1 unless it is deferred, and the
-address is free for allocation from slot s + 2. An address whose last bit
-is cleared by a drop or reinit record is released as by a reinit: it is
-free for allocation from slot s + 2, and its record goes out from slot
-s + 3 on, like the release records of a reinit (Drain and resync, Steps).
-For the lane rule of deferred and reinit releases, the lane of a follower
-output is free in every slot in which the owner applies no copy record of
-that output. The occupancy lookup counts it until
-then.
+An address whose last bits are cleared in slot s + 1 by departures and copy
+records alone is released as by departures, with a copy record counting as
+a departure of its group output: the same lane rule and the same cases of
+deferral apply (Departures and records), its record goes on the exchange in
+slot s + 1 unless it is deferred, and the address is free for allocation
+from slot s + 2. An address one of whose last bits is cleared by a drop or
+reinit record is released as by a reinit. It is free for allocation from
+slot s + 2, the occupancy lookup counts it until its record goes out, and
+that record goes out from slot s + 3 on like the release records of a
+reinit (Drain and resync, Steps). For the lane rule of deferred and reinit
+releases, the lane of a follower output is free in every slot in which the
+owner applies no copy record of that output.
 
 A copy that the follower queues holds back the drained bit of its output
 from the slot of its queueing (Plane switch-over, Drained bits).
