@@ -1515,7 +1515,8 @@ The follower queues exactly the copies that the record names, one slot
 after the owner. For a header of slot t the owner allocates and queues its
 own copies at phase 7 of slot t, and the follower queues its copies at
 phase 7 of slot t + 1, in the multicast queue of the record's class in each
-named crosspoint. A copy of the follower departs in slot t + 2 at the
+named crosspoint. The records of a row come in the order of the owner's
+arrivals, so the follower's copies keep the order of their row and class. A copy of the follower departs in slot t + 2 at the
 earliest, and its retrieve command comes in slot t + 3, which is the
 latency target exactly. A follower row can take the unicast arrival of its
 own header of slot t + 1 and the copies of the record of slot t in one
