@@ -2005,7 +2005,8 @@ local outputs 8 to 15 are not mapped. A direct write of ``PORT_EN`` or
 ``MC_AREA`` is ignored while the link is up, and enable changes and resizes
 go through ``DRAIN_REQ`` as joint requests.
 
-These definitions are to be added to the register header:
+Software names the new fields as follows, in the style of the register
+header:
 
 .. code-block:: c
 
