@@ -522,8 +522,8 @@ each of their steps so that the two halves never apply apart.
 The link carries, per group and direction, the multicast records of the
 sender's 32 owned rows, the drop and reinit records of the 32 rows it
 follows, the copy records of its 8 outputs, the drain and alive words, and
-once per chip the four exchange buses. That is 10,016 bits a slot each way
-at full size, in six beats of at most 2,152 bits. The beats are balanced so
+once per chip the four exchange buses. That is 10,116 bits a slot each way
+at full size, in six beats of at most 2,204 bits. The beats are balanced so
 that no clock carries much more than the exchange beat, which cannot move.
 
 Units
@@ -641,10 +641,11 @@ disagree: a double error in any record but an exchange record, a lost or
 zero alive word, a check mismatch or a partner that went down. The follower
 clears the non-empty flags of its followed rows' multicast queues and sums
 their copy counts into ``CNT_COPIES_LOST``. The owner clears the partner's
-bits one slot later, because the partner may still decide a departure of an
-old copy in the slot after the down, and its retrieve command must come
-before any store to the address. While down, the owner filters the
-partner's outputs as disabled ones, so no partner bit is set again. The
+bits in the same slot and filters the partner's outputs as disabled ones
+from the next, so no partner bit is set again. The partner can go down one
+slot later and still hold old copies of a released address for that slot,
+but a new cell at the address is stored only in the owner's crosspoints, so
+no crosspoint ever holds two cells at one address. The
 check is a CRC-16 over ``PORT_EN`` and every ``MC_AREA``, computed over
 phases 0 to 3 from the settings of phase 0 and carried in every alive word.
 A setting that changes on one half alone therefore shows in the partner in
@@ -657,15 +658,17 @@ partner never captures a mixture of the two, which SEC-DED could miscorrect.
 Joint requests
 ~~~~~~~~~~~~~~
 
-Half 1 proposes the joint request at its head and sends its ready bit once
-its empty check has passed. Half 0 decides start, apply and abort from its
-own state and half 1's word of the same slot, and sends each decision in the
-two slots before it takes effect. A decision therefore takes effect three
-slots after the slot in which it is made, which is one slot later than an
-unsplit apply. A lost copy is a double error and takes the link down, so
-half 1 never waits for a decision that half 0 has made. The start decision
-carries half 0's ``DRAIN_TIME``, so both halves flush and check from the
-same slot S1 whatever the other chip's register holds.
+Half 1 proposes the joint request at its head and sends its ready bit in
+every slot whose empty check passes. Half 0 decides start, apply and abort
+from its own state at phase 0 and half 1's word of the slot before, and
+sends each decision in the slot in which it is made and the next. A
+decision takes effect two slots after it is made, so a joint apply comes two
+slots after the joint check, as an unsplit apply does. A lost copy is a
+double error and takes the link down, so half 1 never waits for a decision
+that half 0 has made, and a half 1 that still has none two slots after the
+time-out takes the link down as well. The start decision carries half 0's
+``DRAIN_TIME`` and ``DRAIN_TIMEOUT``, so both halves flush and check from
+the same slot S1 whatever the other chip's registers hold.
 
 Configuration
 -------------

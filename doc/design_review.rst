@@ -789,5 +789,5 @@ half), the follower's retrieve slot (t + 3) and the multicast round trip
 (at least 4), and found them to hold. The review's link budget of about
 3,300 bits a slot each way matches the records of one pair of halves with
 the four exchange buses. The link of a chip carries the records of four
-pairs, which makes 10,016 bits a slot each way at full size, as the
+pairs, which makes 10,116 bits a slot each way at full size, as the
 specification gives it.

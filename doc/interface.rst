@@ -1536,9 +1536,10 @@ names the address and the dropped outputs, in the slot after the queueing.
 Every copy of a followed row that leaves a queue of the follower is
 reported to the owner with a copy record (row, address), on the lane of its
 output: a departure, a flush discard and a dequeue refused by a double error
-alike. A crosspoint of the follower that is reinitialized is reported with
-one reinit record per row, which names the outputs whose crosspoints of that
-row were reinitialized in the slot. A copy record, a drop record and a
+alike. A reinit of the follower that removes copies of a followed row is
+reported with one reinit record for that row, which names the outputs whose
+crosspoints of the row lost copies in the slot. A reinit that removes no
+copy of the row sends none. A copy record, a drop record and a
 reinit record are all sent in the slot after the event at the latest (the
 split link, below).
 
@@ -1685,32 +1686,35 @@ Half 0 decides every joint request, so the halves never decide apart. When a
 joint request comes to the head of half 1 and its sequencer would start it,
 half 1 proposes it: it sends the request word (operation, port, value) with
 proposed set in every slot until a decision on it takes effect. When a joint
-request comes to the head of half 0, half 0 waits for half 1's
-proposal. Both sequencers count as busy while they wait. Half 0 decides in slot d
-from the words of slot d, and every decision takes effect at phase 0 of slot
-d + 3. It is sent in slot d + 1 with countdown 2 and in slot d + 2 with
-countdown 1, so it is repeated 2L ahead (L = 1, the link latency of the
-design in slots). Half 1 acts on the first good copy.
+request comes to the head of half 0, half 0 waits for half 1's proposal.
+Both sequencers count as busy while they wait. Half 0 decides in slot d from
+its own state at phase 0 of slot d and half 1's request word of slot d - 1.
+Every decision takes effect at phase 0 of slot d + 2. It is sent in slot d
+with countdown 2 and in slot d + 1 with countdown 1, so it is repeated in
+every slot from its making to its effect, 2L ahead (L = 1, the link latency
+of the design in slots). Half 1 acts on the first good copy, and every copy
+names the same slot.
 
 ========== =================================================================
 decision   made in slot d when, and its effect
 ========== =================================================================
 start      Half 0 has a joint request at its head, and half 1's proposal
            names the same operation, port and value. Both start it in slot
-           S0 = d + 3, and the decision carries half 0's ``DRAIN_TIME``.
+           S0 = d + 2. The decision carries half 0's ``DRAIN_TIME`` and
+           ``DRAIN_TIMEOUT``.
 mismatch   Half 0 has a joint request at its head, and the proposal differs.
-           Both drop their head request in slot d + 3.
+           Both drop their head request in slot d + 2.
 withdraw   Half 1's proposal has been in the request words of
            ``DRAIN_TIMEOUT`` slots (half 0's value) with no start or
-           mismatch. Half 1 drops it in slot d + 3.
-apply      The joint check below passes for the first time in slot d = E.
-           Both apply in slot A = E + 3.
+           mismatch. Half 1 drops it in slot d + 2.
+apply      The joint check below passes in slot d = E, the first such slot
+           from S1 to S1 + ``DRAIN_TIMEOUT``. Both apply in slot A = E + 2.
 abort      The joint check has not passed in slots S1 to S1 +
-           ``DRAIN_TIMEOUT`` - 1. The decision is made in slot d = S1 +
-           ``DRAIN_TIMEOUT`` - 1, and both abort in slot X = S1 +
+           ``DRAIN_TIMEOUT``. The decision is made in slot d = S1 +
+           ``DRAIN_TIMEOUT``, and both abort in slot X = S1 +
            ``DRAIN_TIMEOUT`` + 2.
-link up    The link-up conditions hold (Link down and link up). The link is
-           up from slot U = d + 3.
+link up    The link-up conditions hold (Link down and link up). The link
+           comes up in slot U = d + 2.
 ========== =================================================================
 
 When half 0's own joint request has waited ``DRAIN_TIMEOUT`` slots with no
@@ -1723,18 +1727,30 @@ is taken as usual.
 A started joint request runs the steps of Drain and resync on both halves,
 with these slots. Both start in S0 and send their revokes as the steps say.
 Both use S1 = S0 + D, with D the ``DRAIN_TIME`` that the start decision
-carries (0 acts as 1), and half 1 does not use its own ``DRAIN_TIME`` or
-``DRAIN_TIMEOUT`` for the request. Each half runs its own empty check of the
-crosspoints it holds from S1. From the first slot whose check passed until
-the apply or abort, half 1 sends a request word with the ready bit set and
-proposed clear. The joint check of slot E passes when half 0's own check has
-passed in slot E or earlier and the request word of slot E carries half 1's
-ready bit. A disable flushes its output from S1 in the half that owns it,
-and both halves clear that output from the multicast fan-outs of their own
-rows from header slot S1. An enable applies in S0 and a resync in S1 on both
-halves, so they need no further decision. Both halves apply in slot A as
-step 4 says, or abort in slot X as a time-out does, and each half grants its
-own domains from the next slot as the steps say.
+carries (0 acts as 1), and half 1 uses neither its own ``DRAIN_TIME`` nor
+its own ``DRAIN_TIMEOUT`` for the request. Each half runs its own empty
+check of the crosspoints it holds at phase 0 of every slot from S1. Until
+the apply or abort, half 1 sends a request word with proposed clear and the
+ready bit set in every slot whose check passed. The joint check of slot E
+passes when half 0's own check passes in slot E and half 1's request word of
+slot E - 1 carries the ready bit. The apply wins when the joint check
+passes in the slot of the time-out. A half 1 that holds no apply or abort
+decision at phase 0 of slot S1 + ``DRAIN_TIMEOUT`` + 2 takes the link down.
+
+A disable flushes its output from S1 in the half that owns it, and both
+halves clear that output from the multicast fan-outs of their own rows from
+header slot S1. An enable applies in S0 and a resync in S1 on both halves,
+so they need no further decision. Both halves apply in slot A as step 4
+says, or abort in slot X as a time-out does, and each half grants its own
+domains from the next slot as the steps say.
+
+For example, take a joint disable of port 2 at the chip-test size, whose
+output is local output 0 of half 1, with ``DRAIN_TIME`` 2. Half 1 proposes it
+in slot 10, half 0 has it at its head in slot 11 and decides the start there,
+so both start in S0 = 13 and flush and check from S1 = 15. Column 2 is empty
+at S1 on half 1, which sends the ready bit in slot 15. On half 0 row 2
+still holds a cell at the check of slot 15 and is empty at that of slot 16,
+so half 0 decides the apply in slot 16 and both apply in A = 18.
 
 The owner's grant set of row p waits for the follower's reinit records. In
 a joint request that reinitializes crosspoints of row p in the follower,
@@ -1782,14 +1798,14 @@ beat content (each of the four halves of the chip, in group order)  full size  c
      OWNED_ROWS - 1
 3    drop records of followed rows 0 to OWNED_ROWS / 2 - 1          1,344      192
 4    drop records of followed rows OWNED_ROWS / 2 to OWNED_ROWS - 1 1,344      192
-5    reinit records, drain word, alive word                         2,104      528
+5    reinit records, drain word, alive word                         2,204      628
 6    exchange bus and copy records                                  2,152      532
 ==== ============================================================== ========== =========
 
 Beats 0 and 7 carry nothing and are driven low. ``LINK_BEAT_W`` is the
-widest beat, 2,152 bits at full size and 532 at the chip-test size, and
-every beat is zero-padded to it. A slot carries 10,016 bits each way at
-full size (about 668 Gb/s), and 1,924 at the chip-test size. Followed row r
+widest beat, 2,204 bits at full size and 628 at the chip-test size, and
+every beat is zero-padded to it. A slot carries 10,116 bits each way at
+full size (about 674 Gb/s), and 2,024 at the chip-test size. Followed row r
 of a half is the partner's owned row r. A half hands its records to the chip
 top one phase before their beat and takes the partner's one phase after it,
 so a multicast record of beat 2 reaches the follower during phase 3.
@@ -1816,9 +1832,9 @@ drop           one per  valid, address, dropped outputs           15    21     1
 reinit         one per  valid, reinitialized outputs              9     14     7
                followed (NUM_OUTPUTS)
                row
-decision       one      kind (3), countdown (2), drain time (20), 42    49     47
-(half 0)                operation (3), port (log2 NUM_PORTS),
-                        value (8)
+decision       one      kind (3), countdown (2), drain time (20), 66    74     72
+(half 0)                drain time-out (24), operation (3), port
+                        (log2 NUM_PORTS), value (8)
 request        one      proposed, operation (3), port, value (8), 19    25     23
 (half 1)                ready
 alive          one      aligned, init done, up, busy, half, group 23    29     29
@@ -1837,16 +1853,17 @@ event:
   request word and the ready bit give the state at phase 0 of the slot,
   and the alive word that of phase 0 after the slot's applies.
 
-The drain word of beat 5 is 49 bits at full size. Half 0 puts its decision
+The drain word of beat 5 is 74 bits at full size. Half 0 puts its decision
 word there and half 1 its request word, in the low 25 bits with the rest
 zero. The decision kinds are 0 none, 1 start, 2 apply, 3 abort, 4
 mismatch, 5 withdraw and 6 link up. A decision names the request that it
-decides, and the drain time field is used by a start only. Unused fields
+decides, and the drain time and time-out fields are used by a start only. Unused fields
 are zero.
 
 The alive word carries the state of its sender: aligned, its init sweep
-ended, the link up, its sequencer busy (a request running or waiting for
-the partner, or grants waiting), its half strap and group, and the check.
+ended, the link up (or a link-up decision held), its sequencer busy (a
+request started and not completed, or grants waiting), its half strap and
+group, and the check.
 The check is the CRC-16 with the polynomial x^16 + x^12 + x^5 + 1 (0x1021),
 initial value 0xFFFF, no reflection and no final XOR, over the live
 ``PORT_EN`` bits from port ``NUM_PORTS - 1`` down to port 0 and then the
@@ -1886,25 +1903,29 @@ cause   condition
 4       a double error in a multicast, copy, drop or reinit record or in a
         drain word
 5       the partner's group differs or its half strap equals this one
+6       half 1 holds no decision of its joint request at phase 0 of slot
+        S1 + ``DRAIN_TIMEOUT`` + 2
 ======= ===============================================================
 
 It takes no link record of slot D, raises the fatal
 ``IRQ_STATUS.LINK_DOWN``, counts in ``CNT_LINK_DOWN`` and records the cause
-in ``LINK_STATUS``. Its alive word says down from slot D + 1, so the partner
-goes down in slot D + 1 at the latest. From slot D + 1 the half treats every
-output of the partner as disabled in the fan-out filter of its own rows.
-Then:
+in ``LINK_STATUS``. From slot D + 1 it sends no link record but its alive
+word, which says down, so the partner goes down in slot D + 1 at the latest.
+At the end of slot D, after the departures and allocations of the slot:
 
-* At the end of slot D it discards every queued copy of the rows it
-  follows, after the departures of the slot, and counts them in
+* it discards every queued copy of the rows it follows, and counts them in
   ``CNT_COPIES_LOST`` by the end of slot D + 1. Those copies would alias
-  new cells once the owner allocates their addresses again.
-* At the end of slot D + 1 it clears every partner output's bit from the
-  live addresses of its own rows, releasing those that lose their last bit
-  as a reinit does. The extra slot keeps an address from a new cell while
-  the partner can still retrieve an old copy of it: the partner decides its
-  last departure of a followed copy in slot D + 1 at the latest, and the
-  address is free for allocation only from slot D + 2.
+  new cells once the owner allocates their addresses again;
+* it clears every partner output's bit from the live addresses of its own
+  rows, those set by the allocations of slot D included, and releases the
+  addresses that lose their last bit as a reinit does. Their multicast
+  records are not sent.
+
+From slot D + 1 the half treats every output of the partner as disabled in
+the fan-out filter of its own rows. For one slot the partner may still hold
+old copies of a released address, but a new cell at that address is stored
+only in the owner's own crosspoints, so no crosspoint ever holds two cells
+at one address. The partner discards those copies when it goes down.
 
 The exchange is not part of the link state. A half takes the exchange
 records of the other chip's buses whatever its link state, because the
@@ -1916,31 +1937,36 @@ half runs joint requests alone, so software can bring the two chips'
 settings into agreement with requests or with direct writes, which take
 effect only while the link is down.
 
-Half 0 decides the link up in slot d when all of these hold for slot d:
+Half 0 decides the link up in slot d when all of these hold:
 
-* its own link is down and the partner's alive word is good and says down;
+* both halves are down: its own link, and the partner's alive word of slot
+  d - 1, which is good;
 * both halves are aligned with their init sweeps ended, the groups are
   equal and the half straps differ;
-* both checks are equal;
-* neither sequencer is busy.
+* the partner's check of slot d - 1 equals this half's check;
+* neither sequencer has a request running, nor grants waiting.
 
-The link is up on both halves from phase 0 of slot U = d + 3. Half 0
-starts no request from slot d, and half 1 none from the slot after it has
-the decision. A half that finds a down cause before U, or whose sequencer
-is busy in slot U - 1, stays down, and the other then goes down again from
-the alive word of slot U. From U the owner stops filtering the partner's
-outputs, so its records from the allocations of slot U on reach the
-follower, which queues them from slot U + 1. Two halves whose ``MC_AREA``
-differ therefore never share a row, and a setting that changes on one half
-alone takes the link down before any cell can use it: a change applies at
-phase 0 of slot A, the partner sees the new check in slot A, and the first
-cell under the new setting arrives in slot A + 2 at the earliest.
+Half 0 announces U = d + 2 in slots d and d + 1. A half's alive word says up
+from the slot in which it holds the decision, and from then until U it
+starts no request and takes no direct write of ``PORT_EN`` or ``MC_AREA``.
+At phase 0 of slot U each half comes up when it started no request since
+the decision and the partner's alive word of slot U - 1 is good, says up
+and carries the same check. A half that stays down takes the other one down
+again in slot U (cause 2), and half 0 decides again later.
+
+From U the owner stops filtering the partner's outputs, so its records from
+the allocations of slot U on reach the follower, which queues them from slot
+U + 1. Two halves whose ``MC_AREA`` differ therefore never share a row, and
+a setting that changes on one half alone takes the link down before any
+cell can use it: a change applies at phase 0 of slot A, the partner sees
+the new check in slot A, and the first cell under the new setting arrives in
+slot A + 2 at the earliest.
 
 After a link down software resyncs every port on both chips, with a resync
 request written to both chips once the link is up again, as after an
 exchange double error. The owner has released the partner's copies as
 credits, and the resyncs restore the credits of the lost unicast cells and
-those of the partner's coalescers. No location is ever given to two cells.
+those of the partner's coalescers.
 
 Reset of one chip
 ~~~~~~~~~~~~~~~~~
@@ -2061,9 +2087,10 @@ flight                                    addresses of its row allocated in slot
                                           and the copy record of x's departure clears it
                                           later.
 copy record and a reinit of the same      The departure leaves first and its copy record is
-crosspoint in one slot                    sent. The reinit record of that slot clears the same
-                                          bit one slot later, which does nothing, because no
-                                          address is reused in between.
+crosspoint in one slot                    sent. A reinit record of that slot, sent when the
+                                          reinit removes other copies of the row, clears the
+                                          same bit one slot later, which does nothing, because
+                                          no address is reused in between.
 joint decision and link loss              A decision that half 1 has a good copy of is carried
                                           out in its slot on both halves. Otherwise half 0
                                           carries it out and half 1 goes on alone. A double
@@ -2082,9 +2109,9 @@ enable written while the link is down     A ``PORT_EN`` write takes effect at on
 enable written while the link is up       A direct write is ignored. A ``DRAIN_REQ`` enable
                                           runs as a joint request.
 link down in the slot of an allocation    The allocation of slot D is kept, its partner bits
-with partner bits                         are cleared at the end of slot D + 1, and an address
+with partner bits                         are cleared at the end of slot D, and an address
                                           left with no bit is released as by a reinit. Its
-                                          multicast record is not taken.
+                                          multicast record is not sent.
 drop record and copy record of one        Each clears its own bit. Both cannot name one bit,
 address                                   because a dropped copy is never queued.
 request at the head during the link-up    It waits until slot U and then starts as a joint
