@@ -2011,8 +2011,9 @@ offset name                access reset fields
 0x06C  LINK_STATUS         RO     0     [0] up, [1] partner alive (the last alive word
                                         good, aligned and initialized), [2] checks
                                         equal, [3] link up decided, [6:4] cause of the
-                                        last link down (0 none since reset), [31:16]
-                                        this half's check
+                                        last link down (1 to 6 as listed under Link down
+                                        and link up, 0 none since reset), [31:16] this
+                                        half's check
 0x070  LINK_CHECK          RO     0     [15:0] the partner's check from the last good
                                         alive word
 0x14C  CNT_LINK_SINGLE     RW     0     link records other than exchange records with a
