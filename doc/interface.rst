@@ -1687,7 +1687,7 @@ joint request comes to the head of half 1 and its sequencer would start it,
 half 1 proposes it: it sends the request word (operation, port, value) with
 proposed set in every slot until a decision on it takes effect. When a joint
 request comes to the head of half 0, half 0 waits for half 1's proposal.
-Both sequencers count as busy while they wait. Half 0 decides in slot d from
+Both sequencers show ``DRAIN_STATUS`` busy while they wait. Half 0 decides in slot d from
 its own state at phase 0 of slot d and half 1's request word of slot d - 1.
 Every decision takes effect at phase 0 of slot d + 2. It is sent in slot d
 with countdown 2 and in slot d + 1 with countdown 1, so it is repeated in
@@ -1731,7 +1731,7 @@ carries (0 acts as 1), and half 1 uses neither its own ``DRAIN_TIME`` nor
 its own ``DRAIN_TIMEOUT`` for the request. Each half runs its own empty
 check of the crosspoints it holds at phase 0 of every slot from S1. Until
 the apply or abort, half 1 sends a request word with proposed clear and the
-ready bit set in every slot whose check passed. The joint check of slot E
+ready bit set in every slot whose check passes. The joint check of slot E
 passes when half 0's own check passes in slot E and half 1's request word of
 slot E - 1 carries the ready bit. The apply wins when the joint check
 passes in the slot of the time-out. A half 1 that holds no apply or abort
@@ -1747,8 +1747,8 @@ domains from the next slot as the steps say.
 For example, take a joint disable of port 2 at the chip-test size, whose
 output is local output 0 of half 1, with ``DRAIN_TIME`` 2. Half 1 proposes it
 in slot 10, half 0 has it at its head in slot 11 and decides the start there,
-so both start in S0 = 13 and flush and check from S1 = 15. Column 2 is empty
-at S1 on half 1, which sends the ready bit in slot 15. On half 0 row 2
+so both start in S0 = 13 and flush and check from S1 = 15. Row 2 and column
+2 of half 1 are empty at S1, so half 1 sends the ready bit in slot 15. On half 0 row 2
 still holds a cell at the check of slot 15 and is empty at that of slot 16,
 so half 0 decides the apply in slot 16 and both apply in A = 18.
 
