@@ -2,6 +2,30 @@
 package rdg_pkg;
 
   // Build sizes
+  // The split build has half the outputs of an instance and a group of both halves'
+  // outputs. The unsplit build has one group of its own outputs and owns every row.
+`ifdef RDG_SPLIT
+`ifdef RDG_SIZE_CHIPTEST
+  localparam int unsigned NUM_INPUTS = 16;
+  localparam int unsigned NUM_OUTPUTS = 2;
+  localparam int unsigned GROUP_OUTPUTS = 4;
+  localparam int unsigned OWNED_ROWS = 8;
+  localparam int unsigned XP_DEPTH = 32;
+`elsif RDG_SIZE_LAYOUT
+  localparam int unsigned NUM_INPUTS = 16;
+  localparam int unsigned NUM_OUTPUTS = 8;
+  localparam int unsigned GROUP_OUTPUTS = 16;
+  localparam int unsigned OWNED_ROWS = 8;
+  localparam int unsigned XP_DEPTH = 32;
+`else
+  localparam int unsigned NUM_INPUTS = 64;
+  localparam int unsigned NUM_OUTPUTS = 8;
+  localparam int unsigned GROUP_OUTPUTS = 16;
+  localparam int unsigned OWNED_ROWS = 32;
+  localparam int unsigned XP_DEPTH = 128;
+`endif
+  localparam int unsigned BANK_ROWS = 2;
+`else
 `ifdef RDG_SIZE_CHIPTEST
   localparam int unsigned NUM_INPUTS = 16;
   localparam int unsigned NUM_OUTPUTS = 4;
@@ -19,14 +43,17 @@ package rdg_pkg;
   localparam int unsigned NUM_OUTPUTS = 16;
   localparam int unsigned XP_DEPTH = 128;
 `endif
+  localparam int unsigned GROUP_OUTPUTS = NUM_OUTPUTS;
+  localparam int unsigned OWNED_ROWS = NUM_INPUTS;
+  localparam int unsigned BANK_ROWS = 4;
+`endif
 
   localparam int unsigned NUM_GROUPS = 4;
-  localparam int unsigned NUM_PORTS = NUM_GROUPS * NUM_OUTPUTS;
+  localparam int unsigned NUM_PORTS = NUM_GROUPS * GROUP_OUTPUTS;
   localparam int unsigned MC_AREA_MAX = XP_DEPTH / 2;
   localparam int unsigned NUM_CLASSES = 8;
   localparam int unsigned NUM_SUBPORTS = 4;
   localparam int unsigned SLOT_CYCLES = 8;
-  localparam int unsigned BANK_ROWS = 4;
   localparam int unsigned NUM_BANK_GROUPS = NUM_INPUTS / BANK_ROWS;
 
   // Queues of one crosspoint: 32 unicast (sub-port, class), then 8 multicast (class)
@@ -462,5 +489,144 @@ package rdg_pkg;
   function automatic logic [DOMAIN_FIELD_W-1:0] mc_domain(logic [GROUP_W-1:0] group);
     return DOMAIN_FIELD_W'(MC_DOMAIN_BASE) + DOMAIN_FIELD_W'(group);
   endfunction
+
+`ifdef RDG_SPLIT
+  // Split link between the two halves of a group
+  localparam int unsigned SPLIT_ADDR_W = $clog2(MC_AREA_MAX);
+  localparam int unsigned SPLIT_TIME_W = 20;
+  localparam int unsigned SPLIT_TIMEOUT_W = 24;
+  localparam int unsigned SPLIT_VALUE_W = 8;
+  localparam int unsigned SPLIT_CHECK_W = 16;
+  localparam int unsigned SPLIT_AREA_W = 7;
+  localparam int unsigned SPLIT_HALF_ROWS = OWNED_ROWS / 2;
+  localparam logic [SPLIT_CHECK_W-1:0] SPLIT_CHECK_POLY = 16'h1021;
+  localparam logic [SPLIT_CHECK_W-1:0] SPLIT_CHECK_INIT = 16'hFFFF;
+
+  // Multicast record of an owned row, and the same record as the follower queues it
+  typedef struct packed {
+    logic                     valid;
+    logic [SPLIT_ADDR_W-1:0]  addr;
+    logic [CLASS_W-1:0]       cls;
+    logic [NUM_OUTPUTS-1:0]   fanout;
+  } mc_link_t;
+
+  typedef mc_link_t follower_t;
+
+  // Copy record of a departing follower copy, one per local output
+  typedef struct packed {
+    logic                     valid;
+    logic [INPUT_W-1:0]       row;
+    logic [SPLIT_ADDR_W-1:0]  addr;
+  } copy_t;
+
+  // Drop record of a followed row: copies of the address that never queued
+  typedef struct packed {
+    logic                     valid;
+    logic [SPLIT_ADDR_W-1:0]  addr;
+    logic [NUM_OUTPUTS-1:0]   outputs;
+  } drop_t;
+
+  // Reinit record of a followed row: outputs whose crosspoints lost copies
+  typedef struct packed {
+    logic                    valid;
+    logic [NUM_OUTPUTS-1:0]  outputs;
+  } reinit_t;
+
+  typedef enum logic [2:0] {
+    JOINT_NONE     = 3'd0,
+    JOINT_START    = 3'd1,
+    JOINT_APPLY    = 3'd2,
+    JOINT_ABORT    = 3'd3,
+    JOINT_MISMATCH = 3'd4,
+    JOINT_WITHDRAW = 3'd5,
+    JOINT_LINK_UP  = 3'd6
+  } joint_kind_e;
+
+  // Decision word of half 0; countdown is the number of slots to its effect
+  typedef struct packed {
+    joint_kind_e                 kind;
+    logic [1:0]                  countdown;
+    logic [SPLIT_TIME_W-1:0]     drain_time;
+    logic [SPLIT_TIMEOUT_W-1:0]  drain_timeout;
+    drain_op_e                   op;
+    logic [PORT_W-1:0]           port;
+    logic [SPLIT_VALUE_W-1:0]    value;
+  } joint_decision_t;
+
+  // Request word of half 1
+  typedef struct packed {
+    logic                      proposed;
+    drain_op_e                 op;
+    logic [PORT_W-1:0]         port;
+    logic [SPLIT_VALUE_W-1:0]  value;
+    logic                      ready;
+  } joint_request_t;
+
+  // Alive word, sent by both halves in every slot
+  typedef struct packed {
+    logic                      aligned;
+    logic                      init_done;
+    logic                      up;
+    logic                      busy;
+    logic                      half;
+    logic [GROUP_W-1:0]        group;
+    logic [SPLIT_CHECK_W-1:0]  check;
+  } alive_t;
+
+  localparam int unsigned MC_LINK_W = $bits(mc_link_t);
+  localparam int unsigned COPY_RECORD_W = $bits(copy_t);
+  localparam int unsigned DROP_RECORD_W = $bits(drop_t);
+  localparam int unsigned REINIT_RECORD_W = $bits(reinit_t);
+  localparam int unsigned DECISION_W = $bits(joint_decision_t);
+  localparam int unsigned REQUEST_W = $bits(joint_request_t);
+  localparam int unsigned ALIVE_W = $bits(alive_t);
+
+  localparam int unsigned SPLIT_MC_CODE_W = MC_LINK_W + secded_check_bits(MC_LINK_W);
+  localparam int unsigned SPLIT_COPY_CODE_W = COPY_RECORD_W + secded_check_bits(COPY_RECORD_W);
+  localparam int unsigned SPLIT_DROP_CODE_W = DROP_RECORD_W + secded_check_bits(DROP_RECORD_W);
+  localparam int unsigned SPLIT_REINIT_CODE_W =
+      REINIT_RECORD_W + secded_check_bits(REINIT_RECORD_W);
+  localparam int unsigned SPLIT_DECISION_CODE_W = DECISION_W + secded_check_bits(DECISION_W);
+  localparam int unsigned SPLIT_REQUEST_CODE_W = REQUEST_W + secded_check_bits(REQUEST_W);
+  localparam int unsigned SPLIT_ALIVE_CODE_W = ALIVE_W + secded_check_bits(ALIVE_W);
+
+  // Half 0 sends a decision and half 1 a request, zero-extended, in the same drain word
+  localparam int unsigned SPLIT_DRAIN_CODE_W = SPLIT_DECISION_CODE_W;
+
+  // Link records of one half. Each field is valid one phase before its beat at the link
+  // output and one phase after it at the link input. The multicast and drop fields carry
+  // the lower rows in the first of their two beats and the upper rows in the second.
+  typedef struct packed {
+    logic [SPLIT_HALF_ROWS-1:0][SPLIT_MC_CODE_W-1:0]    mc;
+    logic [SPLIT_HALF_ROWS-1:0][SPLIT_DROP_CODE_W-1:0]  drop;
+    logic [OWNED_ROWS-1:0][SPLIT_REINIT_CODE_W-1:0]     reinit;
+    logic [SPLIT_DRAIN_CODE_W-1:0]                      drain;
+    logic [SPLIT_ALIVE_CODE_W-1:0]                      alive;
+    logic [NUM_OUTPUTS-1:0][SPLIT_COPY_CODE_W-1:0]      copy;
+  } split_link_t;
+
+  // Beats of the link, one phase each
+  localparam int unsigned BEAT_MC_LOW = 1;
+  localparam int unsigned BEAT_MC_HIGH = 2;
+  localparam int unsigned BEAT_DROP_LOW = 3;
+  localparam int unsigned BEAT_DROP_HIGH = 4;
+  localparam int unsigned BEAT_STATE = 5;
+  localparam int unsigned BEAT_COPY = 6;
+
+  // Cause of the last link down, as in LINK_STATUS
+  typedef enum logic [2:0] {
+    LINK_CAUSE_NONE     = 3'd0,
+    LINK_CAUSE_ALIVE    = 3'd1,
+    LINK_CAUSE_PARTNER  = 3'd2,
+    LINK_CAUSE_CHECK    = 3'd3,
+    LINK_CAUSE_RECORD   = 3'd4,
+    LINK_CAUSE_STRAP    = 3'd5,
+    LINK_CAUSE_DECISION = 3'd6
+  } link_cause_e;
+
+  // Single errors of one slot's link records, for CNT_LINK_SINGLE
+  localparam int unsigned SPLIT_RECORDS = 3 * OWNED_ROWS + NUM_OUTPUTS + 2;
+  localparam int unsigned SPLIT_SINGLE_W = $clog2(SPLIT_RECORDS + 1);
+`endif
 
 endpackage
