@@ -61,6 +61,6 @@ module rdg_split_check
   assign check_o = check_q;
 
   `RDG_ASSERT_INIT(a_stream_even, StreamWidth % 2 == 0)
-  `RDG_ASSERT_INIT(a_area_fits, COUNT_W <= SPLIT_AREA_W)
+  `RDG_ASSERT_INIT(a_area_fits, MC_AREA_MAX < (1 << SPLIT_AREA_W))
 
 endmodule
