@@ -1,7 +1,4 @@
 // Split link testbench: both halves of a group back to back through the link registers
-// +mode=random runs records and setting changes, +mode=errors adds single and double
-// errors in every record kind and late decisions, +mode=reset adds partner resets, lost
-// alive words and strap mismatches. +stretch=N adds up to N waiting clocks to some slots.
 
 `timescale 1ns / 1ps
 
@@ -130,7 +127,6 @@ module tb_rdg_split_link;
   // way into the input register, in the clock of their beat.
   split_link_t [1:0] out_reg;
   split_link_t [1:0] in_reg;
-  split_link_t [1:0] flip_mask;
   logic        [1:0] alive_lost;
 
   function automatic int unsigned beat_of(int unsigned kind, int unsigned index);
@@ -163,8 +159,8 @@ module tb_rdg_split_link;
     assign link_in[h] = in_reg[h];
   end
 
-  // Extended Hamming code, from the construction in the SEC-DED code document: check bit j
-  // at position 2^j, data bits in the other positions from 3 up, then the overall parity.
+  // Extended Hamming code, built from its definition: check bit j at position 2^j, data
+  // bits in the other positions from 3 up, then the overall parity.
   function automatic int unsigned check_count(int unsigned width);
     int unsigned r;
     r = 1;
@@ -256,7 +252,6 @@ module tb_rdg_split_link;
   reinit_t         [1:0][OWNED_ROWS-1:0]  reinit_slot;
   copy_t           [1:0][NUM_OUTPUTS-1:0] copy_slot;
   joint_request_t  [1:0]                  request_slot;
-  joint_decision_t [1:0]                  decision_prev;
   logic            [1:0]                  in_reset;
 
   // Expected outputs of the slot and of phase 0 of the next
@@ -564,10 +559,8 @@ module tb_rdg_split_link;
     logic up_next [2];
     logic decide_up;
     logic come_up [2];
-    int unsigned p;
 
     for (int unsigned h = 0; h < 2; h++) begin
-      p = 1 - h;
       if (in_reset[h]) continue;
       come_up[h] = state[h].hold && state[h].hold_left == 1 && !state[h].hold_busy &&
           state[h].palive_good && state[h].palive.up && state[h].palive.aligned &&
@@ -844,6 +837,8 @@ module tb_rdg_split_link;
     int unsigned waits;
     logic [15:0] reference;
 
+    // The errors mode adds flipped bits in every record kind and late decisions, and the
+    // reset mode adds partner resets, lost alive words and strap mismatches.
     void'($value$plusargs("slots=%d", slots));
     void'($value$plusargs("stretch=%d", stretch));
     void'($value$plusargs("mode=%s", mode));
@@ -858,7 +853,7 @@ module tb_rdg_split_link;
       $fatal(1, "unknown mode %s", mode);
     end
 
-    // Spec values of the check
+    // Known values of the check
     reference = settings_check('0, '0);
 `ifdef RDG_SIZE_CHIPTEST
     if (reference != 16'h6A0A) fail($sformatf("reset check 0x%0h, expected 0x6A0A", reference));
@@ -894,7 +889,6 @@ module tb_rdg_split_link;
     alive_lost = '0;
     flip_count = '{0, 0};
     mc_prev = '0;
-    decision_prev = '0;
     in_reset = 2'b11;
     for (int unsigned h = 0; h < 2; h++) begin
       reset_state(h);
