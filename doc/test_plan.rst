@@ -686,7 +686,8 @@ planes and all buffers have drained.
    * - ``plane2_switch20``
      - twenty switch-overs back and forth under bursty unicast and multicast
        traffic at 90% load, each input switching at its own slot within 64
-       slots
+       slots; it runs with three seeds (``plane2_switch20_s2`` and
+       ``plane2_switch20_s3`` are the same test)
    * - ``plane2_idle_input``
      - one input idle through the first switch-over starts sending on the
        new plane and switches last (slot 63 of the window) on the way back,
@@ -704,8 +705,13 @@ planes and all buffers have drained.
      - multicast to every output of a group, queued at each of four
        switch-overs
    * - ``plane2_shaper_credit``
-     - one output held by a port bucket (rate 4,096, depth 2) and one
-       without egress credit for 214 slots through a switch-over
+     - two switch-overs, each with one output held by its port bucket (rate
+       16,384, depth 2) and one without egress credit for 214 slots. Before
+       each, every input sends 8 cells to the shaped output (port mode,
+       limit 8, no other unicast to it) and 4 to the other one. Both must
+       still hold cells when the credit comes back, and the first drained
+       idle header of each must come in the slot after the one that the
+       bench predicts
    * - ``plane2_mode_resize``
      - a sub-port mode change and a multicast area resize requested on both
        planes in the middle of a switch-over
@@ -727,9 +733,13 @@ planes and all buffers have drained.
        no reader may leave plane X until the input is disabled there, and
        the disable completes with its row empty
    * - ``plane2_disable_abort``
-     - after a switch-over to Y, an input with 12 cells held behind an
-       output without egress credit is disabled on Y with ``DRAIN_TIMEOUT``
-       150; the disable aborts and the input stays enabled
+     - after a switch-over to Y, an input sends 12 cells to one output of
+       each instance, held there without egress credit (limit 4), and goes
+       silent. In the switch-over back to X it is disabled on Y with
+       ``DRAIN_TIMEOUT`` 150. Every instance must abort the disable (the
+       model's count, ``DRAIN_STATUS`` bit 1 and ``PORT_EN_LO``), no reader
+       may leave Y while the input is silent and enabled there, and the
+       switch-over completes once it answers again and the credit comes back
    * - ``plane2_fence``
      - a double error fences crosspoints of plane X that hold cells; the
        switch-over to Y completes with them counted as empty, and the
