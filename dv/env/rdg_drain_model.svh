@@ -89,6 +89,7 @@ class rdg_drain_model;
   bit [NUM_PORTS-1:0] walk_enabled;
   int walk_wait;
   enable_arrival_t arrivals[$];
+  bit choice_valid;
   int choice_slot;
   int choice_row;
   int choice_domain;
@@ -138,7 +139,7 @@ class rdg_drain_model;
     walk_enabled = '0;
     walk_wait = 0;
     arrivals.delete();
-    choice_slot = -1;
+    choice_valid = 0;
     issue_now = 0;
     for (int row = 0; row < NUM_INPUTS; row++)
       for (int domain = 0; domain < NUM_DOMAINS; domain++) walk_granted[row][domain] = 0;
@@ -568,7 +569,7 @@ class rdg_drain_model;
 
   // A grant of the row in slot u, which looks up the row's occupancy
   function bit looks_up(int row, int u);
-    if (choice_slot == u && choice_row == row) return 1;
+    if (choice_valid && choice_slot == u && choice_row == row) return 1;
     if (running && step == STEP_RECALL)
       return u == recall_grant_slot && row == recall_item.row &&
              cfg.domain_live(row, recall_item.port * NUM_SUBPORTS + recall_item.subport);
@@ -888,8 +889,8 @@ class rdg_drain_model;
     end
     walk_wait = wait_left;
     walk_enabled = enables;
-    issue_now = choice_slot == u && !revoke_in(u) && walk_open(3);
-    if (choice_slot == u && !issue_now) begin
+    issue_now = choice_valid && choice_slot == u && !revoke_in(u) && walk_open(3);
+    if (choice_valid && choice_slot == u && !issue_now) begin
       enable_grants_withheld++;
       tb_info($sformatf("instance %0d: the enable grant of input %0d domain %0d chosen for slot %0d is withheld (%s)", group,
                         choice_row, choice_domain, u, revoke_in(u) ? "revoke" : "walk closed"));
@@ -919,9 +920,10 @@ class rdg_drain_model;
         domain = row_domain(row, index);
         if (!walk_live(walk_enabled, row, domain)) walk_granted[row][domain] = 0;
       end
-    choice_slot = -1;
+    choice_valid = 0;
     if (set_waits(u) || !walk_open(5)) return;
     if (!first_fresh(enabled_at[5], enabled_at[6], row, domain)) return;
+    choice_valid = 1;
     choice_slot = u + 1;
     choice_row = row;
     choice_domain = domain;

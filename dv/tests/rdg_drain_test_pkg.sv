@@ -666,7 +666,9 @@ package rdg_drain_test_pkg;
       int first_resync = 9;
       int second_enable = 12;
       int second_resync = 3;
-      int drain_time = 48;
+      // W + R - 3 for the 68 domains of an input that a resync in all four
+      // instances freezes at once
+      int drain_time = 150;
       int withheld = 0;
       int held = 0;
       int held_before = 0;
