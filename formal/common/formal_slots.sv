@@ -14,6 +14,7 @@ module formal_slots
     output logic                   first_o,
     output logic                   rst_no,
     output logic [SLOT_CYCLES-1:0] phase_o,
+    output logic [SLOT_CYCLES-1:0] phase_next_o,
     output logic                   waiting_o
 );
 
@@ -61,6 +62,23 @@ module formal_slots
   assign first_o = first_q;
   assign rst_no = !first_q;
   assign phase_o = waiting_q ? '0 : SLOT_CYCLES'(1) << phase_count_q;
+
+  // Phase of the next clock, for the phase copies of a queue bank
+  logic [PHASE_W-1:0] next_count;
+  logic next_waiting;
+
+  always_comb begin
+    next_count = phase_count_q + PHASE_W'(1);
+    next_waiting = 1'b0;
+    if (first_q) begin
+      next_count = '0;
+    end else if (wait_i && wait_allowed && phase_count_q == PHASE_W'(LastPhase)) begin
+      next_count = phase_count_q;
+      next_waiting = 1'b1;
+    end
+  end
+
+  assign phase_next_o = next_waiting ? '0 : SLOT_CYCLES'(1) << next_count;
   assign waiting_o = waiting_q;
 
 endmodule

@@ -20,6 +20,7 @@ module formal_qm_bank
   logic first;
   logic rst_n;
   logic [SLOT_CYCLES-1:0] phase;
+  logic [SLOT_CYCLES-1:0] phase_next;
   logic waiting;
 
   formal_slots u_slots (
@@ -28,6 +29,7 @@ module formal_qm_bank
       .first_o  (first),
       .rst_no   (rst_n),
       .phase_o  (phase),
+      .phase_next_o(phase_next),
       .waiting_o(waiting)
   );
 
@@ -62,7 +64,9 @@ module formal_qm_bank
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .phase_i         (phase),
+      .phase_next_i    (phase_next),
       .aligned_i       (1'b1),
+      .aligned_next_i  (1'b1),
       .arrival_i       (arrival_i),
       .mc_alloc_i      (mc_alloc_i),
       .subport_mode_i  (mode),

@@ -8,9 +8,8 @@
 // reinitializes crosspoints at phase 7, and each bank reports the cells it lost. The
 // ingress credit manager looks up the area counters of one crosspoint per slot. The recall
 // unit tells every bank when to look, gathers their marks and offers the next marked domain
-// to the drain sequencer. Each group of 16 banks works from its own copy of the slot timer's
-// phase and aligned flag, loaded from the timer's next values, so that no register drives all
-// 256 banks.
+// to the drain sequencer. Each bank keeps its own copy of the slot timer's phase and aligned
+// flag, loaded from the timer's next values.
 
 `include "rdg_assert.svh"
 
@@ -60,7 +59,6 @@ module rdg_qm
 );
 
   localparam int unsigned LastPhase = SLOT_CYCLES - 1;
-  localparam logic [SLOT_CYCLES-1:0] PhaseAtReset = SLOT_CYCLES'(1);
 
   // Bank outputs, by row and column
   logic     [ NUM_INPUTS-1:0][    NUM_OUTPUTS-1:0]                                enqueue;
@@ -75,38 +73,8 @@ module rdg_qm
   logic     [NUM_OUTPUTS-1:0][     NUM_INPUTS-1:0][NUM_SUBPORTS-1:0]              recall_mark;
   logic     [NUM_OUTPUTS-1:0][     NUM_INPUTS-1:0][NUM_SUBPORTS-1:0]              recall_clear;
   logic                                                                           look;
-  logic                                                                           look_due;
 
   for (genvar group = 0; group < NUM_BANK_GROUPS; group++) begin : g_group
-    // Phase copies of the group
-    // Where synthesis builds the bank once as a kept module, nothing buffers a net into its
-    // ports, and one phase register behind all 256 banks missed the clock. The copies carry
-    // keep so that synthesis does not join them again, and they reset as the timer does.
-    (* keep *) logic [SLOT_CYCLES-1:0] bank_phase_q;
-    (* keep *) logic                   bank_aligned_q;
-    logic                              bank_look;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bank_phase_q   <= PhaseAtReset;
-        bank_aligned_q <= 1'b0;
-      end else begin
-        bank_phase_q   <= phase_next_i;
-        bank_aligned_q <= aligned_next_i;
-      end
-    end
-
-    // The recall look is formed again from the copies, since it is the timer's phase 7 and
-    // would otherwise reach every bank from one gate.
-    assign bank_look = bank_phase_q[LastPhase] && bank_aligned_q && look_due;
-
-    `RDG_ASSERT(a_phase_copy, bank_phase_q == phase_i && bank_aligned_q == aligned_i, clk_i,
-                rst_ni)
-    `RDG_ASSERT(a_phase_copy_in_reset,
-                !rst_ni ##1 1'b1 |-> bank_phase_q == phase_i && bank_aligned_q == aligned_i,
-                clk_i, 1'b1)
-    `RDG_ASSERT(a_look_copy, bank_look == look, clk_i, rst_ni)
-
     for (genvar column = 0; column < NUM_OUTPUTS; column++) begin : g_column
       localparam int unsigned Base = group * BANK_ROWS;
       localparam int unsigned Bank = group * NUM_OUTPUTS + column;
@@ -130,8 +98,10 @@ module rdg_qm
       ) u_bank (
           .clk_i           (clk_i),
           .rst_ni          (rst_ni),
-          .phase_i         (bank_phase_q),
-          .aligned_i       (bank_aligned_q),
+          .phase_i         (phase_i),
+          .phase_next_i    (phase_next_i),
+          .aligned_i       (aligned_i),
+          .aligned_next_i  (aligned_next_i),
           .arrival_i       (arrival_i[Base+:BANK_ROWS]),
           .mc_alloc_i      (mc_alloc_i[Base+:BANK_ROWS]),
           .subport_mode_i  (subport_mode_i[column]),
@@ -143,7 +113,7 @@ module rdg_qm
           .share_cfg_i     (share_cfg_i[column]),
           .uc_limit_i      (uc_limit_i[column]),
           .ctrl_i          (ctrl_i),
-          .look_i          (bank_look),
+          .look_i          (look),
           .scrub_enable_i  (scrub_enable_i),
           .inject_i        (inject_i),
           .inject_done_o   (bank_inject_done[column][group]),
@@ -219,7 +189,6 @@ module rdg_qm
       .clear_i            (recall_clear),
       .recall_taken_i     (recall_taken_i),
       .look_o             (look),
-      .look_due_o         (look_due),
       .recall_o           (recall_o)
   );
 

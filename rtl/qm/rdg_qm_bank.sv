@@ -8,7 +8,8 @@
 // allocations and free-list push at 7. Non-empty and last-cell flags live in flops, so the
 // arbiter never waits on a memory, and so do copies of the multicast heads, which the
 // multicast address manager reads for the picked class at phase 1. Crosspoints of a column
-// in sub-port mode with sharing enabled also keep allocations and flags (rdg_qm_share).
+// in sub-port mode with sharing enabled also keep allocations and flags (rdg_qm_share). The
+// bank runs on its own copy of the slot timer's phase and aligned flag.
 
 `include "rdg_assert.svh"
 
@@ -22,7 +23,9 @@ module rdg_qm_bank
     input  logic                                                        clk_i,
     input  logic                                                        rst_ni,
     input  logic       [SLOT_CYCLES-1:0]                                phase_i,
+    input  logic       [SLOT_CYCLES-1:0]                                phase_next_i,
     input  logic                                                        aligned_i,
+    input  logic                                                        aligned_next_i,
     input  arrival_t   [  BANK_ROWS-1:0]                                arrival_i,
     input  mc_alloc_t  [  BANK_ROWS-1:0]                                mc_alloc_i,
     input  port_mode_e                                                  subport_mode_i,
@@ -67,6 +70,29 @@ module rdg_qm_bank
   // Phase 7 is the last phase of the slot
   localparam int unsigned LastPhase = SLOT_CYCLES - 1;
 
+  // Phase copies
+  // The copies load the slot timer's next phase and aligned flag, so they equal phase_i and
+  // aligned_i in every clock, and the bank's logic starts at a local register. Synthesis
+  // builds the bank once as a kept module, where nothing buffers a net across its ports,
+  // and the timer's one register behind 256 banks then missed the clock. The copies carry
+  // keep so that a flat build does not join them again, and they reset as the timer does.
+  (* keep *) logic [SLOT_CYCLES-1:0] phase_q;
+  (* keep *) logic                   aligned_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q   <= SLOT_CYCLES'(1);
+      aligned_q <= 1'b0;
+    end else begin
+      phase_q   <= phase_next_i;
+      aligned_q <= aligned_next_i;
+    end
+  end
+
+  `RDG_ASSERT(a_phase_copy, phase_q == phase_i && aligned_q == aligned_i, clk_i, rst_ni)
+  `RDG_ASSERT(a_phase_copy_in_reset,
+              !rst_ni ##1 1'b1 |-> phase_q == phase_i && aligned_q == aligned_i, clk_i, 1'b1)
+
   // Init sweep
   logic [INIT_W-1:0] init_word_q;
   logic              init_done_q;
@@ -83,7 +109,7 @@ module rdg_qm_bank
   end
 
   assign init_done_o = init_done_q;
-  assign active = init_done_q && aligned_i;
+  assign active = init_done_q && aligned_q;
 
   // Copies of the configuration
   // The sub-port mode and the multicast areas change only while the crosspoint is idle
@@ -226,12 +252,12 @@ module rdg_qm_bank
   logic                 deq_link_data;
 
   for (genvar row = 0; row < BANK_ROWS; row++) begin : g_data
-    assign enq_data[row] = phase_i[row+1] && ptr_rd_valid;
-    assign prefetch_data[row] = phase_i[row+1] && link_rd_valid;
+    assign enq_data[row] = phase_q[row+1] && ptr_rd_valid;
+    assign prefetch_data[row] = phase_q[row+1] && link_rd_valid;
   end
 
-  assign deq_ptr_data  = phase_i[5] && ptr_rd_valid;
-  assign deq_link_data = phase_i[LastPhase] && link_rd_valid;
+  assign deq_ptr_data  = phase_q[5] && ptr_rd_valid;
+  assign deq_link_data = phase_q[LastPhase] && link_rd_valid;
 
   // Arrivals at phase 7
   logic                                alloc;
@@ -247,7 +273,7 @@ module rdg_qm_bank
   logic [BANK_ROWS-1:0][  QUEUE_W-1:0] arrival_uc_queue;
   logic [BANK_ROWS-1:0]                closed;
 
-  assign alloc  = phase_i[LastPhase] && active;
+  assign alloc  = phase_q[LastPhase] && active;
 
   // A crosspoint being reinitialized takes no arrival in that clock, as if fenced
   assign closed = fence_q | reinit_i;
@@ -283,7 +309,7 @@ module rdg_qm_bank
   logic [ BANK_ROWS-1:0][NUM_SUBPORTS-1:0][ALLOC_W-1:0] allocation;
 
   // A discarded cell leaves and frees its location like any other
-  assign departure_push = phase_i[LastPhase] && active && dequeue_q.valid
+  assign departure_push = phase_q[LastPhase] && active && dequeue_q.valid
                 && dequeue_q.cell_type == CELL_UNICAST;
 
   rdg_ucam u_ucam (
@@ -337,7 +363,7 @@ module rdg_qm_bank
   assign decide_uc_queue = uc_queue(decide_subport, decision_i.cls);
   assign decide_queue = (decision_i.cell_type == CELL_MULTICAST) ? decide_mc_queue
                                                                   : decide_uc_queue;
-  assign decide_here = phase_i[4] && active && decision_i.valid
+  assign decide_here = phase_q[4] && active && decision_i.valid
                     && 32'(decision_i.row >> BANK_ROW_W) == BANK_GROUP;
   assign decide = decide_here && flag_of(nonempty_q[decide_row], decide_queue);
 
@@ -351,16 +377,16 @@ module rdg_qm_bank
   always_comb begin
     enq_row = '0;
     for (int row = 0; row < BANK_ROWS; row++) begin
-      if (phase_i[row+1]) begin
+      if (phase_q[row+1]) begin
         enq_row = BANK_ROW_W'(row);
       end
     end
   end
 
-  assign enq_write = active && |phase_i[BANK_ROWS:1] && enq_valid_q[enq_row];
+  assign enq_write = active && |phase_q[BANK_ROWS:1] && enq_valid_q[enq_row];
   assign enq_ptr_bad = !enq_was_empty_q[enq_row] && enq_data[enq_row] && ptr_double[enq_row];
   assign enq_head = enq_was_empty_q[enq_row] ? enq_addr_q[enq_row] : ptr_head[enq_row];
-  assign enq_links = active && |phase_i[BANK_ROWS+1:2] && enq_link_valid_q;
+  assign enq_links = active && |phase_q[BANK_ROWS+1:2] && enq_link_valid_q;
 
   // Dequeue: link read at 6 from the registered head, new head written at 7. A pointer
   // or link word with a double error is still written, so that no decode result
@@ -370,9 +396,9 @@ module rdg_qm_bank
   logic              deq_refresh;
   logic [ADDR_W-1:0] deq_next;
 
-  assign deq_follow = phase_i[6] && active && deq_ok_q && !dec_last_q;
+  assign deq_follow = phase_q[6] && active && deq_ok_q && !dec_last_q;
   assign deq_next = link_field[dec_row_q];
-  assign deq_rewrite = phase_i[LastPhase] && active && deq_ok_q && !dec_last_q;
+  assign deq_rewrite = phase_q[LastPhase] && active && deq_ok_q && !dec_last_q;
   assign deq_refresh = deq_rewrite && deq_link_data && !link_double[dec_row_q];
 
   // Functional memory requests
@@ -383,7 +409,7 @@ module rdg_qm_bank
     ptr_rd_en   = 1'b0;
     ptr_rd_addr = '0;
     for (int row = 0; row < BANK_ROWS; row++) begin
-      if (phase_i[row] && enq_valid_q[row] && !enq_was_empty_q[row]) begin
+      if (phase_q[row] && enq_valid_q[row] && !enq_was_empty_q[row]) begin
         ptr_rd_en   = 1'b1;
         ptr_rd_addr = PtrAddrWidth'(enq_queue_q[row]);
       end
@@ -404,7 +430,7 @@ module rdg_qm_bank
     link_rd_en   = 1'b0;
     link_rd_addr = '0;
     for (int row = 0; row < BANK_ROWS; row++) begin
-      if (phase_i[row] && prefetch[row]) begin
+      if (phase_q[row] && prefetch[row]) begin
         link_rd_en   = 1'b1;
         link_rd_addr = free_head[row];
       end
@@ -426,7 +452,7 @@ module rdg_qm_bank
   ) u_memories (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .phase_i           (phase_i),
+      .phase_i           (phase_q),
       .active_i          (active),
       .scrub_enable_i    (scrub_enable_i),
       .init_done_i       (init_done_q),
@@ -510,7 +536,7 @@ module rdg_qm_bank
       enq_link_addr_q  <= ptr_tail[enq_row];
       enq_link_data_q  <= enq_addr_q[enq_row];
 
-      if (phase_i[LastPhase]) begin
+      if (phase_q[LastPhase]) begin
         for (int row = 0; row < BANK_ROWS; row++) begin
           enq_valid_q[row] <= enqueue_o[row];
           enq_queue_q[row] <= arrival_queue[row];
@@ -519,7 +545,7 @@ module rdg_qm_bank
         end
       end
 
-      if (phase_i[4]) begin
+      if (phase_q[4]) begin
         dec_valid_q <= decide;
         dec_row_q <= decide_row;
         dec_queue_q <= decide_queue;
@@ -533,7 +559,7 @@ module rdg_qm_bank
         dec_take_q <= decision_i.take;
       end
 
-      if (phase_i[5]) begin
+      if (phase_q[5]) begin
         deq_ok_q <= dec_valid_q && deq_ptr_data && !ptr_double[dec_row_q];
         deq_ptr_single_q <= ptr_single[dec_row_q];
         deq_head_q <= ptr_head[dec_row_q];
@@ -542,7 +568,7 @@ module rdg_qm_bank
       end
 
       // Dequeue record, valid during phase 7
-      if (phase_i[6]) begin
+      if (phase_q[6]) begin
         dequeue_q <= '0;
         if (deq_ok_q) begin
           dequeue_q.valid <= 1'b1;
@@ -556,7 +582,7 @@ module rdg_qm_bank
           dequeue_q.last <= dec_last_q;
           dequeue_q.uc_backlog <= dec_type_q == CELL_UNICAST && !dec_last_q && deq_backlog_q;
         end
-      end else if (phase_i[LastPhase]) begin
+      end else if (phase_q[LastPhase]) begin
         dequeue_q <= '0;
       end
 
@@ -597,12 +623,12 @@ module rdg_qm_bank
     end
   end
 
-  assign head_pick = phase_i[1] && active && pick_i.valid && pick_i.cell_type == CELL_MULTICAST;
+  assign head_pick = phase_q[1] && active && pick_i.valid && pick_i.cell_type == CELL_MULTICAST;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mc_head_out_q <= '0;
-    end else if (phase_i[1]) begin
+    end else if (phase_q[1]) begin
       for (int row = 0; row < BANK_ROWS; row++) begin
         mc_head_out_q[row].valid <= head_pick && !fence_q[row]
             && flag_of(nonempty_q[row], mc_queue(pick_i.cls));
@@ -694,7 +720,7 @@ module rdg_qm_bank
     cells_lost_d = '0;
     for (int row = 0; row < BANK_ROWS; row++) begin
       uc_leaving[row] = departure_push && dec_row_q == BANK_ROW_W'(row);
-      mc_leaving[row] = phase_i[LastPhase] && active && dequeue_q.valid
+      mc_leaving[row] = phase_q[LastPhase] && active && dequeue_q.valid
                      && dequeue_q.cell_type == CELL_MULTICAST && dec_row_q == BANK_ROW_W'(row);
       mc_cells_d[row] = mc_cells_q[row] + COUNT_W'(mc_grant[row]) - COUNT_W'(mc_leaving[row]);
       if (reinit_i[row]) begin
@@ -745,7 +771,7 @@ module rdg_qm_bank
   ) u_share (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .phase_i         (phase_i),
+      .phase_i         (phase_q),
       .active_i        (active),
       .share_i         (sharing),
       .shift_i         (share_cfg_q.shift),
@@ -798,8 +824,8 @@ module rdg_qm_bank
   end
 
   `RDG_ASSERT(a_decision_nonempty, decide_here |-> decide, clk_i, rst_ni)
-  `RDG_ASSERT(a_phase_onehot, $onehot0(phase_i), clk_i, rst_ni)
-  `RDG_ASSERT(a_reinit_at_phase7, reinit_i != '0 |-> phase_i[LastPhase], clk_i, rst_ni)
+  `RDG_ASSERT(a_phase_onehot, $onehot0(phase_q), clk_i, rst_ni)
+  `RDG_ASSERT(a_reinit_at_phase7, reinit_i != '0 |-> phase_q[LastPhase], clk_i, rst_ni)
   `RDG_ASSERT(a_one_link_writer, !(enq_links && push_write), clk_i, rst_ni)
   `RDG_ASSERT(a_one_ptr_writer, !(enq_write && deq_rewrite), clk_i, rst_ni)
   `RDG_ASSERT(a_dequeue_link_back, deq_rewrite |-> deq_link_data, clk_i, rst_ni)

@@ -22,7 +22,6 @@ module rdg_qm_recall
     input  logic         [  NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][NUM_SUBPORTS-1:0] clear_i,
     input  logic                                                         recall_taken_i,
     output logic                                                         look_o,
-    output logic                                                         look_due_o,
     output recall_t                                                      recall_o
 );
 
@@ -46,7 +45,6 @@ module rdg_qm_recall
   assign look_next = {1'b0, look_count_q} + 1'b1;
   assign look_due  = recall_idle_i != '0 && look_next >= {1'b0, recall_idle_i};
   assign look_o    = phase_i[LastPhase] && aligned_i && look_due;
-  assign look_due_o = look_due;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -39,15 +39,19 @@ module eq_harness
   output logic       [  BANK_ROWS-1:0][NUM_SUBPORTS-1:0]              recall_clear_o
 );
   logic [SLOT_CYCLES-1:0] phase;
+  logic [SLOT_CYCLES-1:0] phase_next;
   logic aligned;
+  logic aligned_next;
 
   rdg_slot_timer u_timer (
     .clk_i(clk_i), .rst_ni(rst_ni), .slot_sync_i(slot_sync_i),
-    .phase_o(phase), .aligned_o(aligned), .phase_error_o()
+    .phase_o(phase), .phase_next_o(phase_next), .aligned_o(aligned),
+    .aligned_next_o(aligned_next), .phase_error_o()
   );
 
   rdg_qm_bank u_unit (
-    .clk_i(clk_i), .rst_ni(rst_ni), .phase_i(phase), .aligned_i(aligned),
+    .clk_i(clk_i), .rst_ni(rst_ni), .phase_i(phase), .phase_next_i(phase_next),
+    .aligned_i(aligned), .aligned_next_i(aligned_next),
     .arrival_i(arrival_i), .mc_alloc_i(mc_alloc_i), .subport_mode_i(subport_mode_i),
     .mc_area_i(mc_area_i), .decision_i(decision_i), .pick_i(pick_i), .mark_cfg_i(mark_cfg_i),
     .reinit_i(reinit_i), .share_cfg_i(share_cfg_i), .uc_limit_i(uc_limit_i), .ctrl_i(ctrl_i),

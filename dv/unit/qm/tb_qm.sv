@@ -115,8 +115,8 @@ module tb_qm;
             fail($sformatf("bank of group %0d, column %0d: sharing inputs miswired", group,
                            column));
           end
-          if (u_dut.g_group[group].g_column[column].u_bank.phase_i !== phase
-              || u_dut.g_group[group].g_column[column].u_bank.aligned_i !== aligned) begin
+          if (u_dut.g_group[group].g_column[column].u_bank.phase_q !== phase
+              || u_dut.g_group[group].g_column[column].u_bank.aligned_q !== aligned) begin
             fail($sformatf("bank of group %0d, column %0d: phase copy differs", group, column));
           end
           for (int row = 0; row < BANK_ROWS; row++) begin
@@ -151,7 +151,7 @@ module tb_qm;
   int                                           cycle;
   int                                           phase_now;
   int                                           prev_phase;
-  // The phase and aligned flag of the clock after the driven one, for the unit's phase copies
+  // The phase and aligned flag of the clock after the driven one, for the banks' phase copies
   int                                           phase_ahead;
   bit                                           aligned_now;
   bit                                           aligned_ahead;

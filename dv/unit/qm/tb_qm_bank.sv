@@ -32,7 +32,9 @@ module tb_qm_bank;
   always #1 clk = ~clk;
 
   logic       [SLOT_CYCLES-1:0]                                phase;
+  logic       [SLOT_CYCLES-1:0]                                phase_next;
   logic                                                        aligned;
+  logic                                                        aligned_next;
   arrival_t   [  BANK_ROWS-1:0]                                arrival;
   mc_alloc_t  [  BANK_ROWS-1:0]                                mc_alloc;
   port_mode_e                                                  mode;
@@ -73,7 +75,9 @@ module tb_qm_bank;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .phase_i         (phase),
+      .phase_next_i    (phase_next),
       .aligned_i       (aligned),
+      .aligned_next_i  (aligned_next),
       .arrival_i       (arrival),
       .mc_alloc_i      (mc_alloc),
       .subport_mode_i  (mode),
@@ -161,6 +165,11 @@ module tb_qm_bank;
   int                        area_moves;
   int                        moved_allocations;
   int                        count_checks;
+
+  // The phase and aligned flag of the clock after the driven one, for the bank's phase copy
+  int                        phase_ahead;
+  bit                        aligned_now;
+  bit                        aligned_ahead;
 
   // Waiting clocks after phase 7 (phase_now is -1 in one)
   bit                        stretch;
@@ -276,6 +285,36 @@ module tb_qm_bank;
 
   // Waiting clocks after a phase 7: one to seven, and now and then more, as further strobes
   // during the wait make
+  function automatic logic [SLOT_CYCLES-1:0] phase_bits(int index);
+    return (index < 0) ? '0 : phase_onehot(index);
+  endfunction
+
+  // Moves on to the clock whose phase was chosen one clock ahead and chooses the one after
+  // it, a waiting clock after phase 7 now and then where waits are allowed
+  task automatic next_clock(bit may_wait);
+    prev_phase = phase_now;
+    phase_now = phase_ahead;
+    aligned_now = aligned_ahead;
+    if (phase_now < 0) waiting_clocks++;
+    if (may_wait && stretch && phase_now == SLOT_CYCLES - 1 && init_done
+        && random_percent() < 40) begin
+      wait_left = next_wait();
+      waits++;
+      if (wait_left > SLOT_CYCLES - 1) long_waits++;
+    end
+    if (wait_left > 0) begin
+      wait_left--;
+      phase_ahead = -1;
+    end else begin
+      phase_ahead = (phase_now + 1) % SLOT_CYCLES;
+    end
+    aligned_ahead = aligned_ahead || phase_ahead == 0;
+    phase <= phase_bits(phase_now);
+    phase_next <= phase_bits(phase_ahead);
+    aligned <= aligned_now;
+    aligned_next <= aligned_ahead;
+  endtask
+
   function automatic int next_wait();
     int clocks;
     clocks = $urandom_range(1, 7);
@@ -1544,9 +1583,12 @@ module tb_qm_bank;
 
   task automatic do_reset();
     int wait_cycles;
+    // In reset the phase shows the timer's reset value, and the next phase is random, which
+    // the bank's copy must not take
     rst_n <= 1'b0;
     aligned <= 1'b0;
-    phase <= '0;
+    aligned_next <= 1'b0;
+    phase <= phase_onehot(0);
     arrival <= '0;
     mc_alloc <= '0;
     decision <= '0;
@@ -1563,7 +1605,7 @@ module tb_qm_bank;
       arrival <= junk_arrival;
       mc_alloc <= {BANK_ROWS{mc_alloc_t'($urandom())}};
       decision <= junk_decision;
-      phase <= phase_onehot($urandom_range(SLOT_CYCLES - 1));
+      phase_next <= phase_onehot($urandom_range(SLOT_CYCLES - 1));
       reinit <= BANK_ROWS'($urandom());
       @(posedge clk);
       if (enqueue !== '0 || dequeue.valid !== 1'b0 || violation !== '0 || fence_drop !== '0
@@ -1591,10 +1633,14 @@ module tb_qm_bank;
     scrub_ptr_word  = 0;
     scrub_link_word = 0;
     wait_left       = 0;
-    rst_n   <= 1'b1;
-    aligned <= 1'b1;
-    phase   <= phase_onehot(0);
-    phase_now  = 0;
+    // Aligned from the phase 0 of the second slot, as the timer shows it after an edge
+    rst_n <= 1'b1;
+    phase_now = 0;
+    phase_ahead = 1;
+    aligned_now = 1'b0;
+    aligned_ahead = 1'b0;
+    phase <= phase_onehot(0);
+    phase_next <= phase_onehot(1);
     prev_phase = -1;
     resets++;
 
@@ -1606,9 +1652,7 @@ module tb_qm_bank;
       @(posedge clk);
       if (init_window) share_init_window();
       wait_cycles++;
-      prev_phase = phase_now;
-      phase_now = (phase_now + 1) % SLOT_CYCLES;
-      phase <= phase_onehot(phase_now);
+      next_clock(1'b0);
       if (wait_cycles > XP_DEPTH + 8 + 1) begin
         fail($sformatf("init sweep still running after %0d clocks", wait_cycles));
         break;
@@ -1733,8 +1777,10 @@ module tb_qm_bank;
     mark_state = 32'h2545_f491;
     slot_pick = '0;
     head_checks = 0;
-    phase = '0;
+    phase = phase_onehot(0);
+    phase_next = phase_onehot(1);
     aligned = 1'b0;
+    aligned_next = 1'b0;
     mc_area = '0;
     mode = MODE_PORT;
     cycle = 0;
@@ -1781,22 +1827,7 @@ module tb_qm_bank;
         continue;
       end
 
-      // Next clock, a waiting one after phase 7 now and then
-      if (stretch && phase_now == SLOT_CYCLES - 1 && init_done && random_percent() < 40) begin
-        wait_left = next_wait();
-        waits++;
-        if (wait_left > SLOT_CYCLES - 1) long_waits++;
-      end
-      prev_phase = phase_now;
-      if (wait_left > 0) begin
-        wait_left--;
-        waiting_clocks++;
-        phase_now = -1;
-        phase <= '0;
-      end else begin
-        phase_now = (phase_now + 1) % SLOT_CYCLES;
-        phase <= phase_onehot(phase_now);
-      end
+      next_clock(1'b1);
       if (test_name == "errors" || test_name == "scrub" || test_name == "qm_1") begin
         drive_injection();
       end
