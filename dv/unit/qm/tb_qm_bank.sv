@@ -1365,6 +1365,9 @@ module tb_qm_bank;
     int candidates_row  [$];
     int candidates_queue[$];
 
+    // The dequeue record lasts phase 7 only
+    if (dequeue.valid !== 1'b0) fail($sformatf("slot %0d: dequeue record in phase 0", slot_count));
+
     // Area counts before this slot's departures; the reference does not follow a fenced
     // crosspoint's counts, since its refused dequeues free nothing
     for (int row = 0; row < BANK_ROWS; row++) begin
