@@ -189,6 +189,20 @@ def build_name(test):
     return f"{name}-{digest}"
 
 
+def list_defines(root, file_list):
+    """Defines of a file list, as Verilator options."""
+    return [value.replace("+define+", "-D", 1) for kind, value in list_words(root, file_list)
+            if kind == "word" and value.startswith("+define+")]
+
+
+def library_build_name(settings, test):
+    """Name of the library build that a test links. Every testbench whose
+    file list and row give the same defines shares one library."""
+    defines = sorted(set(list_defines(settings.root, test["files"]) + ["-D" + name for name in test["defines"]]))
+    digest = hashlib.sha1(" ".join(defines).encode()).hexdigest()[:6]
+    return f"{settings.library.top}-{digest}"
+
+
 def source_digest(root, command, folders=("rtl", "dv")):
     digest = hashlib.sha1(" ".join(command).encode())
     for folder in folders:
@@ -230,8 +244,7 @@ class Build:
         if self.library_of:
             # the defines of the test's file list reach the library too
             library = self.library_of
-            defines = [value.replace("+define+", "-D", 1) for kind, value in list_words(settings.root, self.files)
-                       if kind == "word" and value.startswith("+define+")]
+            defines = list_defines(settings.root, self.files)
             return (["verilator", "--cc", "--lib-create", library.top, "--no-timing"] + self.common(settings, jobs)
                     + defines + ["--top-module", library.top]
                     + sum((["-f", name] for name in library.extra), []) + ["-f", library.files])
@@ -451,7 +464,7 @@ def build_all(settings, tests):
         if name not in builds:
             builds[name] = Build(name, test, settings.build / "builds" / name)
             if settings.library and uses_list(settings.root, test["files"], settings.library.files):
-                library_name = settings.library.top + "-" + name
+                library_name = library_build_name(settings, test)
                 if library_name not in builds:
                     builds[library_name] = Build(library_name, test, settings.build / "builds" / library_name,
                                                  settings.library)

@@ -119,6 +119,33 @@ def read_exclusions(path, root):
     return entries, problems
 
 
+def tidy_hierarchy(text, label):
+    """A Verilator hierarchy in source terms, without the label at its end."""
+    text = text.replace("__DOT__", ".").replace("__BRA__", "[").replace("__KET__", "]")
+    return text[:-len(label) - 1] if label and text.endswith("." + label) else text
+
+
+def add_property(table, point):
+    """Add a cover property's count under its source position and module.
+
+    Verilator writes one point for all the instances of a module, and names it
+    by a hierarchy that it merges with wildcards, so two properties can carry
+    one name and each testbench gives a name of its own. The source line and
+    the module, with its parameters, tell them apart."""
+    label = point.get("o", "")
+    key = (point.get("f", ""), point.get("l", ""), point.get("n", ""), point.get("page", ""), label)
+    entry = table.setdefault(key, {"count": 0, "hier": [], "label": label, "file": key[0], "line": key[1],
+                                   "variant": key[3].partition("/")[2]})
+    entry["count"] += point["count"]
+    hier = tidy_hierarchy(point.get("h", ""), label)
+    if hier not in entry["hier"]:
+        entry["hier"] = sorted(entry["hier"] + [hier])
+
+
+def describe(entry):
+    return f"{entry['label']} in {entry['variant']} ({entry['file']}:{entry['line']}) at {entry['hier'][0]}"
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -145,7 +172,9 @@ def report(data_path, root, exclusion_path, minimum, text_path, say, required=()
     # Code points of every instance add up on their source position.
     code = {}
     plan = {}
+    plan_properties = {}
     others = {}
+    rtl_by_name = {}
     for point in points:
         page = point.get("page", "")
         path = point.get("f", "")
@@ -161,14 +190,21 @@ def report(data_path, root, exclusion_path, minimum, text_path, say, required=()
                 code[key] = dict(point, span=expand_lines(point.get("S"), point["l"]))
         elif point.get("bin_type") in ("ignore", "illegal", "default"):
             continue
-        elif path.startswith(PLAN_FOLDER):
-            # a covergroup bin is named by its hierarchy, a cover property by
-            # its instance and label
-            name = point.get("h", "") if "bin" in point else f"{point.get('h', '')}.{point.get('o', '')}"
+        elif path.startswith(PLAN_FOLDER) and "bin" in point:
+            # a covergroup bin is named by its hierarchy
+            name = point.get("h", "")
             plan[name] = plan.get(name, 0) + point["count"]
+        elif path.startswith(PLAN_FOLDER):
+            add_property(plan_properties, point)
         elif SHIPPED.match(path) and page.startswith("v_user/"):
-            name = f"{point.get('h', '')}.{point.get('o', '')}"
-            others[name] = others.get(name, 0) + point["count"]
+            add_property(others, point)
+            raw = (point.get("h", ""), point.get("o", ""))
+            rtl_by_name[raw] = rtl_by_name.get(raw, 0) + point["count"]
+
+    # A cover property is named by the first testbench's instance and its label
+    for entry in plan_properties.values():
+        name = f"{entry['hier'][0]}.{entry['label']}"
+        plan[name] = plan.get(name, 0) + entry["count"]
 
     if not code:
         emit("coverage failed: the data holds no line or branch point of the shipped RTL")
@@ -250,11 +286,23 @@ def report(data_path, root, exclusion_path, minimum, text_path, say, required=()
         emit(f"FAIL   cover point {name} never hit")
     if zero:
         ok = False
-    if others:
-        emit(f"RTL cover properties: {sum(count > 0 for count in others.values())} of {len(others)} hit")
+
+    # RTL cover properties, each by its instance and label. A miss is listed
+    # for the test plan's account of it and does not fail the target.
+    properties = sorted(others.values(), key=lambda entry: (entry["file"], int(entry["line"] or 0), entry["variant"]))
+    missed = [entry for entry in properties if entry["count"] == 0]
+    if not others:
+        emit("FAIL   RTL cover properties: the data holds none of the shipped RTL")
+        ok = False
+    else:
+        emit(f"RTL cover properties: {len(others) - len(missed)} of {len(others)} hit, {len(missed)} missed")
+    for entry in missed:
+        emit(f"missed RTL cover property {describe(entry)}")
+
     # RTL cover properties that the test plan names, hit from the given instances
     for pattern in required:
-        hits = sum(count for name, count in others.items() if fnmatch.fnmatchcase(name, pattern))
+        hits = sum(count for (instance, label), count in rtl_by_name.items()
+                   if fnmatch.fnmatchcase(f"{instance}.{label}", pattern))
         plan[pattern] = hits
         if hits == 0:
             emit(f"FAIL   cover point {pattern} never hit")
@@ -267,7 +315,9 @@ def report(data_path, root, exclusion_path, minimum, text_path, say, required=()
     if text_path:
         text_path.parent.mkdir(parents=True, exist_ok=True)
         text_path.write_text("\n".join(out) + "\n\nholes\n" + "\n".join(listing) + "\n\ncover points\n" +
-                             "\n".join(f"{count:8d} {name}" for name, count in sorted(plan.items())) + "\n")
+                             "\n".join(f"{count:8d} {name}" for name, count in sorted(plan.items())) +
+                             "\n\nRTL cover properties\n" +
+                             "\n".join(f"{entry['count']:8d} {describe(entry)}" for entry in properties) + "\n")
     return ok
 
 
