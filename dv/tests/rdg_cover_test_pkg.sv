@@ -22,6 +22,8 @@ package rdg_cover_test_pkg;
         "cover_drain_outcomes": test_drain_outcomes();
         "cover_errors": test_errors_beside_multicast();
         "cover_class_extremes": test_class_extremes();
+        "cover_ram_banks": test_ram_banks();
+        "cover_flush_banks": test_flush_banks();
         default: $fatal(1, "unknown test %s", name);
       endcase
       finish();
@@ -157,6 +159,87 @@ package rdg_cover_test_pkg;
       class_regs.commit();
       set_sources(SOURCE_UNIFORM, 900000, 0, NUM_CLASSES - 1);
       traffic(1500);
+    endtask
+
+    // A single-bit error in the link memory and one in the pointer memory of
+    // every queue bank in turn, under traffic. Each bank is its own module
+    // after elaboration, so its injection and scrub cover points count apart.
+    task test_ram_banks();
+      int injected[NUM_GROUPS];
+      logic [31:0] data;
+      set_modes("random");
+      set_delays(2, 16);
+      bring_up();
+      set_sources(SOURCE_UNIFORM, 800000, 0, 3);
+      env.sources_on = 1;
+      env.wait_slots(300);
+
+      for (int bank = 0; bank < NUM_BANK_GROUPS * NUM_OUTPUTS; bank++)
+        for (int memory = 0; memory < 2; memory++) begin
+          int group = (bank + memory) % NUM_GROUPS;
+          logic [31:0] request = '0;
+          request[0] = 1'b1;
+          request[1] = memory[0];
+          request[15:8] = 8'(bank);
+          request[23:16] = 8'(rng.below(10));
+          env.apb.write(group, REG_ERR_INJECT, request);
+          injected[group]++;
+          for (int attempt = 0; attempt < 50; attempt++) begin
+            env.apb.read(group, REG_ERR_INJECT, data);
+            if (!data[0]) break;
+          end
+          if (data[0]) tb_error($sformatf("instance %0d: ERR_INJECT of bank %0d still armed", group, bank));
+          env.wait_slots(rng.range(40, 80));
+        end
+      env.sources_on = 0;
+
+      // a corrupted word written again before any read is never counted
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        env.model.counter_min[group][CNT_RAM_SINGLE] = 0;
+        env.model.counter_max[group][CNT_RAM_SINGLE] = 2 * injected[group];
+      end
+    endtask
+
+    // One output of each column is disabled, and so flushed, while it holds
+    // cells of every input group behind a stopped egress, so that the queue
+    // bank of every input group and column discards. The outputs come back
+    // after. The inputs of the flushed ports send nothing, because their own
+    // disable would wait for cells that the stopped egress holds.
+    task test_flush_banks();
+      int ports[NUM_OUTPUTS];
+      int discarded_before;
+      for (int column = 0; column < NUM_OUTPUTS; column++)
+        ports[column] = ((column + 1) % NUM_GROUPS) * NUM_OUTPUTS + column;
+      set_modes("random");
+      set_delays(2, 6);
+      foreach (ports[index])
+        for (int area = 0; area < NUM_AREAS; area++) plan.eg_limit[ports[index]][area] = 1;
+      bring_up();
+      foreach (ports[index]) begin
+        for (int area = 0; area < NUM_AREAS; area++) env.cfg.drain_ppm[ports[index]][area] = 0;
+        for (int row = 0; row < NUM_INPUTS; row++)
+          if (!(row inside {ports}))
+            env.ingress[row].enqueue_unicast(ports[index], row % NUM_SUBPORTS, row % NUM_CLASSES, 3);
+      end
+      env.wait_slots(80);
+
+      discarded_before = env.model.discarded;
+      foreach (ports[index]) begin
+        enables[ports[index]] = 1'b0;
+        request_all(DRAIN_ENABLE, ports[index], 0);
+      end
+      settle();
+      if (env.model.discarded - discarded_before < NUM_INPUTS * NUM_OUTPUTS)
+        tb_error($sformatf("the flushes discarded %0d cells, expected at least %0d",
+                           env.model.discarded - discarded_before, NUM_INPUTS * NUM_OUTPUTS));
+
+      foreach (ports[index]) begin
+        for (int area = 0; area < NUM_AREAS; area++) env.cfg.drain_ppm[ports[index]][area] = 1000000;
+        enables[ports[index]] = 1'b1;
+        request_all(DRAIN_ENABLE, ports[index], 1);
+      end
+      settle();
+      env.wait_slots(200);
     endtask
   endclass
 endpackage
