@@ -735,10 +735,9 @@ planes and all buffers have drained.
        switch-over to Y completes with them counted as empty, and the
        recovery drain of X loses exactly their cells
 
-The coverage build can take the two-plane top, because it builds each top
-and file list of its tests on its own and shares the instance library, but
-the plane2 tests are not in ``scripts/coverage.mk``: their Verilator build
-was not run.
+The plane2 tests are in ``scripts/coverage.mk``, and the coverage build
+links the two-plane bench to the same instance library as the chip
+testbench (Coverage).
 
 Cover points
 ------------
@@ -867,29 +866,119 @@ no crosses: combinations that can happen are named bins of one value.
 Coverage
 --------
 
-``make coverage`` builds the chip tests named in ``scripts/coverage.mk`` in
-Verilator with line, branch and user coverage, runs them and merges their
-data with ``verilator_coverage``. The chip testbench builds the instance once
-as a library shared by its four copies. The figures are taken over the
-shipped RTL only (``rtl/`` without the macro models), for the whole design
-and for each unit folder, and the target fails when lines or branches of the
-whole fall below 90% or when a cover point of the plan has no hit. A unit
-below 90% is listed. Every exclusion stands in
-``dv/coverage_exclusions.txt`` with its reason.
+``make coverage`` builds the chip tests and the two-plane tests named in
+``scripts/coverage.mk`` in Verilator with line, branch and user coverage,
+runs them and merges their data with ``verilator_coverage``. The instance is
+built once as a library, and the chip testbench (four copies) and the
+two-plane bench (eight copies) both link it. The one build job verilates
+the library first and then both testbenches while the library compiles, and
+compiles the testbenches after it. Every test then runs as a job of its own
+after the build, a chip test in one job slot and a two-plane test in two, as
+in ``make test``. The figures are taken over the shipped RTL only (``rtl/``
+without the macro models), for the whole design and for each unit folder,
+and the target fails when lines or branches of the whole fall below 90% or
+when a cover point of the plan has no hit. A unit below 90% is listed.
+Every exclusion stands in ``dv/coverage_exclusions.txt`` with its reason.
 
 A line counts as hit when every block of statements that covers it ran. A
 branch is one arm of an ``if``, a ``case`` item or one side of a
 conditional operator. Counts of the instances of a module are added up, so
-a line counts as hit when any instance ran it.
+a line counts as hit when any instance ran it. The same holds across the
+two testbenches: a cover property of ``rdg_chip_dut`` or of the RTL counts
+once, whichever bench hit it.
 
-The coverage runs take the chip tests only. They hit every cover point and
-reach almost every line and branch, while each unit testbench would be a
-Verilator build of its own, and the chip build (the instance library and
-the testbench) is most of the run's time. The long measurement runs (the
-permutation, share and saturation tests and ``make perf``) stay out,
+The coverage runs take the chip tests and the two-plane tests. They hit
+every cover point and reach almost every line and branch, while each unit
+testbench would be a Verilator build of its own. The long measurement runs
+(the permutation, share and saturation tests and ``make perf``) stay out,
 because the shorter chip tests reach their lines.
 
 The chip tests draw their stimulus seed from ``$urandom``, so Verilator
 runs other stimulus than the simulator of ``make test`` for the same
 listed seed. That widens the coverage a little, and a test that fails only
 under the Verilator seed points at a weakness of the test or the design.
+
+RTL cover properties
+~~~~~~~~~~~~~~~~~~~~
+
+The report also counts the cover properties of the shipped RTL (the
+``RDG_COVER`` labels) and prints every one that no run hit, as a line
+``missed RTL cover property LABEL in MODULE (FILE:LINE) at HIERARCHY``. A
+miss does not fail the target. Verilator writes one point for all the
+instances of a module after elaboration and names it by a hierarchy merged
+with wildcards, so the report tells properties apart by their module, with
+Verilator's parameter suffix, and their source line. For example
+``rdg_qm_bank__B3_O3`` is the queue bank of input group 3 and column 3, and
+``rdg_qm_share__B1_O2`` the sharing state inside the bank of group 1 and
+column 2 (no suffix is group 0 and column 0). At the chip-test size there
+are 227 such properties. The 32 labels of the RTL become 16 copies each of
+the bank, injection, report and sharing labels, 4 of the arbiter labels, 3
+of each memory label and one of the rest. A count by hierarchy name alone,
+as the report made before, gives 182, because properties of different banks
+share a merged name.
+
+Two directed tests reach the properties that the listed tests hit only by
+chance. ``cover_ram_banks`` injects a single-bit error into the link memory
+and then the pointer memory of each of the 16 queue banks in turn, under
+traffic, and ``cover_flush_banks`` disables (and so flushes) one output of
+each column while it holds cells of every input group behind a stopped
+egress, and fails when the model counts fewer than 64 cells discarded.
+``mark_disable_flush_mc`` joins the coverage list for
+``c_mark_count_cleared_by_flush``. In a run of the 13 other tests of the
+subset below, ``chip_err_ram_single`` (twelve injections into banks drawn
+at random) left ``c_inject_link`` of 10 banks and ``c_inject_ptr`` of 11
+without a hit, and no bank had a ``c_discard``.
+
+The whole list of ``scripts/coverage.mk`` was not run with these changes.
+A run of 16 of its tests, the ones closest to the RTL cover properties,
+hit 207 of the 227::
+
+   make coverage COVERAGE_BUILD_JOBS=2 JOBS=2 COVERAGE_TESTS=chip_err_ram_single,\
+   class_context_parity,mark_reset_mid,mark_commit,chip_share_recall_sparse,\
+   chip_share_four_subports,chip_err_violation,chip_err_slot_phase,strobe_phase_1,\
+   chip_uc_random,drain_fence,chip_share_mc_shape_mark,plane2_share_recall,\
+   cover_ram_banks,cover_flush_banks,mark_disable_flush_mc
+
+The same run gave lines 98.7% and branches 97.0% of the shipped RTL and 115
+of the 166 cover points of the plan, which the subset does not aim at.
+
+The runs above missed the properties below. None of them is reached by a
+chip test, and the last two rows are reached by no test that was run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - property
+     - module
+     - reason
+   * - ``c_write_through``, ``c_buffer_hold``, ``c_buffer_bypass``
+     - ``rdg_ram_1r1w__D28_Wd4_F35_Mz2``, the context memory of each
+       output arbiter
+     - The arbiter reads a context in phase 1 and writes it in the clock
+       after phase 4 (phase 5), so the memory never sees a read and a write
+       in one clock, and its write buffer never holds a write. This holds at
+       every size. The write-through, the held write and the bypass of the
+       memory wrapper are driven by the RAM unit tests (``common_ram_*``,
+       the directed same-cycle, back-to-back and held-write steps), which
+       check every read against their model. In a coverage run of
+       ``common_ram_40x80`` the three were hit 2,382, 71 and 106 times.
+   * - ``c_buffer_bypass``
+     - ``rdg_ram_1r1w__D28_W3c_Ff_Mz2``, the pointer memory of each queue
+       bank
+     - Not hit, in the chip runs above nor in the bank's unit tests
+       (``qm_bank_errors``, ``qm_bank_errors_2``, ``qm_bank_scrub``). It
+       needs a read of the word that the write buffer holds together with a
+       write of another word. The bank fills the buffer (``c_buffer_hold``
+       is hit), but whether its phase schedule can give that clock was not
+       analysed. The bypass itself is hit in the RAM unit test
+       (``common_ram_40x80``).
+   * - ``c_report_waits``
+     - ``rdg_qm_report`` and its 15 copies
+     - Not hit. A wait needs a new double error of the pointer memory and
+       one of the link memory, on different rows of one bank, found in the
+       same clock. ``ERR_INJECT`` arms one injection at a time, and the
+       queue bank's unit test (``qm_bank_errors``) injects its two double
+       errors at half and at three quarters of the run. Neither the chip
+       runs above nor a coverage run of ``qm_bank_errors``,
+       ``qm_bank_errors_2`` and ``qm_bank_scrub`` hit it.
