@@ -942,8 +942,8 @@ hit 207 of the 227::
 The same run gave lines 98.7% and branches 97.0% of the shipped RTL and 115
 of the 166 cover points of the plan, which the subset does not aim at.
 
-The runs above missed the properties below. None of them is reached by a
-chip test, and the last two rows are reached by no test that was run.
+The runs above missed the properties below. The first two rows cannot be
+reached in the design, and the last is reached by no test that was run.
 
 .. list-table::
    :header-rows: 1
@@ -966,19 +966,26 @@ chip test, and the last two rows are reached by no test that was run.
    * - ``c_buffer_bypass``
      - ``rdg_ram_1r1w__D28_W3c_Ff_Mz2``, the pointer memory of each queue
        bank
-     - Not hit, in the chip runs above nor in the bank's unit tests
-       (``qm_bank_errors``, ``qm_bank_errors_2``, ``qm_bank_scrub``). It
-       needs a read of the word that the write buffer holds together with a
-       write of another word. The bank fills the buffer (``c_buffer_hold``
-       is hit), but whether its phase schedule can give that clock was not
-       analysed. The bypass itself is hit in the RAM unit test
-       (``common_ram_40x80``).
+     - The bypass needs a read of the word that the write buffer holds
+       beside a write of another word. In the bank a held word is always
+       the one that the next clock writes: row r reads its queue's word in
+       phase r and writes it in phase r + 1, the scrubber writes back in
+       phase 6 or 0 the word it read in phase 5 or 7, and nothing is
+       written in phase 5 or in a waiting clock. So the bank fills the
+       buffer (``c_buffer_hold`` is hit) but never bypasses it. Neither the
+       chip runs above nor the bank's unit tests (``qm_bank_errors``,
+       ``qm_bank_errors_2``, ``qm_bank_scrub``) hit it. The bypass itself
+       is hit in ``common_ram_40x80`` (above).
    * - ``c_report_waits``
      - ``rdg_qm_report`` and its 15 copies
-     - Not hit. A wait needs a new double error of the pointer memory and
-       one of the link memory, on different rows of one bank, found in the
-       same clock. ``ERR_INJECT`` arms one injection at a time, and the
-       queue bank's unit test (``qm_bank_errors``) injects its two double
-       errors at half and at three quarters of the run. Neither the chip
-       runs above nor a coverage run of ``qm_bank_errors``,
-       ``qm_bank_errors_2`` and ``qm_bank_scrub`` hit it.
+     - A wait needs a new double error of the pointer memory and one of
+       the link memory, on different rows of one bank, found in the same
+       clock. Both scrubbers report in phase 6 or 0, so two errors left in
+       words that traffic does not touch can meet there, but no test places
+       them so. ``ERR_INJECT`` arms one injection at a time and flips the
+       next write, whose word the test does not choose, and the queue
+       bank's unit test (``qm_bank_errors``) injects its two double errors
+       at half and at three quarters of the run. Neither the chip runs
+       above nor a coverage run of ``qm_bank_errors``, ``qm_bank_errors_2``
+       and ``qm_bank_scrub`` hit it, so the second report of such a clock
+       is checked by no test.

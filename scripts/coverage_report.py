@@ -287,9 +287,10 @@ def report(data_path, root, exclusion_path, minimum, text_path, say, required=()
     if zero:
         ok = False
 
-    # RTL cover properties, each by its instance and label. A miss is listed
-    # for the test plan's account of it and does not fail the target.
-    properties = sorted(others.values(), key=lambda entry: (entry["file"], int(entry["line"] or 0), entry["variant"]))
+    # RTL cover properties, each by its module and source line. A miss is
+    # listed for the test plan's account of it and does not fail the target.
+    properties = sorted(others.values(),
+                        key=lambda entry: (entry["file"], int(entry["line"] or 0), entry["variant"]))
     missed = [entry for entry in properties if entry["count"] == 0]
     if not others:
         emit("FAIL   RTL cover properties: the data holds none of the shipped RTL")
