@@ -4,7 +4,6 @@ prove bank
 chiptest_bmc bank
 cover bank
 unit_prove unit
-unit_bmc unit
 unit_cover unit
 
 [options]
@@ -16,8 +15,7 @@ chiptest_bmc: depth 32
 cover: mode cover
 cover: depth 40
 unit_prove: mode prove
-unit_bmc: mode bmc
-unit_bmc: depth 40
+unit_prove: depth 2
 unit_cover: mode cover
 unit_cover: depth 64
 vcd_sim on
@@ -27,8 +25,7 @@ bmc: abc bmc3
 prove: abc pdr
 chiptest_bmc: abc bmc3
 cover: smtbmc yices
-unit_prove: abc pdr
-unit_bmc: abc bmc3
+unit_prove: smtbmc bitwuzla
 unit_cover: smtbmc yices
 
 [script]
@@ -36,8 +33,7 @@ bmc: read_slang -D FORMAL_FEW_WAITS -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I
 prove: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_FORMAL -I . --top formal_qm_share rdg_pkg.sv rdg_secded_stub.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_qm_pkg.sv rdg_ucam.sv rdg_qm_inject.sv rdg_qm_report.sv rdg_qm_mem.sv rdg_qm_memories.sv rdg_qm_share.sv rdg_qm_bank.sv formal_slots.sv harness.sv
 chiptest_bmc: read_slang -D FORMAL_FEW_WAITS -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_qm_share rdg_pkg.sv rdg_secded_stub.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_qm_pkg.sv rdg_ucam.sv rdg_qm_inject.sv rdg_qm_report.sv rdg_qm_mem.sv rdg_qm_memories.sv rdg_qm_share.sv rdg_qm_bank.sv formal_slots.sv harness.sv
 cover: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_qm_share rdg_pkg.sv rdg_secded_stub.sv rdg_ram_1r1w.sv rdg_regfile_model.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv rdg_qm_pkg.sv rdg_ucam.sv rdg_qm_inject.sv rdg_qm_report.sv rdg_qm_mem.sv rdg_qm_memories.sv rdg_qm_share.sv rdg_qm_bank.sv formal_slots.sv harness.sv
-unit_prove: read_slang -D FORMAL_SHARE_G1 -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_qm_share_unit rdg_pkg.sv rdg_qm_share.sv formal_slots.sv unit_harness.sv
-unit_bmc: read_slang -D FORMAL_SHARE_G1 -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_qm_share_unit rdg_pkg.sv rdg_qm_share.sv formal_slots.sv unit_harness.sv
+unit_prove: read_slang -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_qm_share_unit rdg_pkg.sv rdg_qm_share.sv formal_slots.sv unit_harness.sv
 unit_cover: read_slang -D FORMAL_SHARE_COVER -D SYNTHESIS -D FORMAL -D RDG_SIZE_CHIPTEST -I . --top formal_qm_share_unit rdg_pkg.sv rdg_qm_share.sv formal_slots.sv unit_harness.sv
 bank: prep -top formal_qm_share
 unit: prep -top formal_qm_share_unit

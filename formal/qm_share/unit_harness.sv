@@ -280,13 +280,6 @@ module formal_qm_share_unit
     assume (!(phase[4] && decide_i) || count_q[decide_row_i][decide_area] != '0);
     assume (phase[4] || ctrl_i.kind == CTRL_NONE);
     assume (phase[LastPhase] || !look_i);
-`ifdef FORMAL_SHARE_G1
-    // The prove and bounded tasks keep G at 1 and each unicast area at 8 or 16 locations
-    assume (share_cfg_i.guarantee == GUARANTEE_W'(1));
-    for (int row = 0; row < BANK_ROWS; row++) begin
-      assume (unicast[row] == COUNT_W'(8) || unicast[row] == COUNT_W'(16));
-    end
-`endif
 `ifdef FORMAL_SHARE_COVER
     // The cover task keeps to one sharing crosspoint of 8 locations with G = 1, settings
     // fixed from the start and control records of its own domains, so that the solver
@@ -297,8 +290,120 @@ module formal_qm_share_unit
     assume (!decide_i || decide_row_i == '0);
     assume (ctrl_i.kind == CTRL_NONE || (ctrl_i.scope == SCOPE_DOMAIN && ctrl_i.row == '0
                                          && ctrl_i.output_index == '0 && !ctrl_i.mc));
+    // A take-back needs the pool to fall below a domain's allocation less G. With k = 0 and
+    // two sending sub-ports that takes four departures: sub-port 0 borrows two locations,
+    // sub-port 1 one, and the next departure of sub-port 0 finds T = 2 below its A = 3. We
+    // keep the solver on that path with no waits, reinits or revokes and a limit of U.
+    assume (share_cfg_i.shift == '0 && uc_limit_i == LIMIT_W'(8));
+    assume (!wait_i && reinit_i == '0 && ctrl_i.kind != CTRL_REVOKE);
+    assume (request_subport_i[0] < SUBPORT_W'(2) && decide_subport_i < SUBPORT_W'(2));
 `endif
   end
+
+  // Induction invariants. The allocation properties above hold only at judged boundaries,
+  // so they are not inductive on their own. These hold in every clock after reset and
+  // carry the proof between boundaries: the allocations of a settled crosspoint, its flags
+  // against our own evaluation, the held decision, and the quiet time around a change.
+  typedef share_flags_t [NUM_SUBPORTS-1:0] row_flags_t;
+  localparam int unsigned ExpectW = SumW + (1 << SHARE_SHIFT_W);
+
+  // Flags of a crosspoint by the rule of the specification: with F = U - sum(A) and
+  // T = G + F * 2^k, lend while A < T, A < L and F >= 1, take back while A > T and A > G
+  function automatic row_flags_t expected_flags(
+      logic [NUM_SUBPORTS-1:0][ALLOC_W-1:0] row_alloc, logic [COUNT_W-1:0] size,
+      logic [ALLOC_W-1:0] floor_alloc, logic [LIMIT_W-1:0] limit,
+      logic [SHARE_SHIFT_W-1:0] shift);
+    row_flags_t result;
+    logic signed [ExpectW-1:0] free;
+    logic signed [ExpectW-1:0] scaled;
+    logic signed [ExpectW-1:0] threshold;
+    logic signed [ExpectW-1:0] value;
+    logic signed [ExpectW-1:0] floor_value;
+    logic signed [ExpectW-1:0] limit_value;
+    free = ExpectW'(size);
+    for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+      value = ExpectW'(row_alloc[sub]);
+      free = free - value;
+    end
+    scaled = free;
+    for (int step = 0; step < (1 << SHARE_SHIFT_W) - 1; step++) begin
+      if (step < int'(shift)) scaled = scaled + scaled;
+    end
+    floor_value = ExpectW'(floor_alloc);
+    limit_value = ExpectW'(limit);
+    threshold = floor_value + scaled;
+    for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+      value = ExpectW'(row_alloc[sub]);
+      result[sub].lend = value < threshold && value < limit_value && free > 0;
+      result[sub].take = value > threshold && value > floor_value;
+    end
+    return result;
+  endfunction
+
+  logic                 decision_held;
+  logic                 flags_window;
+  logic [BANK_ROWS-1:0] settled;
+  logic [BANK_ROWS-1:0] evaluating;
+  logic [BANK_ROWS-1:0] at_guarantee;
+  logic [BANK_ROWS-1:0] flags_ok;
+  logic [BANK_ROWS-1:0] alloc_ok;
+  logic [BANK_ROWS-1:0] apply_ok;
+
+  assign decision_held = dec_valid_q && (phase[5] || phase[6] || phase[LastPhase]);
+  assign flags_window = |phase[LastPhase:2];
+
+  always_comb begin
+    for (int row = 0; row < BANK_ROWS; row++) begin
+      settled[row] = sharing && !u_share.pending_q[row];
+      evaluating[row] = u_share.eval_apply_q[row]
+                     || (u_share.eval_depart_q && dec_row_q == BANK_ROW_W'(row))
+                     || (u_share.eval_grant_q && u_share.ctrl_row_q == BANK_ROW_W'(row));
+      at_guarantee[row] = 1'b1;
+      for (int sub = 0; sub < NUM_SUBPORTS; sub++) begin
+        at_guarantee[row] = at_guarantee[row] && allocation[row][sub] == guarantee[row];
+      end
+      flags_ok[row] = flags[row] == expected_flags(allocation[row], unicast[row], guarantee[row],
+                                                   limit_q, cfg_q.shift);
+      alloc_ok[row] = sum_ok[row] && bounds_ok[row] && held_ok[row];
+      apply_ok[row] = !u_share.eval_apply_q[row] || at_guarantee[row];
+    end
+  end
+
+  // Phases and settings
+  a_wait_last_phase : assert property (@(posedge clk_i) !rst_n || !u_slots.waiting_q
+      || u_slots.phase_count_q == PHASE_W'(LastPhase));
+  a_settings_stored : assert property (@(posedge clk_i) !rst_n || second_q
+      || (cfg_q.guarantee >= GUARANTEE_W'(1) && cfg_q.guarantee <= GUARANTEE_W'(GUARANTEE_MAX)
+          && limit_q != '0));
+
+  // A change is pending only in the quiet time after it, and no cell is held then
+  a_inactive_moved : assert property (@(posedge clk_i) !rst_n || active_q || moved_q);
+  a_late_moved : assert property (@(posedge clk_i) !rst_n || !late_q || moved_q);
+  a_pending_quiet : assert property (@(posedge clk_i) !rst_n || u_share.pending_q == '0
+      || moved_q || (late_before_q && |phase[LastPhase:1]));
+  a_pending_late : assert property (@(posedge clk_i) !rst_n || flags_window || phase[1]
+      || !active_q || u_share.pending_q == '0 || late_q);
+  a_quiet_empty : assert property (@(posedge clk_i) !rst_n || !(moved_q || late_before_q)
+      || count_q == '0);
+
+  // The decision from phase 4 to its departure
+  a_decided_held : assert property (@(posedge clk_i) !rst_n || !decision_held
+      || count_q[dec_row_q][dec_subport_q] != '0);
+  a_decided_flags : assert property (@(posedge clk_i) !rst_n || !decision_held
+      || (dec_lend_q == flags[dec_row_q][dec_subport_q].lend
+          && dec_take_q == flags[dec_row_q][dec_subport_q].take));
+  a_grant_copy : assert property (@(posedge clk_i) !rst_n || !u_share.grant_q
+      || (grant_q && grant_row_q == u_share.ctrl_row_q
+          && grant_subport_q == u_share.ctrl_subport_q));
+
+  // Settled crosspoints: the allocation bounds in every clock, and flags that match a
+  // fresh evaluation except in rows that wait for their phase 1 evaluation
+  a_evaluated_by_phase2 : assert property (@(posedge clk_i) !rst_n || !flags_window
+      || (!u_share.eval_depart_q && !u_share.eval_grant_q && u_share.eval_apply_q == '0));
+  a_settled_alloc : assert property (@(posedge clk_i) !rst_n || (alloc_ok | ~settled) == '1);
+  a_settled_flags : assert property (@(posedge clk_i) !rst_n
+      || (flags_ok | evaluating | ~settled) == '1);
+  a_settled_apply : assert property (@(posedge clk_i) !rst_n || (apply_ok | ~settled) == '1);
 
   // Reachability: a loan, a take-back, a recall mark, and loans out at a judged boundary
   logic loans_out;
