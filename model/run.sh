@@ -36,6 +36,12 @@ share_exchange     credit_share CELL_DELAY=1 CREDIT_DELAY=1 RECORD_DELAY=2 DRAIN
 share_recall_rt2   credit_share CELL_DELAY=0 CREDIT_DELAY=0 DRAIN_TIME=5 RECALLS=true DISABLES=true MAX_LOSSES=0
 share_recall_rt4   credit_share CELL_DELAY=1 CREDIT_DELAY=1 DRAIN_TIME=6 RECALLS=true DISABLES=true RESIZES=false MAX_LOSSES=0
 qm_bank            qm_bank
+split_rt1          split_link LINK_LATENCY=1 ROW1_POOL=0
+split_rt2          split_link LINK_LATENCY=2 ROW1_POOL=0
+split_rt3          split_link LINK_LATENCY=3 ROW1_POOL=0 MAX_REQUESTS=1
+split_errors_rt1   split_link LINK_LATENCY=1 ROW1_POOL=0 MAX_LOSSES=1 MAX_RESETS=1 MAX_REQUESTS=1
+split_errors_rt2   split_link LINK_LATENCY=2 ROW1_POOL=0 MAX_LOSSES=1 MAX_RESETS=1 MAX_REQUESTS=1
+split_two_rows     split_link LINK_LATENCY=1 ROW1_POOL=1 MAX_REQUESTS=1
 '
 
 # Rules without their fix must still fail with the named error, so the
@@ -45,6 +51,11 @@ share_unfixed_apply   credit_share allocations_within_the_range APPLY_RESET=fals
 share_unfixed_write   credit_share allocations_within_the_range APPLY_RESET=false RECALLS=true DISABLES=true
 share_unfixed_flags   credit_share allocation_between_guarantee_and_limit FLAGS_EVERY_SLOT=false RESIZES=false MAX_CRC_ERRORS=1
 share_unfixed_recall  credit_share grant_for_a_domain_that_is_not_live RECALL_CHECKS=false RECALLS=true DISABLES=true RESIZES=false
+split_unfixed_drop    split_link reinit_discards_a_queued_copy FIX_FOLLOWER_DROP=false ROW1_POOL=0 MAX_FENCES=0 RESIZES=false
+split_unfixed_window  split_link follower_copy_without_its_bit FIX_REINIT_WINDOW=false ROW1_POOL=0 MAX_REQUESTS=0
+split_short_window    split_link follower_copy_without_its_bit LINK_LATENCY=2 REINIT_WINDOW=3 ROW1_POOL=0 MAX_REQUESTS=0
+split_unfixed_decisions split_link halves_hold_different_areas_while_the_link_is_up FIX_JOINT_DECISIONS=false ROW1_POOL=0 MAX_FENCES=0 DISABLES=false
+split_unfixed_loss    split_link address_leaked_after_a_drain FIX_LOSS_LINK_DOWN=false MAX_LOSSES=1 ROW1_POOL=0 MAX_FENCES=0 MAX_REQUESTS=0
 '
 
 # Copy a model, set its constants and build it.
