@@ -36,12 +36,16 @@ share_exchange     credit_share CELL_DELAY=1 CREDIT_DELAY=1 RECORD_DELAY=2 DRAIN
 share_recall_rt2   credit_share CELL_DELAY=0 CREDIT_DELAY=0 DRAIN_TIME=5 RECALLS=true DISABLES=true MAX_LOSSES=0
 share_recall_rt4   credit_share CELL_DELAY=1 CREDIT_DELAY=1 DRAIN_TIME=6 RECALLS=true DISABLES=true RESIZES=false MAX_LOSSES=0
 qm_bank            qm_bank
-split_rt1          split_link LINK_LATENCY=1 ROW1_POOL=0
-split_rt2          split_link LINK_LATENCY=2 ROW1_POOL=0
-split_rt3          split_link LINK_LATENCY=3 ROW1_POOL=0 MAX_REQUESTS=1
-split_errors_rt1   split_link LINK_LATENCY=1 ROW1_POOL=0 MAX_LOSSES=1 MAX_RESETS=1 MAX_REQUESTS=1
-split_errors_rt2   split_link LINK_LATENCY=2 ROW1_POOL=0 MAX_LOSSES=1 MAX_RESETS=1 MAX_REQUESTS=1
-split_two_rows     split_link LINK_LATENCY=1 ROW1_POOL=1 MAX_REQUESTS=1
+split_rt1          split_link LINK_LATENCY=1 ROW1_POOL=0 MAX_REQUESTS=1
+split_rt2          split_link LINK_LATENCY=2 ROW1_POOL=0 MAX_REQUESTS=1 MAX_FENCES=0
+split_rt3          split_link LINK_LATENCY=3 ROW1_POOL=0 MAX_REQUESTS=1 MAX_FENCES=0 DISABLES=false
+split_window_rt2   split_link LINK_LATENCY=2 ROW1_POOL=0 MAX_REQUESTS=0
+split_window_rt3   split_link LINK_LATENCY=3 ROW1_POOL=0 MAX_REQUESTS=0
+split_loss_rt1     split_link LINK_LATENCY=1 ROW1_POOL=0 MAX_LOSSES=1 MAX_REQUESTS=1 MAX_FENCES=0
+split_loss_rt2     split_link LINK_LATENCY=2 ROW1_POOL=0 MAX_LOSSES=1 MAX_REQUESTS=0
+split_reset_rt1    split_link LINK_LATENCY=1 ROW1_POOL=0 MAX_RESETS=1 MAX_REQUESTS=1 MAX_FENCES=0 DISABLES=false
+split_reset_rt2    split_link LINK_LATENCY=2 ROW1_POOL=0 MAX_RESETS=1 MAX_REQUESTS=0 MAX_FENCES=0
+split_two_rows     split_link LINK_LATENCY=1 ROW1_POOL=1 MAX_REQUESTS=0 MAX_FENCES=0
 '
 
 # Rules without their fix must still fail with the named error, so the

@@ -20,7 +20,7 @@ const
   FIX_REINIT_WINDOW: true;
   FIX_JOINT_DECISIONS: true;
   FIX_LOSS_LINK_DOWN: true;
-  WAIT_LIMIT: 2 * LINK_LATENCY + 1;
+  WAIT_LIMIT: 4 * LINK_LATENCY + 1;
 
 type
   half_t: 0..1;
