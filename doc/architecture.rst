@@ -110,6 +110,18 @@ strobe in phase 7 skipped phase 0 and lost that phase's store hand-off and
 credit records. Every unit had grown cases for slots that began at phase 1,
 and all of them went with the stretch.
 
+The phase vector and the aligned flag reach nearly every register of the
+instance, and most of those loads sit in the 256 queue banks. Every bank
+therefore keeps its own copy of both, loaded from the timer's next phase and
+next aligned flag, and its logic reads only the copy. A copy moves in the
+same clock as the timer's register and equals it in every clock, reset
+included, which assertions in the bank check. The wide net from the timer
+then ends at one register input per bit in each bank, with nearly the whole
+clock to get there, and the logic of a bank starts at a register of its
+own. The copies carry a keep attribute, because synthesis would otherwise
+merge equal registers back into one. The other units take the phase from
+the timer directly.
+
 This is the budget behind the two-slot core share of the round trip, for
 unicast and multicast alike. A
 foreign credit crosses the exchange in the same phases as a local one,

@@ -54,6 +54,19 @@ Assertions check that no unicast arrival, departure or decision of the bank
 meets a copy that is still one clock behind. The fresh pointer's base address
 is still taken from ``mc_area_i`` directly.
 
+Each bank keeps a phase register and an aligned register of its own
+(``phase_q``, ``aligned_q``), which load ``phase_next_i`` and
+``aligned_next_i`` from the slot timer in every clock and reset to phase 0
+and not aligned, as the timer does. All logic of the bank reads these
+copies, and ``phase_i`` and ``aligned_i`` serve only the assertions
+``a_phase_copy`` (out of reset) and ``a_phase_copy_in_reset`` (from the
+second clock of a reset on), which check that the copies equal them. The
+testbenches drive the next phase one clock ahead of the phase, and the unit
+testbench (``tb_qm``) also compares the copies of every bank with its own
+phase and aligned flag. ``look_i`` still comes from the recall unit, whose
+look is the timer's phase 7 and feeds only the mark and arrival bits of the
+sharing block.
+
 A change of a row's multicast area empties that row's pools in the clock after
 it: the free list is emptied and the fresh pointer restarts at the new area.
 This is what a direct write of ``MC_AREA[i]`` while input i is disabled needs,
@@ -425,7 +438,9 @@ port                    dir    type                                         mean
 ======================= ====== ============================================ ==========================================
 clk_i, rst_ni           in     logic
 phase_i                 in     logic [SLOT_CYCLES-1:0]                      one-hot phase, zero in a waiting clock
+phase_next_i            in     logic [SLOT_CYCLES-1:0]                      phase_i of the next clock
 aligned_i               in     logic                                        slot timer aligned
+aligned_next_i          in     logic                                        aligned_i of the next clock
 arrival_i               in     arrival_t [NUM_INPUTS-1:0]                   valid during phase 7
 mc_alloc_i              in     mc_alloc_t [NUM_INPUTS-1:0]                  valid during phase 7
 subport_mode_i          in     port_mode_e [NUM_OUTPUTS-1:0]                changes only while idle
