@@ -4,7 +4,10 @@
 # of the two-plane bench. They reach every cover point of the test plan and,
 # together, over 98% of the lines and branches of the shipped RTL, while each
 # unit testbench would be a Verilator build of its own. The full-size
-# measurement runs stay out.
+# measurement runs stay out. So do the two-plane tests of the known failures,
+# because the runner fails a known failure that passes, and under Verilator's
+# seed plane2_marker_crc passed. A test that fails only under that seed is
+# listed in the known failures by the name of its coverage run.
 COVERAGE_TESTS ?= chip_regs,chip_uc_directed,chip_uc_random,chip_uc_limit1_rtt64,chip_err_crc,chip_err_disabled,\
 chip_err_malformed,chip_err_ecf,chip_err_violation,chip_err_ram_single,chip_err_slot_phase,chip_reset_mid,\
 chip_reset_mc,chip_mc_blocked,chip_mc_disabled,chip_uc_mc_areas,chip_wrr_commit,chip_quarter_disabled,\
@@ -14,7 +17,9 @@ mc_err_free_list,mc_err_egress_overflow,mc_err_pointer,review_first_strobe,shape
 mark_commit,mark_reset_mid,mark_disable_flush_mc,strobe_phase_1,strobe_phase_3,strobe_phase_5,strobe_phase_6,strobe_stuck_high,strobe_train,\
 chip_share_lone_flow,chip_share_four_subports,chip_share_regrowth,chip_share_resize_mode_loans,chip_share_resync_loans,\
 chip_share_recall_drains,chip_share_case1,chip_share_case3,chip_share_case5,chip_share_fence_reinit,chip_share_reset_mid,\
-chip_share_mode_only,chip_share_recall_sparse,chip_share_mc_shape_mark,plane_*,plane2_*
+chip_share_mode_only,chip_share_recall_sparse,chip_share_mc_shape_mark,plane_*,\
+plane2_switch20,plane2_idle_input,plane2_neighbours,plane2_mc_all,plane2_mode_resize,plane2_share_recall,\
+plane2_strobe_phase,plane2_reset_standby,plane2_reset_old,plane2_disable_silent,plane2_fence
 
 COVERAGE_MIN ?= 90
 COVERAGE_TIMEOUT ?= 3600
@@ -39,7 +44,7 @@ COVERAGE_BUILD_JOBS ?= $(JOBS)
 COVERAGE_WIDE_RUNS ?= plane2_*
 
 coverage_args = --build $(BUILD_DIR)/coverage --list $(TEST_LIST) --tests "$(COVERAGE_TESTS)" \
-  --known $(KNOWN_FAILURES) --exclusions $(COVERAGE_EXCLUSIONS) --min $(COVERAGE_MIN) \
+  --known $(KNOWN_FAILURES) --run-prefix coverage/run/ --exclusions $(COVERAGE_EXCLUSIONS) --min $(COVERAGE_MIN) \
   --library $(COVERAGE_LIBRARY) --make-flags "$(COVERAGE_MAKE_FLAGS)" \
   $(foreach pattern,$(COVERAGE_REQUIRED),--require-cover "$(pattern)")
 

@@ -499,10 +499,13 @@ def merge_and_judge(settings, tests):
     data = []
     for test in tests:
         path = data_path(settings, test["name"])
+        # a test may be a known failure in its coverage run alone, under the seed of Verilator
+        known = next((settings.known[name] for name in (settings.run_prefix + test["name"], test["name"])
+                      if name in settings.known), None)
         if path.exists():
             data.append(str(path))
-        elif test["name"] in settings.known:
-            say(f"coverage: {test['name']} is a known failure and wrote no data: {settings.known[test['name']]}")
+        elif known is not None:
+            say(f"coverage: {test['name']} is a known failure and wrote no data: {known}")
         else:
             say(f"coverage: {test['name']} wrote no data, so its run failed or did not run")
             status = 1
@@ -541,6 +544,8 @@ def main():
     parser.add_argument("--list", dest="test_list", default="dv/tests.list")
     parser.add_argument("--tests", required=True, help="comma-separated names or patterns of the selected tests")
     parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--run-prefix", default="coverage/run/",
+                        help="name of a run's job in front of its test, under which it may be a known failure")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("-j", "--jobs", type=int,
