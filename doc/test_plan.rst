@@ -735,9 +735,9 @@ planes and all buffers have drained.
        switch-over to Y completes with them counted as empty, and the
        recovery drain of X loses exactly their cells
 
-The plane2 tests are in ``scripts/coverage.mk``, and the coverage build
-links the two-plane bench to the same instance library as the chip
-testbench (Coverage).
+The plane2 tests that pass are in ``scripts/coverage.mk``, and the
+coverage build links the two-plane bench to the same instance library as
+the chip testbench (Coverage).
 
 Cover points
 ------------
@@ -889,7 +889,11 @@ once, whichever bench hit it.
 
 The coverage runs take the chip tests and the two-plane tests. They hit
 every cover point and reach almost every line and branch, while each unit
-testbench would be a Verilator build of its own. The long measurement runs
+testbench would be a Verilator build of its own. The two-plane tests of the
+known failures (``plane2_marker_crc``, ``plane2_disable_abort`` and
+``plane2_shaper_credit``) stay out, because the runner fails a known
+failure that passes, and under the Verilator seed ``plane2_marker_crc``
+passed. The long measurement runs
 (the permutation, share and saturation tests and ``make perf``) stay out,
 because the shorter chip tests reach their lines.
 
@@ -897,6 +901,19 @@ The chip tests draw their stimulus seed from ``$urandom``, so Verilator
 runs other stimulus than the simulator of ``make test`` for the same
 listed seed. That widens the coverage a little, and a test that fails only
 under the Verilator seed points at a weakness of the test or the design.
+Such a run is listed in ``dv/known_failures.txt`` by the name of its job
+(``coverage/run/TEST``), so that the test itself keeps its verdict in
+``make test``.
+
+Every two-plane test ran once under coverage on two cores
+(``make coverage 'COVERAGE_TESTS=plane2_*' COVERAGE_BUILD_JOBS=2 JOBS=2``),
+in 27 to 179 s each. Ten passed, ``plane2_disable_abort`` and
+``plane2_shaper_credit`` failed as their known failures say, and
+``plane2_marker_crc`` passed. ``plane2_reset_old`` failed under its
+Verilator seed (3263139167), and the simulator fails it the same way when
+given ``+seed=3263139167``: the scoreboard reads ten multicast cells in
+slot 1361 that plane X's model counts lost to the reset. Its coverage run
+is a known failure.
 
 RTL cover properties
 ~~~~~~~~~~~~~~~~~~~~
