@@ -893,9 +893,9 @@ testbench would be a Verilator build of its own. The two-plane tests of the
 known failures (``plane2_marker_crc``, ``plane2_disable_abort`` and
 ``plane2_shaper_credit``) stay out, because the runner fails a known
 failure that passes, and under the Verilator seed ``plane2_marker_crc``
-passed. The long measurement runs
-(the permutation, share and saturation tests and ``make perf``) stay out,
-because the shorter chip tests reach their lines.
+passed. The long measurement runs (the permutation, share and saturation
+tests and ``make perf``) stay out, because the shorter chip tests reach
+their lines.
 
 The chip tests draw their stimulus seed from ``$urandom``, so Verilator
 runs other stimulus than the simulator of ``make test`` for the same
