@@ -902,11 +902,11 @@ once, whichever bench hit it.
 
 The coverage runs take the chip tests and the two-plane tests. They hit
 every cover point and reach almost every line and branch, while each unit
-testbench would be a Verilator build of its own. The two-plane tests of the
-known failures (``plane2_marker_crc``, ``plane2_disable_abort`` and
-``plane2_shaper_credit``) stay out, because the runner fails a known
-failure that passes, and under the Verilator seed ``plane2_marker_crc``
-passed. The long measurement runs (the permutation, share and saturation
+testbench would be a Verilator build of its own. Three two-plane tests
+(``plane2_marker_crc``, ``plane2_disable_abort`` and
+``plane2_shaper_credit``) stay out, because they have not been run under
+their Verilator seeds since their stimulus was mended, and a run that fails
+there would fail the coverage verdict. The long measurement runs (the permutation, share and saturation
 tests and ``make perf``) stay out, because the shorter chip tests reach
 their lines.
 
@@ -920,9 +920,9 @@ Such a run is listed in ``dv/known_failures.txt`` by the name of its job
 
 Every two-plane test ran once under coverage on two cores
 (``make coverage 'COVERAGE_TESTS=plane2_*' COVERAGE_BUILD_JOBS=2 JOBS=2``),
-in 27 to 179 s each. Ten passed, ``plane2_disable_abort`` and
-``plane2_shaper_credit`` failed as their known failures say, and
-``plane2_marker_crc`` passed. ``plane2_reset_old`` failed under its
+in 27 to 179 s each, before the stimulus of three of them was mended. Ten
+passed, ``plane2_disable_abort`` and ``plane2_shaper_credit`` failed as
+their stimulus then did, and ``plane2_marker_crc`` passed. ``plane2_reset_old`` failed under its
 Verilator seed (3263139167), and the simulator fails it the same way when
 given ``+seed=3263139167``: the scoreboard reads ten multicast cells in
 slot 1361 that plane X's model counts lost to the reset. Its coverage run
