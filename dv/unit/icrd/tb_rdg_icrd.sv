@@ -9,7 +9,10 @@
 // occupancy model of the lanes. Slot strobes out of phase stretch random slots in both parts.
 // With +share the outputs share by random SHARE_LIVE settings: decisions carry lend and take
 // flags, the interface models follow each domain's allocation, sharing grants are checked
-// against max(G, n) - n, and recalls revoke and grant single domains.
+// against max(G, n) - n, and recalls revoke and grant single domains. A last part, after a
+// reset, lays directed grants on unfrozen peer domains over the random records, in the landing
+// of a loan record of the same domain and in the landings around it, and compares every total
+// of the coalescer in every slot.
 
 `timescale 1ns / 1ps
 
@@ -20,6 +23,7 @@ module tb_rdg_icrd;
   import rdg_unit_check_pkg::report_result;
 
   localparam int unsigned MaxCycles = 3_000_000;
+  localparam int unsigned DirectedRounds = 16;
   localparam int unsigned ND = NUM_DOMAINS;
   localparam int unsigned NO = NUM_OUTPUTS;
   localparam int unsigned NI = NUM_INPUTS;
@@ -210,6 +214,13 @@ module tb_rdg_icrd;
   int unsigned cover_grant_after_revoke;
   int unsigned cover_refresh_of_frozen;
 
+  // Records counted in the landing being modelled, so that a grant can see them
+  bit          landed_loan [NO][ND];
+  bit          landed_plain [NO][ND];
+  int unsigned cover_grant_beside_loan;
+  int unsigned cover_grant_beside_plain;
+  int unsigned cover_grant_absorbing_loan;
+
   task automatic model_reset();
     for (int unsigned l = 0; l < NO; l++) begin
       for (int unsigned d = 0; d < ND; d++) begin
@@ -259,6 +270,8 @@ module tb_rdg_icrd;
     end
     if (m_total[l][d] + amount > 255) cover_wrap++;
     if (amount == 2) cover_loan_landed++;
+    if (amount == 2 && d < MC_DOMAIN_BASE) landed_loan[l][d] = 1;
+    if (amount == 1 && d < MC_DOMAIN_BASE) landed_plain[l][d] = 1;
     m_total[l][d] = (m_total[l][d] + amount) % 256;
     m_changed[l][d] = 1;
     landed++;
@@ -269,11 +282,24 @@ module tb_rdg_icrd;
     m_repeats[l][d] = REVOKE_REPEATS;
   endtask
 
+  // A loan record of domain d among the records of one instance
+  function automatic bit has_loan_record(int unsigned l, int unsigned d, xch_records_t r);
+    int unsigned o;
+    if (d >= MC_DOMAIN_BASE) return 0;
+    o = (d / NUM_SUBPORTS) % NO;
+    return r.uc[o].valid && r.uc[o].loan && r.uc[o].row == local_input_row(l) &&
+        r.uc[o].subport == SUBPORT_W'(d % NUM_SUBPORTS);
+  endfunction
+
   // All records of a slot, in instance order: the credit records, then the control records
   task automatic model_land(xch_records_t by_instance[NUM_GROUPS]);
     int unsigned landed;
     bit source_hit [NUM_GROUPS];
     for (int unsigned k = 0; k < NUM_GROUPS; k++) source_hit[k] = 0;
+    foreach (landed_loan[l, d]) begin
+      landed_loan[l][d] = 0;
+      landed_plain[l][d] = 0;
+    end
     for (int unsigned l = 0; l < NO; l++) begin
       int unsigned row;
       row = local_input_row(l);
@@ -313,6 +339,9 @@ module tb_rdg_icrd;
           int unsigned d;
           d = c.mc ? mc_domain_of(k) : uc_domain_of(k, c.output_index, c.subport);
           if (m_frozen[l][d]) cover_grant_after_revoke++;
+          if (!m_frozen[l][d] && landed_loan[l][d]) cover_grant_beside_loan++;
+          if (!m_frozen[l][d] && landed_plain[l][d]) cover_grant_beside_plain++;
+          if (m_frozen[l][d] && has_loan_record(l, d, by_instance[k])) cover_grant_absorbing_loan++;
           m_total[l][d] = (m_total[l][d] + c.amount) % 256;
           m_frozen[l][d] = 0;
           m_repeats[l][d] = 0;
@@ -444,6 +473,24 @@ module tb_rdg_icrd;
   bit          lane_hold [NO];
   int unsigned force_percent;
   mc_record_t  planned_mc [NO];
+
+  // Directed landing on one peer domain, laid over the random records of a slot
+  typedef struct {
+    bit          valid;
+    int unsigned k;
+    int unsigned l;
+    int unsigned o;
+    int unsigned s;
+    bit          record;
+    bit          loan;
+    ctrl_kind_e  kind;
+    int unsigned amount;
+  } directed_t;
+
+  directed_t   directed_now;
+  bit          directed_check;
+  int unsigned directed_total_checks;
+  logic [TOTAL_W-1:0] dut_total [NO][ND];
 
   // Walkers
   ctrl_record_t peer_queue [NUM_GROUPS][$];
@@ -927,6 +974,15 @@ module tb_rdg_icrd;
     revoke_req = $urandom();
     grant_req = $urandom();
     if (occ_query.valid !== 1'b0) fail($sformatf("slot %0d: lookup valid outside phase 0", slot_index));
+    if (aligned && directed_check) begin
+      foreach (dut_total[l, d]) begin
+        directed_total_checks++;
+        if (dut_total[l][d] !== TOTAL_W'(m_total[l][d])) begin
+          fail($sformatf("slot %0d input %0d domain %0d: total %0d, expected %0d", slot_index, l,
+                         d, dut_total[l][d], m_total[l][d]));
+        end
+      end
+    end
     if (aligned && m_expect_valid) begin
       for (int unsigned l = 0; l < NO; l++) begin
         if (credit_update[l] !== m_expect[l]) begin
@@ -1154,6 +1210,25 @@ module tb_rdg_icrd;
         if ($urandom_range(0, 49) == 0) peer_records[k].ctrl.amount = 8'd255;
       end
       immediate_next = random_rows(10);
+      if (directed_now.valid) begin
+        uc_record_t r;
+        ctrl_record_t c;
+        r = '0;
+        r.valid = directed_now.record;
+        r.loan = directed_now.loan;
+        r.row = INPUT_W'(local_input_row(directed_now.l));
+        r.subport = SUBPORT_W'(directed_now.s);
+        c = '0;
+        c.kind = directed_now.kind;
+        c.scope = SCOPE_DOMAIN;
+        c.row = INPUT_W'(local_input_row(directed_now.l));
+        c.output_index = OUTPUT_W'(directed_now.o);
+        c.subport = SUBPORT_W'(directed_now.s);
+        c.amount = LIMIT_W'(directed_now.amount);
+        peer_records[directed_now.k].uc[directed_now.o] = r;
+        peer_records[directed_now.k].ctrl = c;
+        directed_now.valid = 0;
+      end
     end else if (flow_on) begin
       for (int unsigned k = 0; k < NUM_GROUPS; k++) begin
         // Immediate releases: one bit per row
@@ -1253,6 +1328,17 @@ module tb_rdg_icrd;
     grant_drive = '0;
     query_now = occ_query;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) records_in[g] = {($bits(xch_records_t) / 32 + 1){$urandom()}};
+  endtask
+
+  // One directed slot on the domain of a plan, with an amount that reaches the wrap now and then
+  task automatic directed_slot(directed_t plan, bit record, bit loan, ctrl_kind_e kind);
+    directed_now = plan;
+    directed_now.valid = 1;
+    directed_now.record = record;
+    directed_now.loan = loan;
+    directed_now.kind = kind;
+    directed_now.amount = ($urandom_range(0, 4) == 0) ? $urandom_range(250, 255) : $urandom_range(0, 255);
+    run_slot();
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -1599,6 +1685,12 @@ module tb_rdg_icrd;
     cover_absorbed = 0;
     cover_grant_after_revoke = 0;
     cover_refresh_of_frozen = 0;
+    cover_grant_beside_loan = 0;
+    cover_grant_beside_plain = 0;
+    cover_grant_absorbing_loan = 0;
+    directed_now.valid = 0;
+    directed_check = 0;
+    directed_total_checks = 0;
     invariant_checks = 0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -2021,8 +2113,107 @@ module tb_rdg_icrd;
       if (!looked_up) fail("part 4: no lookup of row 0 and output 0 in phase 0 after the wait");
     end
 
+    // Part 5: random records again after a reset, with directed landings of grants on unfrozen
+    // peer domains beside a record of the same domain, and loans in the landing before and
+    // after a grant. Every total of the coalescer is compared in every slot. The part comes
+    // last, so that the slots it adds leave the random choices of the other parts as they were.
+    begin
+      int unsigned beside_loan_before;
+      int unsigned beside_plain_before;
+      int unsigned absorbing_before;
+      beside_loan_before = cover_grant_beside_loan;
+      beside_plain_before = cover_grant_beside_plain;
+      absorbing_before = cover_grant_absorbing_loan;
+      @(negedge clk);
+      rst_n = 1'b0;
+      aligned = 1'b0;
+      init_done = 1'b0;
+      input_enable = '0;
+      output_enable = '0;
+      flow_on = 0;
+      sending = 0;
+      random_mode = 1;
+      model_reset();
+      foreach (own_granted[i, d]) begin
+        own_granted[i][d] = 0;
+        own_regrant[i][d] = 0;
+        own_frozen[i][d] = 1;
+      end
+      hold_row_valid = 0;
+      hold_output_valid = 0;
+      hold_domain_valid = 0;
+      domain_set_valid = 0;
+      expect_set_grant = 0;
+      revoke_drive = '0;
+      grant_drive = '0;
+      immediate_sent = '0;
+      immediate_aligned = 0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      strobe_permille = 4;
+      repeat (2) run_slot();
+      align_next = 1;
+      period_next = 4;
+      run_slot();
+      directed_check = 1;
+      repeat (100) run_slot();
+      for (int unsigned round = 0; round < DirectedRounds; round++) begin
+        directed_t plan;
+        plan.valid = 0;
+        plan.record = 0;
+        plan.loan = 0;
+        plan.kind = CTRL_NONE;
+        plan.amount = 0;
+        plan.k = (group + 1 + round % (NUM_GROUPS - 1)) % NUM_GROUPS;
+        plan.l = $urandom_range(0, NO - 1);
+        plan.o = $urandom_range(0, NO - 1);
+        plan.s = $urandom_range(0, NUM_SUBPORTS - 1);
+
+        // Unfreeze, then a loan in the landing before a grant
+        directed_slot(plan, 0, 0, CTRL_GRANT);
+        directed_slot(plan, 1, 1, CTRL_NONE);
+        directed_slot(plan, 0, 0, CTRL_GRANT);
+
+        // A loan and a plain record in the landing of a grant
+        directed_slot(plan, 1, 1, CTRL_GRANT);
+        directed_slot(plan, 1, 0, CTRL_GRANT);
+        directed_slot(plan, 1, 1, CTRL_GRANT);
+
+        // A loan in the landing after a grant
+        directed_slot(plan, 0, 0, CTRL_GRANT);
+        directed_slot(plan, 1, 1, CTRL_NONE);
+
+        // Revoked: the loan in the landing of the grant is absorbed
+        directed_slot(plan, 0, 0, CTRL_REVOKE);
+        directed_slot(plan, 1, 1, CTRL_GRANT);
+        directed_slot(plan, 1, 1, CTRL_GRANT);
+      end
+      repeat (20) run_slot();
+      directed_check = 0;
+      strobe_permille = 0;
+      phase_strobe = 1'b0;
+      $display("directed part: %0d grants beside a loan, %0d beside a plain record, %0d absorbing a loan, %0d totals compared",
+               cover_grant_beside_loan - beside_loan_before,
+               cover_grant_beside_plain - beside_plain_before,
+               cover_grant_absorbing_loan - absorbing_before, directed_total_checks);
+      if (cover_grant_beside_loan - beside_loan_before < 3 * DirectedRounds ||
+          cover_grant_beside_plain - beside_plain_before < DirectedRounds ||
+          cover_grant_absorbing_loan - absorbing_before < DirectedRounds ||
+          directed_total_checks == 0) begin
+        fail("the directed part missed a case");
+      end
+    end
+
+
     report_result();
     $finish;
+  end
+
+  // Coalescer totals for the directed part
+  for (genvar l = 0; l < NO; l++) begin : g_total_input
+    for (genvar d = 0; d < ND; d++) begin : g_total_domain
+      assign dut_total[l][d] = dut.g_local[l].u_input.g_domain[d].total_q;
+    end
   end
 
   // Proof property as a concurrent assertion: the credit invariant of every domain of the
