@@ -46,6 +46,7 @@ split_loss_rt2     split_link LINK_LATENCY=2 ROW1_POOL=0 MAX_LOSSES=1 MAX_REQUES
 split_reset_rt1    split_link LINK_LATENCY=1 ROW1_POOL=0 MAX_RESETS=1 MAX_REQUESTS=1 MAX_FENCES=0 DISABLES=false
 split_reset_rt2    split_link LINK_LATENCY=2 ROW1_POOL=0 MAX_RESETS=1 MAX_REQUESTS=0 MAX_FENCES=0
 split_two_rows     split_link LINK_LATENCY=1 ROW1_POOL=1 MAX_REQUESTS=0 MAX_FENCES=0
+split_both_halves  split_link LINK_LATENCY=1 ROW1_POOL=0 MAX_REQUESTS=1 EVENT_HALVES=2
 '
 
 # Rules without their fix must still fail with the named error, so the
