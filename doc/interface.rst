@@ -1719,7 +1719,10 @@ link up    The link-up conditions hold (Link down and link up). The link
 
 When half 0's own joint request has waited ``DRAIN_TIMEOUT`` slots with no
 proposal from half 1, half 0 drops it alone, because half 1 holds nothing
-to drop. A mismatch, a withdraw and a dropped wait count in
+to drop. While the link is up half 1 never drops a proposal on its own, only
+on a withdraw or mismatch decision, so a start decision never meets a
+request that half 1 has dropped, and each half's wait for its partner ends
+by half 0's ``DRAIN_TIMEOUT``. A mismatch, a withdraw and a dropped wait count in
 ``CNT_JOINT_ABORT`` on each half that drops a request and set
 ``IRQ_STATUS.JOINT_ABORT`` there. The request is not run, and the next one
 is taken as usual.
