@@ -660,8 +660,9 @@ in the specification (Plane switch-over) was written from the fixed plan.
        aborts at its time-out with the port still enabled. The
        specification says that a silent input is disabled on the old plane,
        where its row drains.
-     - ``plane2_disable_silent``; ``plane2_disable_abort`` fails, because its
-       stimulus does not hold the row's cells (known issues)
+     - ``plane2_disable_silent``, ``plane2_disable_abort`` (the row's cells
+       held behind outputs without egress credit, the disable aborting at its
+       time-out in every instance)
    * - 53
      - "After the last marker" names no slot, because markers repeat every
        slot, and the slot in which a column empties carries the last cell's

@@ -10,7 +10,19 @@ Features not yet built
 ----------------------
 
 One feature of the requirements' later work is not built: splitting one
-instance across two chips.
+instance across two chips. Its specification is written (interface
+specification, Split across two chips, and the architecture's section), the
+protocol of its link is model-checked (``make model``, ``model/README.rst``),
+and two parts of its RTL exist: the split build's sizes and link record types
+in ``rdg_pkg`` under ``RDG_SPLIT``, and the split link unit
+(``rtl/split``) with its unit testbench (``make test TESTS='split_link_*'``,
+seven tests that pass). The other units' split changes, the split exchange
+bus, the split chip top, the two-chip testbench and a lint and elaboration
+build of the split build are not built, so no test runs the split at the
+top. The link unit's testbench models the link as the two link registers,
+the only latency the specification allows, and its model shares the unit's
+reading of the points where the specification was silent (Design limits
+found).
 
 Checks not run or limited
 -------------------------
@@ -33,13 +45,11 @@ at the top level. These checks were run in part or not at all:
        output register stage and the wiring between the units were not laid
        out. No KLayout DRC or LVS was run.
    * - Synthesis of the instance
-     - ``make synth`` ran on the RTL with sharing, before plane switch-over
-       and before the changes of the queue bank and the ingress credit
-       manager, with the machine to itself, and misses 533 MHz by 130 ps
-       (Targets not met). It was not run again on the current RTL, whose
-       changed units were each synthesized alone (``make synth_unit``) and
-       all meet the clock. ``make synth_layout`` ran on both, and meets the
-       clock by 20.2 ps on the first and by 76.7 ps on the current RTL.
+     - ``make synth`` and ``make synth_layout`` ran on the current RTL,
+       each with the machine to itself. The full size misses 533 MHz by
+       123 ps (Targets not met). The layout size meets it by 46.8 ps,
+       with its worst path from the slot timer's aligned flag to an egress
+       credit counter, as before (README).
    * - Layout with sharing and plane switch-over
      - The units that sharing and plane switch-over changed, and that are
        laid out alone, were laid out again (``make pnr_unit``) and met every
@@ -54,47 +64,32 @@ at the top level. These checks were run in part or not at all:
        the sharing RTL before that change was never proven. The recall
        picker sits between the banks and the instance and is laid out with
        no unit. It was synthesized alone (``make synth_unit UNIT=qm_recall``)
-       and meets the clock.
+       and meets the clock. The queue bank with its own phase copies was
+       not laid out again (``make pnr_unit UNIT=qm_bank`` was not run), nor
+       the credit manager after the removal of its unread wire. The bank
+       alone meets the clock in synthesis by 10 ps at full size (``make
+       synth_unit UNIT=qm_bank``).
    * - Gate-level runs
-     - ``make gate`` ran on the RTL with plane switch-over, before the
-       changes of the queue bank and the ingress credit manager, and passed
-       the reset check and ``chip_uc_perm_rtt2`` (``pnr/README.rst``). It
-       was not run again after those two changes. ``make gate`` runs one
-       chip test on the netlists, from unknown state rather than the random
-       state of the test list, whose trial mode took 50 minutes to reach the
-       first slot.
+     - ``make gate`` ran on the current RTL and passed the reset check and
+       ``chip_uc_perm_rtt2`` (349,385 cells per instance). It runs one chip
+       test on the netlists, from unknown state rather than the random state
+       of the test list, whose trial mode took 50 minutes to reach the first
+       slot, so no other chip test ran at gate level on this RTL.
    * - Full-size performance points
-     - Of the points of ``make perf`` and ``make perf-share``, only
-       ``perf_throughput_50``, ``perf_work_rtt64``, ``perf_work_rtt32``,
-       ``perf_mc_perm``, ``perf_latency`` and ``perf_share_lone`` (run again
-       on the current RTL with the machine otherwise idle, figures
-       unchanged) and the plane point have a result on the RTL with sharing
-       or later. ``perf_share_four`` was ended by the out-of-memory killer
-       as the third full-size run at once. The points at 80, 90, 95 and 98%
-       load, ``perf_shares``, ``perf_work_rtt2`` and five sharing points
-       have no result on it. Those were first queued beside other work, at
-       a load average of about 50 with 0 to 8 GB of memory free, and a
-       full-size run holds 6 to 7 GB at its peak. The out-of-memory killer
-       ended ``perf_throughput_98`` after 4 minutes and
-       ``perf_throughput_95`` after 35, and a second ``perf_throughput_98``
-       was stopped after 54 minutes, because a slot then took up to about
-       1.2 s (30 to 50 ms on a quieter machine) and its 125,600 slots would
-       have run for many hours. On the idle machine at the end of the work
-       there was time only for the shorter points. ``make perf`` runs two
-       points at a time.
-
-       The README's figures of the points not run again stand from earlier
-       RTL. Every point of ``make perf`` ran on the RTL with output rate
-       shaping, every bucket disabled, and ``perf_throughput_50`` and
-       ``perf_work_rtt64`` again on the RTL with sharing, every enable
-       clear, with the same figures. The sharing points ran before the
-       picker's rule for ``RECALL_IDLE`` 0 (README). With strobes in phase,
-       as in every perf point, the slot stretch adds no waiting clock and
-       changes no decision, and with every ``MARK`` at 0 the marking logic
-       changes no decision, credit or order: every arbiter unit test at
-       full size printed the same log as before. No full-size point runs
-       with a bucket enabled or with marking on, so the shaping and marking
-       figures come from the chip-test size.
+     - Every point of ``make perf`` and ``make perf-share`` ran to a result on
+       the RTL of this release before its last two RTL changes (each queue
+       bank's own phase copies and the removal of a credit-manager wire that
+       nothing read), which change no decision, credit or order. No point
+       was run again after those changes. The points ran with no other
+       simulation on the machine and at most two full-size runs at once
+       (README). Two runs at 95 and 98% load side by side grow by about
+       100 MB a minute each and would not have fit in the 23 GB machine, so
+       the first run at 95% was stopped after 17 minutes and run again
+       alone. With strobes in phase, as in every point, the slot stretch
+       adds no waiting clock, and with every ``MARK`` at 0 and every bucket
+       disabled marking and shaping change no decision. No full-size point
+       runs with a bucket enabled or with marking on, so the shaping and
+       marking figures come from the chip-test size.
    * - Latency point in the simulator
      - ``perf_latency`` met an internal fault of the simulator early in two
        runs on the loaded machine (load average about 50, one other
@@ -106,8 +101,8 @@ at the top level. These checks were run in part or not at all:
        over 1,792 cells. The fault therefore comes with the loaded machine,
        but its cause inside the simulator was not found.
    * - Plane switch-over at full size
-     - ``perf_plane_switch`` ran at full size on main's RTL with the plane
-       switch-over RTL merged and passed, with one seed and one load, every
+     - ``perf_plane_switch`` ran at full size on the RTL of this release
+       (above) and passed in 149 s, with one seed and one load, every
        input enabled, and no marker with a CRC error, disabled input or
        fence. Those cases run only at the chip-test size (``plane_*``).
    * - Bounded proofs
@@ -120,21 +115,18 @@ at the top level. These checks were run in part or not at all:
        clocks after two of their slots, and the credit manager's and the
        arbiter's follow a fixed pattern of waits, with no task of either
        taking free waits. The prove, count and cover tasks of the queue bank,
-       the multicast address manager and the drain take free waits. The
-       sharing allocations of the queue bank (``qm_share``) are proven for
-       every depth only at the formal size, where the four domains of a
-       4-location crosspoint all sit at G = 1 and no loan can happen. With
-       loans and take-backs they are proven only on the whole bank to 32
-       clocks (4 slots) at the chip-test size (``qm_share/chiptest_bmc``).
-       On the sharing state alone, at unicast areas of 8 or 16 locations
-       with G = 1, ``qm_share/unit_bmc`` passes to 40 clocks (5 slots) in 31
-       minutes on the loaded machine, two runs of ``qm_share/unit_prove`` with abc pdr were
-       stopped after 23 and 14 minutes, and ``qm_share/unit_cover`` has not
-       reached a take-back (``formal/README.rst``). None of them is in
-       ``FORMAL_TASKS``. The formal-size ``qm_share/prove`` was not run
-       again to a result after its harness took the shared phase generator.
+       the multicast address manager and the drain take free waits. The sharing allocations of the queue bank are proven for every depth on
+       the sharing state alone, at unicast areas of 4 to 16 locations and
+       every G, where loans and take-backs happen (``qm_share/unit_prove``,
+       a k-induction of length 2 over invariants that the harness asserts,
+       63 s). ``qm_share/unit_cover`` reaches a loan, a recall mark and a
+       take-back, and both tasks are in ``FORMAL_TASKS``. On the whole bank
+       the allocations are proven for every depth only at the formal size,
+       where no loan can happen (``qm_share/prove``, 623 s), and with loans
+       only to 32 clocks (4 slots) at the chip-test size
+       (``qm_share/chiptest_bmc``).
    * - Coverage of the unit testbenches
-     - ``make coverage`` measures the chip tests only. The unit testbenches
+     - ``make coverage`` measures the chip tests and the two-plane tests. The unit testbenches
        are not built for coverage, because each would be a Verilator build
        of its own; the chip tests alone reach the 90% targets.
    * - Time of a CI run
@@ -166,15 +158,29 @@ at the top level. These checks were run in part or not at all:
        (unit testbench and chip scoreboard). abc pdr found no inductive
        proof within 7 minutes, and at 80 clocks abc bmc3 had not finished
        after 10 minutes.
-
    * - Two-plane tests
-     - Every ``plane2_*`` test ran once, with the seed of its row, in the
-       run of ``make ci`` on the merged RTL: eleven pass, and
+     - Every ``plane2_*`` test runs with the seed of its row (``make test``),
+       and ``plane2_switch20`` with three seeds (``plane2_switch20``,
+       ``_s2``, ``_s3``). The two-plane tests run under coverage, but for
        ``plane2_marker_crc``, ``plane2_disable_abort`` and
-       ``plane2_shaper_credit`` fail (Tests that fail). The two-plane tests
-       are not in ``scripts/coverage.mk``. The coverage build can take their
-       top, but their Verilator build was not run (only a Verilator lint of
-       the bench, which passes).
+       ``plane2_shaper_credit``, which have not been run under their
+       Verilator seeds since their stimulus was mended. Under coverage
+       ``plane2_reset_old`` fails under its Verilator seed 3263139167, and so
+       does the simulator with ``+seed=3263139167``: in slot 1361 the
+       scoreboard reads ten multicast cells of inputs 0, 1 and 7 that plane
+       X's model counts lost to the reset. It was not analysed, so the fault
+       may lie in the RTL, the model or the bench. Its coverage run is a
+       known failure (Tests that fail).
+   * - RTL cover properties
+     - The coverage report tells the RTL cover properties apart by module
+       and source line (227 at the chip-test size) and lists each one that
+       no run hit. ``c_report_waits`` of the 16 queue banks (a pointer and
+       a link memory double error found in one clock, so the second report
+       waits a clock) is reached by no test, chip or unit, so that wait is
+       checked by nothing. The write-through, held write and bypass of the
+       arbiter's context memory and the bypass of the pointer memory cannot
+       be reached in the design, and the register-file wrapper's unit test
+       reaches that logic (``doc/test_plan.rst``, RTL cover properties).
    * - Two-plane scoreboard
      - The scoreboard does not require the multicast copies of an output
        that a test disabled, nor those of a fenced crosspoint's row, because
@@ -186,20 +192,22 @@ Targets not met
 
 Two targets of the requirements are missed where they were measured.
 
-* The full-size instance misses 533 MHz by 130 ps in synthesis (``make
-  synth``, best of three runs on the RTL with sharing). Flat, as every
-  earlier run, the instance with sharing held 24.4 GB after 4 minutes and
-  was stopped by the out-of-memory killer of the 23 GB machine. Built with
-  the queue bank kept as one module for its 256 places, it fits in 9.4 GB
-  and misses the clock on the slot timer's phase register
-  (``u_slot_timer.phase_q``) into the phase input of the kept banks, whose
-  border takes no buffering or copies. A third run that copied the phase
-  register for the bank ports and built each bank where it stands was
-  stopped by the out-of-memory killer beside other work. The layout size
-  (``make synth_layout``) meets the clock by 76.7 ps on the current RTL,
-  and every unit alone meets it. A phase register per group of banks in the RTL, or a layout of
-  the banks as hard blocks with their own phase input timing, would be the
-  next step.
+* The full-size instance misses 533 MHz by 123 ps in synthesis (``make
+  synth`` on the current RTL, the best of four runs, with the machine to
+  itself). Flat, the instance with sharing held 24.4 GB after 4 minutes and
+  was stopped by the out-of-memory killer of the 23 GB machine, so the queue
+  bank is built once as a kept module for its 256 places, and nothing
+  buffers a net at its ports. The run before the phase copies missed by
+  130 ps on the slot timer's phase register into the phase inputs of the
+  kept banks. Every bank now loads its own copy of the phase from the
+  timer's next phase, and no path from the phase misses, but the run misses
+  by 123 ps on the next border: an arbiter's decision register into the
+  decision inputs of the 16 banks of its column
+  (``gen_output[11].u_oarb.decision_q[8]`` to
+  ``u_qm.g_group[15].g_column[11].u_bank/decision_i[8]``). The same step, a
+  copy of the decision per bank loaded where the arbiter loads its own, or a
+  layout of the banks as hard blocks with their own input timing, is the
+  next one. The layout size (``make synth_layout``) meets the clock by 46.8 ps on the current RTL. Every unit alone meets the clock.
 * ``make ci`` takes longer than its aim of 30 minutes (Time of a CI run,
   above).
 
@@ -293,7 +301,14 @@ Design limits found
        sharing: about 11 cells per unicast domain for the select of the
        grant operand and the walker's sharing grant. Only a grant that
        lands on an unfrozen domain in the slot of its loan takes the amount
-       plus one, and no test was checked for reaching that case.
+       plus one. The specification sends grants only to frozen domains, so
+       at chip level the case needs an exchange double error that drops a
+       revoke, which the pins cannot make, and no chip test or cover point
+       reaches it. The random parts of the unit testbench never reach it
+       either, so a directed part of that testbench reaches it 48 times in
+       every ``icrd_*`` test, compares every coalescer total with the model
+       in every slot, and fails the test below that count. Mutant m124,
+       which drops the plus one, is killed by ``icrd_chiptest_group0``.
    * - Plane switch-over at chip level
      - The plane model leaves a left or drained bit unchecked where it cannot
        tell it: for headers of the first ``XP_DEPTH + 8`` clocks after
@@ -305,7 +320,32 @@ Design limits found
        ``IRQ_STATUS.PLANE_DRAINED`` from the clock after phase 7, the clock
        in which ``PLANE_DRAINED`` changes, so a read in that clock decides
        the reading of the specification. Each plane test and each two-plane
-       test runs with one seed.
+       test runs with one seed, but for ``plane2_switch20``, which runs with
+       three.
+   * - Drain time of the two-plane tests
+     - A header CRC error resyncs its row in all four instances, which
+       freezes all 68 domains of the input at once, and the credit
+       protocol's rule then asks for a ``DRAIN_TIME`` of at least 137 + R - 3
+       slots at the chip-test size (interface specification, drain time).
+       ``plane2_marker_crc`` and ``drain_meets_enable`` set their drain time
+       by that rule. The other two-plane tests keep 64 slots, which is also
+       below the rule for the resize of a row in all four instances in
+       ``plane2_mode_resize``. That test passed with its own seed and three
+       others, but its margin was not analysed.
+   * - Split link unit
+     - Where the specification was silent, the link unit and its
+       testbench decide alike, so these points are not checked against a
+       second reading: a decision of the drain sequencer valid in phase 7 of
+       slot d - 1 is the decision of slot d and takes effect at phase 0 of
+       d + 2; half 1's request word is decoded in phase 6 straight from the
+       input register; the copy records leave through the encoder with no
+       register of the unit; a double error of a copy record counts as a
+       cause of the next slot; the alive word's check is computed over
+       phases 1 and 2; at most one decision is handed over in two slots
+       (an assertion); the lowest cause number is recorded when several
+       hold. The split exchange bus still has the unsplit build's lanes
+       (``xch_records_t``), and the exchange records are not in the link
+       unit.
    * - Chip-level gaps
      - Exchange SEC-DED errors cannot be reached from the chip's pins and
        are tested in the exchange's own testbench. An injected context parity
@@ -316,18 +356,19 @@ Design limits found
        chip-level model learns the slot of a fence from the store commands
        or from ``FENCE``, so the scheduling of a fenced crosspoint's output
        is not checked from the injection to the end of the test. The
-       model sends the grants of every drain, resync and recall in the
-       slots that the order of the grants gives them, but it does not
-       predict the slots of the enable grants. The walk that sends them
-       starts two clocks after a ``PORT_EN`` write, which the register
-       layer makes ahead of the slot that the model is in, so the model
-       learns each enable grant from its update. Such a grant meets an
-       empty domain, so its amount does not depend on its slot, but a
-       multicast release of a row whose enable grants are still waiting is
-       followed loosely. The model also completes a drain or recall at the
-       last grant of its sets, while the specification keeps it running
-       until no enable grant of the instance waits. No chip test was
-       written to make a drain meet the enable grants of another port. The
+       model sends every grant in the slot that the order of the grants
+       gives it, enable grants included. The register layer passes each
+       ``PORT_EN`` write on with the slot and phase of its access phase, the
+       model follows the enable wait and the walk clock by clock, and it
+       completes a drain or recall only at the end of a slot in which no
+       grant of the instance waits. ``drain_meets_enable`` makes two
+       resyncs meet the enable grants of another port. For an enable
+       written during the init sweep, the model finds the slot of the
+       sweep's end by counting clocks, which is one slot off when a waiting
+       clock falls in between. It takes the specification's bound of
+       ``XP_DEPTH + 8`` clocks as the end of the sweep, which matches the
+       RTL at the chip-test size (40 clocks) but not at full size, where the
+       RTL's sweep takes 128 clocks against 136. The
        model does not defer a release whose crosspoint is fenced
        between the arbiter's sample and the head pick (only a scrub or
        prefetch error in the phase-0 clock can do it), and no chip test
@@ -337,49 +378,49 @@ Design limits found
 Tests that fail
 ---------------
 
-``mc_fence_resync_early`` fails since the model sends the grants of a
-drain in their slots. A double error fences crosspoint (row 3, output 1) of
-instance 2, and a resync of port 9 (``DRAIN_TIME`` 45) starts in slot 641,
-applies in slot 686 and hands over the set of row 9 in slot 686 and that of
-output 9 in slot 687. The model grants the domains of row 11 in the slots
-up to 708, so the last copy of address 7 of row 11, which departs in slot
-708, is deferred. With a lane free in slot 709 the model sends its record
-there and expects the total 57 of the multicast domain of input 11 in the
-update of slot 710. That update carries 56 and the one of slot 711 carries
-57, so the record went out in slot 710. The specification lets a deferred
-record go out from the slot after the departure on and does not say which
-row takes the lanes of a slot when several rows have records, while the
-model lets every row with records take free lanes, lowest row first. The
-release sender of the RTL gives the lanes of a slot to one row, the lowest
-with a count at phase 0. Whether another row held the lanes of slot 709, or
-every lane was busy, was not found. Before this change the model followed
-that domain loosely after a drain of a row and a column, so the test passed.
+One run fails and is listed in ``dv/known_failures.txt``: the coverage run
+of ``plane2_reset_old`` under its Verilator seed (Two-plane tests, above).
+Under ``make test`` with the seed of its row the test passes.
 
-``plane2_marker_crc`` fails in the run of ``make ci`` on the merged
-RTL, after it had passed on an earlier state of the bench and RTL. A
-marker with a CRC error on input 2 starts a resync of that input in every
-instance in slot 830, and in slots 902 and 903 the two-plane bench's credit
-check of the multicast domain of group 3 (domain 67) finds 8 credits at the
-interface and 8 more returning against a limit of 8. The single-plane tests
-of a marker with a CRC error (``plane_marker_crc``) pass, and the failure
-has not been analysed, so it may lie in the bench's credit accounting across
-a resync or in the RTL.
+Four chip tests that failed before now pass. ``mc_fence_resync_early``
+failed while the specification did not say which row takes the release
+lanes of a slot. The specification now gives the lanes of a slot to the
+lowest row with records at its start, and sends the other rows' records on
+their immediate records of the next slot, as the RTL does. This order
+cannot starve a row, because a row's count grows only by its own deferrals
+and reinits and each row also sends one record a slot on its own immediate
+record. The model follows that order.
 
-Two more two-plane tests fail, and in both the reference model of each plane
-agrees with the RTL in every slot, so the fault found is in the test's
-stimulus, which does not make the case it names. ``plane2_disable_abort``
-disables input 8 on the plane where its cells should be held, so that the
-disable aborts at its time-out, but the row's queues are empty in slot 735
-and the disable applies in slot 737, as the specification says it must.
-``plane2_shaper_credit`` holds one output by its shaper and one without
-egress credit during a switch-over, and the switch-over back to plane X is
-not complete after 3,000 slots: the held output never shows drained, and
-whether the bench ever gives its credit back was not analysed. Both were
-written at the end of the work on the bench and run once, on the merged
-RTL. The two cases they name are therefore left without a passing two-plane
-test. On one plane, ``plane_held`` holds an output by its shaper and one
-without egress credit while the inputs leave, and ``shape_drain_timeout``
-aborts a disable at its time-out.
+``plane2_marker_crc`` failed because the test programmed a ``DRAIN_TIME`` of
+64 slots, below the rule of the credit protocol. A marker with a CRC error
+resyncs its row in all four instances and so freezes all 68 domains of the
+input, and the rule then asks for 137 + R - 3 slots. In the failing run the
+coalescer of input 2 sent the first revoke of domain 67, the last in its
+round robin, on the egress header of slot 897, instance 3 granted the domain
+in slot 901, and the interface received the revoke only in slot 903, holding
+until then the 8 credits it had before the resync. The RTL and the model
+were right. The test now sets its drain time by the rule, the
+specification's drain-time paragraph names the cases that freeze an input in
+all four instances, and ``mc_crc_resync_inflight`` checks the same resync on
+one plane with multicast copies of the input queued through the row's
+grants.
+
+``plane2_disable_abort`` and ``plane2_shaper_credit`` failed because their
+stimulus did not make the case they name, while each plane's model agreed
+with the RTL in every slot. In ``plane2_disable_abort`` the row's 12 cells
+had passed into the 32-cell egress buffer of the stopped output, so the row
+was empty when the disable was checked. The row's cells are now held behind
+one output of each instance with an egress limit of 4, and the input goes
+silent before the switch-over back to X, in which it is disabled on Y with
+``DRAIN_TIMEOUT`` 150. Every instance aborts in slot S1 + 150 (slots 877 to
+880 for input 8), and the switch-over completes without loss. In
+``plane2_shaper_credit`` the bench gave the egress credit back and the port
+bucket released at its rate, but the shaped output of Y had filled with the
+traffic of the whole first switch-over (771 slots), which a rate of 4,096
+cannot clear in the 3,000 slots of the time-out. The test now bounds that
+backlog and shapes at 16,384. It checks that both held outputs still hold
+cells when the credit comes back, and that each shows drained in the slot
+after the one the bench predicts.
 
 The two tests of a strobe out of phase in a phase 7 clock
 (``commit_strobe_phase7``, ``commit_strobe_phase7_traffic``), which failed
@@ -389,8 +430,8 @@ under release 1.0's rule, pass with the slot stretch and left
 Mutants that survive
 --------------------
 
-A hundred and eleven mutants (deliberate one-line test bugs in copies of the
-RTL, listed in ``dv/mutants.tsv``) run in CI. Seven were drawn from the lines
+A hundred and sixteen mutants (deliberate one-line test bugs in copies of
+the RTL, listed in ``dv/mutants.tsv``) run in CI. Seven were drawn from the lines
 that output rate shaping added to the arbiter and the register block, and
 eleven (m063 to m073) from the lines of congestion marking, each against the
 shaping or marking test of its unit. Seventeen (m074 to m090) were drawn from
@@ -423,11 +464,14 @@ pick G when n equals G, because the compare's width holds G whole.
 
 Sharing changed the queue bank and the register block. m087's proof passes
 again on the sharing RTL, where its line has moved, and the proof script now
-finds a moved line as the mutant runner does. m030's harness now connects
-the bank's sharing ports. Its proof was started again on the RTL with
-sharing (``make mutant-proofs IDS=m030`` with one eqy job on the loaded
-machine) and stopped after 6 minutes, when 643 of its 28,452 partitions had
-been proven and none had failed, so it still has no result on that RTL.
+finds a moved line as the mutant runner does. On the RTL with sharing the
+whole bank makes some 28,000 partitions, so m030 is now proven on
+``rdg_qm_bank`` alone, with its four parts as black boxes and the phases as
+free inputs. ``make mutant-proofs IDS=m030`` proved its 535 partitions in
+274 s on the RTL before the banks' phase copies. On the current RTL, where
+the bank's logic reads its own phase copy loaded from the free next-phase
+input, one of 537 partitions (``single_found.1``) is not proven, so m030 has
+no proof on the current RTL. It still survives every test and stays listed.
 
 One is waived:
 
@@ -468,3 +512,11 @@ drives its own phases to make that happen: aligned from phase 0, the sweep
 ending in phase 1, and strobes every six clocks that hold the counter in
 waiting clocks. The mutant then grants a live domain in the slot in which
 the sweep ends, and the part kills it.
+
+Five rows come from the last changes. m120 to m123 are from the phase copies
+of the queue banks: m120 of the slot timer's next aligned flag, against
+``slot_timer``, m121 and m122 drawn from the bank's new lines, against
+``qm_bank_random``, and m123, the reset of a bank's aligned copy, written
+by hand. m124 drops the plus one of a grant that lands beside a loan, against
+``icrd_chiptest_group0``. Each was killed by ``make mutants`` (m121 only
+since the bank testbench checks the dequeue record in phase 0).
