@@ -58,6 +58,8 @@ module rdg_icrd_grant
   logic [ NUM_INPUTS-1:0] mc_nonzero_q;
   logic [ NUM_INPUTS-1:0] input_live_seen_q;
   logic [NUM_OUTPUTS-1:0] output_live_seen_q;
+  logic [NUM_OUTPUTS-1:0] subport_mode_seen_q;
+  logic [ NUM_INPUTS-1:0] mc_nonzero_seen_q;
   logic [ NUM_INPUTS-1:0] mc_nonzero;
 
   for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_mc_nonzero
@@ -168,22 +170,26 @@ module rdg_icrd_grant
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      input_live_q       <= '0;
-      output_live_q      <= '0;
-      subport_mode_q     <= '0;
-      mc_nonzero_q       <= '0;
-      input_live_seen_q  <= '0;
-      output_live_seen_q <= '0;
-      wait_q             <= '0;
-      tick_q             <= 1'b0;
+      input_live_q        <= '0;
+      output_live_q       <= '0;
+      subport_mode_q      <= '0;
+      mc_nonzero_q        <= '0;
+      input_live_seen_q   <= '0;
+      output_live_seen_q  <= '0;
+      subport_mode_seen_q <= '0;
+      mc_nonzero_seen_q   <= '0;
+      wait_q              <= '0;
+      tick_q              <= 1'b0;
     end else if (|phase_i) begin
-      tick_q             <= aligned_i && phase_i[SLOT_CYCLES-1];
-      input_live_q       <= init_done_i ? input_enable_i : '0;
-      output_live_q      <= init_done_i ? output_enable_i : '0;
-      subport_mode_q     <= subport_mode_i;
-      mc_nonzero_q       <= mc_nonzero;
-      input_live_seen_q  <= input_live_q;
-      output_live_seen_q <= output_live_q;
+      tick_q              <= aligned_i && phase_i[SLOT_CYCLES-1];
+      input_live_q        <= init_done_i ? input_enable_i : '0;
+      output_live_q       <= init_done_i ? output_enable_i : '0;
+      subport_mode_q      <= subport_mode_i;
+      mc_nonzero_q        <= mc_nonzero;
+      input_live_seen_q   <= input_live_q;
+      output_live_seen_q  <= output_live_q;
+      subport_mode_seen_q <= subport_mode_q;
+      mc_nonzero_seen_q   <= mc_nonzero_q;
       if (enable_event) begin
         wait_q <= drain_time_i;
       end else if (tick_q && wait_q != '0) begin
@@ -254,11 +260,28 @@ module rdg_icrd_grant
   assign from_set = |row_regrant;
 
   // Phase 6: first row and its domains
+  // The row was chosen from the live matrix of phase 5, and an enable can reach the live
+  // registers in this clock. So the row's domains are taken from the copies of phase 5 (the
+  // seen registers), and the grant, hold and regrant bits, which change only in phases 3 and
+  // 4 or with a live bit that falls, give with them the fresh domains of phase 5.
   logic                  row_found;
   logic [   INPUT_W-1:0] row_first;
   logic                  row_valid_q;
   logic [   INPUT_W-1:0] row_q;
   logic [RowDomains-1:0] candidates_q;
+  logic [RowDomains-1:0] row_live_seen;
+  logic [RowDomains-1:0] row_taken;
+  logic [RowDomains-1:0] row_fresh_seen;
+
+  for (genvar o = 0; o < NUM_OUTPUTS; o++) begin : g_row_live_seen
+    for (genvar s = 0; s < NUM_SUBPORTS; s++) begin : g_subport
+      assign row_live_seen[o * NUM_SUBPORTS + s] = input_live_seen_q[row_first] &&
+          output_live_seen_q[o] && (s == 0 || subport_mode_seen_q[o]);
+    end
+  end
+  assign row_live_seen[McBit] = input_live_seen_q[row_first] && mc_nonzero_seen_q[row_first];
+  assign row_taken = granted_q[row_first] | held[row_first] | regrant_q[row_first];
+  assign row_fresh_seen = row_live_seen & ~row_taken;
 
   rdg_find_first #(
     .N(NUM_INPUTS)
@@ -311,7 +334,7 @@ module rdg_icrd_grant
       if (phase_i[6]) begin
         row_valid_q  <= row_found;
         row_q        <= row_first;
-        candidates_q <= !row_found ? '0 : choose_set_q ? regrant_q[row_first] : fresh[row_first];
+        candidates_q <= !row_found ? '0 : choose_set_q ? regrant_q[row_first] : row_fresh_seen;
       end
       if (phase_i[SLOT_CYCLES-1]) begin
         domain_valid_q <= row_valid_q && domain_found;
