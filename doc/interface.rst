@@ -546,15 +546,18 @@ clock after it
 ========================== ==========================
 
 An enable written during the init sweep arrives in the clock after the
-sweep ends, whatever the clock of its write. The clock
+first one in which ``STATUS.INIT_DONE`` is 1, waiting clocks not counted,
+whatever the clock of its write. The clock
 in which it arrives sets the enable wait to ``DRAIN_TIME``, and the wait
 counts down at phase 0 of every later slot, so after an enable in slot w it
 runs out at phase 0 of slot w + ``DRAIN_TIME``. The walk is open in a clock
 when the wait has run out and no enable arrives in that clock. Step 2
-chooses only when the walk is open at phase 5 of slot u. So the first enable
-grant after an enable in slot w goes out in slot w + ``DRAIN_TIME`` + 1, and
-an enable grant chosen at the end of slot w before an enable that arrives in
-its phase 6 or 7 still goes out in slot w + 1 when ``DRAIN_TIME`` is 0 or 1.
+chooses only when the walk is open at phase 5 of slot u, and only among the
+domains live at phase 5. So the first enable grant after an enable in slot w
+goes out in slot w + ``DRAIN_TIME`` + 1, or in slot w + 2 when
+``DRAIN_TIME`` is 0 and the enable arrives in phase 5, 6 or 7. An enable
+grant chosen at the end of slot w before an enable that arrives in its
+phase 6 or 7 still goes out in slot w + 1 when ``DRAIN_TIME`` is 0 or 1.
 A revoke holds its scope from the clock after phase 3 of its slot until the
 set of the same scope is handed over, and the walker keeps one held row, one
 held output and one held domain.
@@ -2696,7 +2699,7 @@ split link too), and every valid output is low. An APB access whose setup phase 
 completes in the second clock with no wait state: a read returns the
 register's reset value and a write takes effect.
 A port enable written during the init sweep takes effect when the sweep
-ends.
+ends (Revoke and grant, The enable walk).
 
 Split build: each chip has its own reset, and the other chip takes the link
 down and goes on (Split across two chips, Reset of one chip). After reset
