@@ -465,12 +465,12 @@ the previous slot, in this order:
 
 An update names the domain and its total T, with revoke equal to its frozen
 flag. A refresh of a frozen domain is therefore a repeated revoke. When n
-domains of one input are frozen at once and no update is lost, every one of
-their revokes and repeats has left within the W slots given below, and a lost
-update or revoke is healed within one refresh cycle of ``NUM_DOMAINS *
-REFRESH_PERIOD`` slots. At a ``REFRESH_PERIOD`` of 1 every slot is a refresh
-turn, so changed domains wait for their turn in the refresh round robin; the
-bound W holds for a period of 2 or more.
+domains of one input have revoke repeats to send and no update is lost,
+every one of their revokes and repeats has left within the W slots given
+below, and a lost update or revoke is healed within one refresh cycle of
+``NUM_DOMAINS * REFRESH_PERIOD`` slots. At a ``REFRESH_PERIOD`` of 1 every
+slot is a refresh turn, so changed domains wait for their turn in the
+refresh round robin; the bound W holds for a period of 2 or more.
 
 Revoke and grant
 ~~~~~~~~~~~~~~~~
@@ -608,11 +608,15 @@ MC_AREA[i]) / 4)`` in sub-port mode. The limit of multicast domain (i, g) is
 ``REVOKE_REPEATS`` must be at least one more than the number of lost egress
 headers that a drain is to survive. ``DRAIN_TIME`` must be at least
 ``W + max(R - 3, 0)`` slots, where R is the round trip and W is the number of
-slots the coalescer needs to send every repeat of the domains frozen at once
-for one input, counting refresh turns:
+slots the coalescer needs to send every repeat of n domains of one input,
+counting refresh turns:
 ``W = n * REVOKE_REPEATS + ceil(n * REVOKE_REPEATS / (REFRESH_PERIOD - 1))``.
-n is 65 when one instance freezes every domain of an input, and 260 when all
-four instances do so at once: after a reset, after a header CRC error, which
+n counts every domain of the input whose repeats are still to be sent when
+the drain's revokes go out, those left from a reset or an earlier drain as
+well as the drain's own, because they share one round robin. So n is
+``NUM_DOMAINS`` until the repeats of a reset have gone out. A drain's own
+domains are 65 when one instance freezes every domain of an input, and 260
+when all four instances do so at once: after a header CRC error, which
 starts a resync of its row in every instance, and for a resize, resync or
 disable of the port written to all four. At a round trip of 64 the drain
 time must therefore be at least 582 slots.
