@@ -457,7 +457,13 @@ for local input o, picked at phase 0 of the slot from the state at the end of
 the previous slot, in this order:
 
 1. A refresh turn, once every ``REFRESH_PERIOD`` slots: the next domain of
-   the refresh round robin.
+   the refresh round robin. Refresh turns are the same slots for every
+   coalescer of an instance: the first aligned slot after reset and every
+   ``REFRESH_PERIOD``-th slot after it. A write of ``REFRESH_PERIOD`` is
+   first used at the phase 0 that follows its access phase, in slot F, and F
+   stays a turn when the old period made it one. The next turn after F
+   comes ``REFRESH_PERIOD`` slots after the last turn up to F, or in slot
+   F + 1 if that is later.
 2. A frozen domain with revoke repeats left, in round-robin order. The update
    carries revoke = 1 and one repeat is used.
 3. A changed, non-frozen domain, in round-robin order.
@@ -2686,7 +2692,10 @@ A reset of ``rst_ni`` resets every register of the instance:
   multicast area, area counters zero; the link and pointer memories are not
   reset, and an init sweep writes every word with valid check bits in the
   first ``XP_DEPTH + 8`` clocks after reset (``STATUS.INIT_DONE``);
-* coalescer totals zero, every domain frozen with its revoke repeats set;
+* coalescer totals zero, every domain frozen with its revoke repeats set,
+  and every round robin of the coalescer at domain 0; the refresh turn of
+  the first aligned slot takes domain 0, and its egress header is not valid
+  (Egress header);
 * egress credit trackers waiting for every area to report empty;
 * every shaping bucket disabled and counted as full;
 * every ``MARK`` register 0, so no cell is marked;
