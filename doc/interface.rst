@@ -363,13 +363,26 @@ ctrl (one)       kind (none, revoke, grant),      revoke or grant of the sender'
                  amount
 ================ ================================ ================================
 
-The packed layout of the bus is ``rdg_pkg::xch_bus_t``: the code words are
-the data bits followed by the check bits, with uc[NUM_OUTPUTS-1] first. Each
-instance also keeps its own bus and uses its records for its local inputs
-with the same timing as a peer's. A single error in a record is corrected and
-counted in ``CNT_XCH_SINGLE``. A double error drops the record, counts in
-``CNT_XCH_DOUBLE`` and sets the fatal ``IRQ_STATUS.XCH_DOUBLE``; software
-recovers with a resync of the affected ports.
+Inside each code word the data fields are packed in the order of the table,
+the first at the most significant end of the data bits, and the code word
+has the layout of the SEC-DED code document (Code word), with the data bits
+low, then the check bits and the overall parity. Valid, loan and mc are one
+bit each, row has log2 ``NUM_INPUTS`` bits, output log2 ``NUM_OUTPUTS``
+bits, sub-port 2 and amount 8. Kind is 0 none, 1 revoke and 2 grant, and
+scope is 0 domain, 1 output and 2 input, 2 bits each. Immediate chunk c
+holds rows 16 c to 16 c + 15, with row 16 c in its lowest data bit. The bus
+(``rdg_pkg::xch_bus_t``) holds uc[NUM_OUTPUTS-1] down to uc[0] from its most
+significant bit, then mc in the same order, the immediate chunks from the
+highest, and ctrl last. At full size the code words are 15 bits per uc, 12
+per mc, 22 per immediate chunk and 31 for ctrl, 551 bits in all, and the
+bus has 141 bits at the chip-test size.
+
+Each instance also keeps its own bus and uses its records for its local
+inputs with the same timing as a peer's. A single error in a record is
+corrected and counted in ``CNT_XCH_SINGLE``. A double error drops the
+record, counts in ``CNT_XCH_DOUBLE`` and sets the fatal
+``IRQ_STATUS.XCH_DOUBLE``; software recovers with a resync of the affected
+ports.
 
 Split build: a half receives seven buses, three from its own chip and four
 from the other chip, and its bus has ``GROUP_OUTPUTS`` multicast lanes
