@@ -221,7 +221,8 @@ The CRC-4 uses x^4 + x + 1 (0x3), initial value 0xF, no reflection and no
 final XOR, so an all-zero field fails the check. The field is sampled every
 slot, whether or not the header is valid. Only the instance that owns output
 i reads the field of channel i, and it ignores the field while port i is
-disabled. In port mode unicast cells use area 0.
+disabled, judged by ``PORT_EN`` as in the Arrival path. In port mode
+unicast cells use area 0.
 
 The egress interface must report every slot. Areas whose total changed since
 they were last reported go first, in round-robin order over the five areas.
@@ -820,8 +821,11 @@ slots of the last departure of s. At ``RECALL_IDLE`` 256, ``DRAIN_TIME``
 Arrival path
 ------------
 
-A header sampled in slot t is checked in this order, and the first failing
-check decides:
+The checks of a header sampled in slot t, and the egress credit fields
+sampled in slot t, use ``PORT_EN`` as it stands in phase 6 of slot t, so a
+direct write counts there when its access phase is phase 5 of slot t or
+earlier. A header is checked in this order, and the first failing check
+decides:
 
 1. Instance unaligned, or ``STATUS.INIT_DONE`` still low: ignored, not
    counted, and the input's left bit holds. Every instance checks every
@@ -852,7 +856,8 @@ check decides:
    to the domain's allocation at the start of the slot): credit violation.
    Multicast: no free address in the row's pool: credit violation. A fenced
    crosspoint is removed from a multicast fan-out and counted in
-   ``CNT_FENCE_DROP``.
+   ``CNT_FENCE_DROP``. A multicast left with no copy counts once in
+   ``CNT_FENCE_DROP`` and as an immediate release of its row.
 10. Otherwise the cell is accepted: a location is allocated, the cell is
     queued, and the store command follows.
 
