@@ -774,9 +774,10 @@ The drain sequencer serves recalls one at a time, taking turns with the
 queued requests and the hardware resyncs (Requests). A recall that starts in
 slot S0 takes the first marked domain in round-robin order of the index
 (o * NUM_INPUTS + i) * NUM_SUBPORTS + s, starting after the domain recalled
-last (index 0 after reset), by the marks at the end of slot S0 - 2. At its
-start it checks the mark again by the marks at the end of slot S0 - 1, and a
-recall whose domain has lost its mark is dropped: nothing is sent, the
+last (the first search after reset starts at index 0), by the marks at the
+end of slot S0 - 2. At its start it checks the mark again by the marks at
+the end of slot S0 - 1, and a recall whose domain has lost its mark is
+dropped: nothing is sent, the
 recall pointer and the turn stay where they were, and the sequencer starts
 the next kind in turn in the same slot. A recall that
 passes its check counts in ``CNT_RECALL[o]``, revokes the one domain with
