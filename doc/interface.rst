@@ -2673,8 +2673,9 @@ empty                              VIOLATION
 egress report beyond the limit     clamp; ``CNT_EGRESS_OVERFLOW``; IRQ EGRESS_OVERFLOW
 memory single-bit error            correct, write back; ``CNT_RAM_SINGLE``
 memory double-bit error            capture bank and word in ``RAM_ERROR_CAPTURE``; IRQ
-                                   RAM_DOUBLE (fatal); fence the crosspoint from arbitration
-                                   and allocation, arrivals to it dropped and counted in
+                                   RAM_DOUBLE (fatal); fence each failing crosspoint (below)
+                                   from arbitration and allocation, arrivals to it dropped
+                                   and counted in
                                    ``CNT_FENCE_DROP``; a dequeue that reads a double error
                                    gives no retrieve command and uses no egress credit; a
                                    drain covering the
@@ -2699,6 +2700,13 @@ link down (split build)            partner lost, not aligned or in reset, partne
 joint request mismatch or wait     drop the request; ``CNT_JOINT_ABORT``; IRQ JOINT_ABORT
 time-out (split build)
 ================================== ===========================================================
+
+A memory word of a queue bank holds the fields of its ``BANK_ROWS`` rows at
+one output, each with its own check bits. An injection flips every field
+that the next write of the bank enables, and a scrubber write-back enables
+them all, so one injection can fence every row of the bank at that output.
+``RAM_ERROR_CAPTURE`` names the lowest failing row, and ``FENCE`` shows each
+fenced crosspoint, so software reads ``FENCE`` to find the rows to resync.
 
 Reset
 -----
@@ -2784,7 +2792,7 @@ offset name                access reset        fields
 0x034  ERR_INJECT          RW     0            [0] arm, [1] pointer memory, [2] double,
                                                [3] arbiter context memory, [15:8] bank (the
                                                output for [3]), [23:16] bit; flips bits of
-                                               the next write, clears when done
+                                               the next write (Errors), clears when done
 0x040  IRQ_STATUS          W1C    0            see below
 0x044  IRQ_ENABLE          RW     0            same bits; ``irq_o`` = OR of status and enable
 0x048  IRQ_TEST            WO     0            a write sets the written status bits
