@@ -39,7 +39,10 @@ NUM_DOMAINS    260       68          260        flow-control domains per input
 ============== ========= =========== ========== ========================================
 
 The chip-test size is selected by the define ``RDG_SIZE_CHIPTEST``, the
-layout size by ``RDG_SIZE_LAYOUT``, and the full size needs none.
+layout size by ``RDG_SIZE_LAYOUT``, and the full size needs none. The layout
+size has rows for ports 0 to 15 only. It is used with group 0, and ports at
+or above ``NUM_INPUTS`` are neither enabled (``PORT_EN``) nor named in a
+``DRAIN_REQ`` request.
 
 Split build: ``RDG_SPLIT`` selects the split build, which has its own
 sizes, ``GROUP_OUTPUTS`` and ``OWNED_ROWS`` (Split across two chips, Sizes
