@@ -2755,11 +2755,12 @@ Registers
 The APB4 slave has a 16-bit byte address (``paddr_i[15:0]``), 32-bit data,
 ``pstrb_i`` honoured per byte, and ``pready_o`` always high. An access to an
 unmapped address completes with ``pslverr_o`` high and reads zero. A read
-returns the value that the register holds in the clock of its setup phase. Counters
-are 32-bit and saturate, and a write of any value clears one. Limit and weight
-fields hold 1 to 255, and a write of 0 stores 1. Shadowed registers are
-written and read at their shadow; ``COMMIT`` moves every shadow to its live
-copy at the next slot boundary. A slot boundary is the end of a phase 7
+returns the value that the register holds in the clock of its setup phase.
+Counters are 32-bit and saturate, and a write of any value clears one at the
+end of its access phase, keeping the events counted in that clock. Limit and
+weight fields hold 1 to 255, and a write of 0 stores 1. Shadowed registers
+are written and read at their shadow; ``COMMIT`` moves every shadow to its
+live copy at the next slot boundary. A slot boundary is the end of a phase 7
 clock while the instance is aligned, and the new values are live from the
 phase 0 that follows, after any waiting clocks.
 
@@ -2797,7 +2798,8 @@ offset name                access reset        fields
                                                output for [3]), [23:16] bit; flips bits of
                                                the next write (Errors), clears when done
 0x040  IRQ_STATUS          W1C    0            see below
-0x044  IRQ_ENABLE          RW     0            same bits; ``irq_o`` = OR of status and enable
+0x044  IRQ_ENABLE          RW     0            same bits; ``irq_o`` is registered, the OR of
+                                               status and enable of the clock before
 0x048  IRQ_TEST            WO     0            a write sets the written status bits
 0x050  VIOLATION_CAPTURE   RO     0            [31] valid, [21:16] row, [11:8] output,
                                                [2:0] area; a write clears
@@ -2911,13 +2913,17 @@ moves the fresh pointers of row i to the new area.
 merges its byte strobes first and then stores a rate above 65,536 as
 65,536. The register reads back the value stored, so a rate or depth of 0
 reads 0 and counts as 1. Bits [19:17] and [23:21] are reserved and read 0.
-Offsets 0x14 to 0x1C of every 32-byte block, and the blocks and counters of
-outputs at or above ``NUM_OUTPUTS``, are not mapped. The same holds for
-``MARK`` and ``CNT_MARKED``: their words of outputs at or above
-``NUM_OUTPUTS`` are not mapped. So do ``SHARE``, ``SHARE_LIVE``,
-``CNT_LOAN``, ``CNT_TAKE`` and ``CNT_RECALL``. Bits of ``SHARE`` outside its
-fields are reserved and read 0, and a write merges its byte strobes before it
-clamps G. ``SHARE_LIVE`` changes as described under Dynamic sharing.
+Bits of ``SHARE`` outside its fields are reserved and read 0, and a write
+merges its byte strobes before it clamps G. ``SHARE_LIVE`` changes as
+described under Dynamic sharing.
+
+The words of every table and per-input or per-output counter for inputs at
+or above ``NUM_INPUTS`` or outputs at or above ``NUM_OUTPUTS``, the fourth
+word of each ``CLASS_MODE`` block (0x60C + 16 o), offsets 0x14 to 0x1C of
+each 32-byte ``SHAPE`` block and ``WRR_WEIGHT`` words past byte
+``NUM_INPUTS * NUM_OUTPUTS - 1`` are not mapped. Both ``FENCE`` words of an
+output below ``NUM_OUTPUTS`` are mapped, and their bits of rows at or above
+``NUM_INPUTS`` read 0.
 
 The C register header for software is ``sw/rdg_regs.h``.
 

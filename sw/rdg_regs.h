@@ -159,7 +159,8 @@
 /* Plane marker: a unicast header with no bitmap bit, fields zero, CRC good */
 #define RDG_PLANE_MARKER              0x0000002Bu
 
-/* Counters, 32-bit and saturating; a write clears one */
+/* Counters, 32-bit and saturating; a write clears one and keeps the events of
+   its clock */
 #define RDG_CNT_CRC_ERROR             0x100u
 #define RDG_CNT_DISABLED_INPUT        0x104u
 #define RDG_CNT_DISABLED_OUTPUT       0x108u
