@@ -39,7 +39,10 @@ NUM_DOMAINS    260       68          260        flow-control domains per input
 ============== ========= =========== ========== ========================================
 
 The chip-test size is selected by the define ``RDG_SIZE_CHIPTEST``, the
-layout size by ``RDG_SIZE_LAYOUT``, and the full size needs none.
+layout size by ``RDG_SIZE_LAYOUT``, and the full size needs none. The layout
+size has rows for ports 0 to 15 only. It is used with group 0, and ports at
+or above ``NUM_INPUTS`` are neither enabled (``PORT_EN``) nor named in a
+``DRAIN_REQ`` request.
 
 Split build: ``RDG_SPLIT`` selects the split build, which has its own
 sizes, ``GROUP_OUTPUTS`` and ``OWNED_ROWS`` (Split across two chips, Sizes
@@ -221,7 +224,8 @@ The CRC-4 uses x^4 + x + 1 (0x3), initial value 0xF, no reflection and no
 final XOR, so an all-zero field fails the check. The field is sampled every
 slot, whether or not the header is valid. Only the instance that owns output
 i reads the field of channel i, and it ignores the field while port i is
-disabled. In port mode unicast cells use area 0.
+disabled, judged by ``PORT_EN`` as in the Arrival path. In port mode
+unicast cells use area 0.
 
 The egress interface must report every slot. Areas whose total changed since
 they were last reported go first, in round-robin order over the five areas.
@@ -363,13 +367,26 @@ ctrl (one)       kind (none, revoke, grant),      revoke or grant of the sender'
                  amount
 ================ ================================ ================================
 
-The packed layout of the bus is ``rdg_pkg::xch_bus_t``: the code words are
-the data bits followed by the check bits, with uc[NUM_OUTPUTS-1] first. Each
-instance also keeps its own bus and uses its records for its local inputs
-with the same timing as a peer's. A single error in a record is corrected and
-counted in ``CNT_XCH_SINGLE``. A double error drops the record, counts in
-``CNT_XCH_DOUBLE`` and sets the fatal ``IRQ_STATUS.XCH_DOUBLE``; software
-recovers with a resync of the affected ports.
+Inside each code word the data fields are packed in the order of the table,
+the first at the most significant end of the data bits, and the code word
+has the layout of the SEC-DED code document (Code word), with the data bits
+low, then the check bits and the overall parity. Valid, loan and mc are one
+bit each, row has log2 ``NUM_INPUTS`` bits, output log2 ``NUM_OUTPUTS``
+bits, sub-port 2 and amount 8. Kind is 0 none, 1 revoke and 2 grant, and
+scope is 0 domain, 1 output and 2 input, 2 bits each. Immediate chunk c
+holds rows 16 c to 16 c + 15, with row 16 c in its lowest data bit. The bus
+(``rdg_pkg::xch_bus_t``) holds uc[NUM_OUTPUTS-1] down to uc[0] from its most
+significant bit, then mc in the same order, the immediate chunks from the
+highest, and ctrl last. At full size the code words are 15 bits per uc, 12
+per mc, 22 per immediate chunk and 31 for ctrl, 551 bits in all, and the
+bus has 141 bits at the chip-test size.
+
+Each instance also keeps its own bus and uses its records for its local
+inputs with the same timing as a peer's. A single error in a record is
+corrected and counted in ``CNT_XCH_SINGLE``. A double error drops the
+record, counts in ``CNT_XCH_DOUBLE`` and sets the fatal
+``IRQ_STATUS.XCH_DOUBLE``; software recovers with a resync of the affected
+ports.
 
 Split build: a half receives seven buses, three from its own chip and four
 from the other chip, and its bus has ``GROUP_OUTPUTS`` multicast lanes
@@ -457,7 +474,13 @@ for local input o, picked at phase 0 of the slot from the state at the end of
 the previous slot, in this order:
 
 1. A refresh turn, once every ``REFRESH_PERIOD`` slots: the next domain of
-   the refresh round robin.
+   the refresh round robin. Refresh turns are the same slots for every
+   coalescer of an instance: the first aligned slot after reset and every
+   ``REFRESH_PERIOD``-th slot after it. A write of ``REFRESH_PERIOD`` is
+   first used at the phase 0 that follows its access phase, in slot F, and F
+   stays a turn when the old period made it one. The next turn after F
+   comes ``REFRESH_PERIOD`` slots after the last turn up to F, or in slot
+   F + 1 if that is later.
 2. A frozen domain with revoke repeats left, in round-robin order. The update
    carries revoke = 1 and one repeat is used.
 3. A changed, non-frozen domain, in round-robin order.
@@ -465,12 +488,12 @@ the previous slot, in this order:
 
 An update names the domain and its total T, with revoke equal to its frozen
 flag. A refresh of a frozen domain is therefore a repeated revoke. When n
-domains of one input are frozen at once and no update is lost, every one of
-their revokes and repeats has left within the W slots given below, and a lost
-update or revoke is healed within one refresh cycle of ``NUM_DOMAINS *
-REFRESH_PERIOD`` slots. At a ``REFRESH_PERIOD`` of 1 every slot is a refresh
-turn, so changed domains wait for their turn in the refresh round robin; the
-bound W holds for a period of 2 or more.
+domains of one input have revoke repeats to send and no update is lost,
+every one of their revokes and repeats has left within the W slots given
+below, and a lost update or revoke is healed within one refresh cycle of
+``NUM_DOMAINS * REFRESH_PERIOD`` slots. At a ``REFRESH_PERIOD`` of 1 every
+slot is a refresh turn, so changed domains wait for their turn in the
+refresh round robin; the bound W holds for a period of 2 or more.
 
 Revoke and grant
 ~~~~~~~~~~~~~~~~
@@ -546,15 +569,18 @@ clock after it
 ========================== ==========================
 
 An enable written during the init sweep arrives in the clock after the
-sweep ends, whatever the clock of its write. The clock
+first one in which ``STATUS.INIT_DONE`` is 1, waiting clocks not counted,
+whatever the clock of its write. The clock
 in which it arrives sets the enable wait to ``DRAIN_TIME``, and the wait
 counts down at phase 0 of every later slot, so after an enable in slot w it
 runs out at phase 0 of slot w + ``DRAIN_TIME``. The walk is open in a clock
 when the wait has run out and no enable arrives in that clock. Step 2
-chooses only when the walk is open at phase 5 of slot u. So the first enable
-grant after an enable in slot w goes out in slot w + ``DRAIN_TIME`` + 1, and
-an enable grant chosen at the end of slot w before an enable that arrives in
-its phase 6 or 7 still goes out in slot w + 1 when ``DRAIN_TIME`` is 0 or 1.
+chooses only when the walk is open at phase 5 of slot u, and only among the
+domains live at phase 5. So the first enable grant after an enable in slot w
+goes out in slot w + ``DRAIN_TIME`` + 1, or in slot w + 2 when
+``DRAIN_TIME`` is 0 and the enable arrives in phase 5, 6 or 7. An enable
+grant chosen at the end of slot w before an enable that arrives in its
+phase 6 or 7 still goes out in slot w + 1 when ``DRAIN_TIME`` is 0 or 1.
 A revoke holds its scope from the clock after phase 3 of its slot until the
 set of the same scope is handed over, and the walker keeps one held row, one
 held output and one held domain.
@@ -605,11 +631,15 @@ MC_AREA[i]) / 4)`` in sub-port mode. The limit of multicast domain (i, g) is
 ``REVOKE_REPEATS`` must be at least one more than the number of lost egress
 headers that a drain is to survive. ``DRAIN_TIME`` must be at least
 ``W + max(R - 3, 0)`` slots, where R is the round trip and W is the number of
-slots the coalescer needs to send every repeat of the domains frozen at once
-for one input, counting refresh turns:
+slots the coalescer needs to send every repeat of n domains of one input,
+counting refresh turns:
 ``W = n * REVOKE_REPEATS + ceil(n * REVOKE_REPEATS / (REFRESH_PERIOD - 1))``.
-n is 65 when one instance freezes every domain of an input, and 260 when all
-four instances do so at once: after a reset, after a header CRC error, which
+n counts every domain of the input whose repeats are still to be sent when
+the drain's revokes go out, those left from a reset or an earlier drain as
+well as the drain's own, because they share one round robin. So n is
+``NUM_DOMAINS`` until the repeats of a reset have gone out. A drain's own
+domains are 65 when one instance freezes every domain of an input, and 260
+when all four instances do so at once: after a header CRC error, which
 starts a resync of its row in every instance, and for a resize, resync or
 disable of the port written to all four. At a round trip of 64 the drain
 time must therefore be at least 582 slots.
@@ -747,9 +777,10 @@ The drain sequencer serves recalls one at a time, taking turns with the
 queued requests and the hardware resyncs (Requests). A recall that starts in
 slot S0 takes the first marked domain in round-robin order of the index
 (o * NUM_INPUTS + i) * NUM_SUBPORTS + s, starting after the domain recalled
-last (index 0 after reset), by the marks at the end of slot S0 - 2. At its
-start it checks the mark again by the marks at the end of slot S0 - 1, and a
-recall whose domain has lost its mark is dropped: nothing is sent, the
+last (the first search after reset starts at index 0), by the marks at the
+end of slot S0 - 2. At its start it checks the mark again by the marks at
+the end of slot S0 - 1, and a recall whose domain has lost its mark is
+dropped: nothing is sent, the
 recall pointer and the turn stay where they were, and the sequencer starts
 the next kind in turn in the same slot. A recall that
 passes its check counts in ``CNT_RECALL[o]``, revokes the one domain with
@@ -794,8 +825,11 @@ slots of the last departure of s. At ``RECALL_IDLE`` 256, ``DRAIN_TIME``
 Arrival path
 ------------
 
-A header sampled in slot t is checked in this order, and the first failing
-check decides:
+The checks of a header sampled in slot t, and the egress credit fields
+sampled in slot t, use ``PORT_EN`` as it stands in phase 6 of slot t, so a
+direct write counts there when its access phase is phase 5 of slot t or
+earlier. A header is checked in this order, and the first failing check
+decides:
 
 1. Instance unaligned, or ``STATUS.INIT_DONE`` still low: ignored, not
    counted, and the input's left bit holds. Every instance checks every
@@ -826,7 +860,8 @@ check decides:
    to the domain's allocation at the start of the slot): credit violation.
    Multicast: no free address in the row's pool: credit violation. A fenced
    crosspoint is removed from a multicast fan-out and counted in
-   ``CNT_FENCE_DROP``.
+   ``CNT_FENCE_DROP``. A multicast left with no copy counts once in
+   ``CNT_FENCE_DROP`` and as an immediate release of its row.
 10. Otherwise the cell is accepted: a location is allocated, the cell is
     queued, and the store command follows.
 
@@ -2641,8 +2676,9 @@ empty                              VIOLATION
 egress report beyond the limit     clamp; ``CNT_EGRESS_OVERFLOW``; IRQ EGRESS_OVERFLOW
 memory single-bit error            correct, write back; ``CNT_RAM_SINGLE``
 memory double-bit error            capture bank and word in ``RAM_ERROR_CAPTURE``; IRQ
-                                   RAM_DOUBLE (fatal); fence the crosspoint from arbitration
-                                   and allocation, arrivals to it dropped and counted in
+                                   RAM_DOUBLE (fatal); fence each failing crosspoint (below)
+                                   from arbitration and allocation, arrivals to it dropped
+                                   and counted in
                                    ``CNT_FENCE_DROP``; a dequeue that reads a double error
                                    gives no retrieve command and uses no egress credit; a
                                    drain covering the
@@ -2668,6 +2704,13 @@ joint request mismatch or wait     drop the request; ``CNT_JOINT_ABORT``; IRQ JO
 time-out (split build)
 ================================== ===========================================================
 
+A memory word of a queue bank holds the fields of its ``BANK_ROWS`` rows at
+one output, each with its own check bits. An injection flips every field
+that the next write of the bank enables, and a scrubber write-back enables
+them all, so one injection can fence every row of the bank at that output.
+``RAM_ERROR_CAPTURE`` names the lowest failing row, and ``FENCE`` shows each
+fenced crosspoint, so software reads ``FENCE`` to find the rows to resync.
+
 Reset
 -----
 
@@ -2679,7 +2722,10 @@ A reset of ``rst_ni`` resets every register of the instance:
   multicast area, area counters zero; the link and pointer memories are not
   reset, and an init sweep writes every word with valid check bits in the
   first ``XP_DEPTH + 8`` clocks after reset (``STATUS.INIT_DONE``);
-* coalescer totals zero, every domain frozen with its revoke repeats set;
+* coalescer totals zero, every domain frozen with its revoke repeats set,
+  and every round robin of the coalescer at domain 0; the refresh turn of
+  the first aligned slot takes domain 0, and its egress header is not valid
+  (Egress header);
 * egress credit trackers waiting for every area to report empty;
 * every shaping bucket disabled and counted as full;
 * every ``MARK`` register 0, so no cell is marked;
@@ -2696,7 +2742,7 @@ split link too), and every valid output is low. An APB access whose setup phase 
 completes in the second clock with no wait state: a read returns the
 register's reset value and a write takes effect.
 A port enable written during the init sweep takes effect when the sweep
-ends.
+ends (Revoke and grant, The enable walk).
 
 Split build: each chip has its own reset, and the other chip takes the link
 down and goes on (Split across two chips, Reset of one chip). After reset
@@ -2709,11 +2755,12 @@ Registers
 The APB4 slave has a 16-bit byte address (``paddr_i[15:0]``), 32-bit data,
 ``pstrb_i`` honoured per byte, and ``pready_o`` always high. An access to an
 unmapped address completes with ``pslverr_o`` high and reads zero. A read
-returns the value that the register holds in the clock of its setup phase. Counters
-are 32-bit and saturate, and a write of any value clears one. Limit and weight
-fields hold 1 to 255, and a write of 0 stores 1. Shadowed registers are
-written and read at their shadow; ``COMMIT`` moves every shadow to its live
-copy at the next slot boundary. A slot boundary is the end of a phase 7
+returns the value that the register holds in the clock of its setup phase.
+Counters are 32-bit and saturate, and a write of any value clears one at the
+end of its access phase, keeping the events counted in that clock. Limit and
+weight fields hold 1 to 255, and a write of 0 stores 1. Shadowed registers
+are written and read at their shadow; ``COMMIT`` moves every shadow to its
+live copy at the next slot boundary. A slot boundary is the end of a phase 7
 clock while the instance is aligned, and the new values are live from the
 phase 0 that follows, after any waiting clocks.
 
@@ -2749,9 +2796,10 @@ offset name                access reset        fields
 0x034  ERR_INJECT          RW     0            [0] arm, [1] pointer memory, [2] double,
                                                [3] arbiter context memory, [15:8] bank (the
                                                output for [3]), [23:16] bit; flips bits of
-                                               the next write, clears when done
+                                               the next write (Errors), clears when done
 0x040  IRQ_STATUS          W1C    0            see below
-0x044  IRQ_ENABLE          RW     0            same bits; ``irq_o`` = OR of status and enable
+0x044  IRQ_ENABLE          RW     0            same bits; ``irq_o`` is registered, the OR of
+                                               status and enable of the clock before
 0x048  IRQ_TEST            WO     0            a write sets the written status bits
 0x050  VIOLATION_CAPTURE   RO     0            [31] valid, [21:16] row, [11:8] output,
                                                [2:0] area; a write clears
@@ -2865,13 +2913,17 @@ moves the fresh pointers of row i to the new area.
 merges its byte strobes first and then stores a rate above 65,536 as
 65,536. The register reads back the value stored, so a rate or depth of 0
 reads 0 and counts as 1. Bits [19:17] and [23:21] are reserved and read 0.
-Offsets 0x14 to 0x1C of every 32-byte block, and the blocks and counters of
-outputs at or above ``NUM_OUTPUTS``, are not mapped. The same holds for
-``MARK`` and ``CNT_MARKED``: their words of outputs at or above
-``NUM_OUTPUTS`` are not mapped. So do ``SHARE``, ``SHARE_LIVE``,
-``CNT_LOAN``, ``CNT_TAKE`` and ``CNT_RECALL``. Bits of ``SHARE`` outside its
-fields are reserved and read 0, and a write merges its byte strobes before it
-clamps G. ``SHARE_LIVE`` changes as described under Dynamic sharing.
+Bits of ``SHARE`` outside its fields are reserved and read 0, and a write
+merges its byte strobes before it clamps G. ``SHARE_LIVE`` changes as
+described under Dynamic sharing.
+
+The words of every table and per-input or per-output counter for inputs at
+or above ``NUM_INPUTS`` or outputs at or above ``NUM_OUTPUTS``, the fourth
+word of each ``CLASS_MODE`` block (0x60C + 16 o), offsets 0x14 to 0x1C of
+each 32-byte ``SHAPE`` block and ``WRR_WEIGHT`` words past byte
+``NUM_INPUTS * NUM_OUTPUTS - 1`` are not mapped. Both ``FENCE`` words of an
+output below ``NUM_OUTPUTS`` are mapped, and their bits of rows at or above
+``NUM_INPUTS`` read 0.
 
 The C register header for software is ``sw/rdg_regs.h``.
 
