@@ -55,18 +55,15 @@ at the top level. These checks were run in part or not at all:
        laid out alone, were laid out again (``make pnr_unit``) and met every
        timing and routing target, and the equivalence checks of their
        routed netlists passed. The ingress credit manager was laid out again
-       on the RTL with the loan in the grant operand (``make pnr_unit
-       UNIT=icrd``, 443,951 cells), and every net is routed with no router
-       violation and positive setup and hold slack at both corners. The
-       equivalence check of that routed netlist, now on four threads with a
-       two-hour budget, proved it equal to its RTL in 15 minutes, so this
-       run meets every target (``pnr/README.rst``). The routed netlist of
-       the sharing RTL before that change was never proven. The recall
+       on the RTL with the grant walker's choice from phase 5 (``make
+       pnr_unit UNIT=icrd``, 447,296 cells), and every net is routed with no
+       router violation, setup and hold slack are positive at both corners,
+       and the equivalence check proved the routed netlist equal to its RTL
+       (``pnr/README.rst``). The recall
        picker sits between the banks and the instance and is laid out with
        no unit. It was synthesized alone (``make synth_unit UNIT=qm_recall``)
        and meets the clock. The queue bank with its own phase copies was
-       not laid out again (``make pnr_unit UNIT=qm_bank`` was not run), nor
-       the credit manager after the removal of its unread wire. The bank
+       not laid out again (``make pnr_unit UNIT=qm_bank`` was not run). The bank
        alone meets the clock in synthesis by 10 ps at full size (``make
        synth_unit UNIT=qm_bank``).
    * - Gate-level runs
