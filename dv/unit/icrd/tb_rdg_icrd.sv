@@ -12,7 +12,10 @@
 // against max(G, n) - n, and recalls revoke and grant single domains. A last part, after a
 // reset, lays directed grants on unfrozen peer domains over the random records, in the landing
 // of a loan record of the same domain and in the landings around it, and compares every total
-// of the coalescer in every slot.
+// of the coalescer in every slot. A walk part, after further resets, drives an enable, a
+// disable, a mode change or a resize to arrive in phase 5, 6 or 7 while a row's domains are
+// granted, and checks every lookup and control record against a clock-by-clock model of the
+// walk's choice.
 
 `timescale 1ns / 1ps
 
@@ -1541,6 +1544,309 @@ module tb_rdg_icrd;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Walk model
+  // The walker registers its settings on entry, so a setting driven in phase k arrives in
+  // phase k + 1. We keep what those registers hold in each clock, the grants since each domain
+  // became live and the enable wait, and make the choice of phase 5 by the rule: the first
+  // fresh domain in domain order among those live at phase 5, when the wait is over and no
+  // enable arrives in that clock. The domain is looked up at phase 0 of the next slot and
+  // granted there when the walk is open at phase 3 and it still waits for its grant.
+
+  localparam int unsigned WalkKinds = 4;
+  localparam int unsigned McIndex = NO * NUM_SUBPORTS;
+
+  logic [NI-1:0] walk_input;
+  logic [NO-1:0] walk_output;
+  logic [NO-1:0] walk_mode;
+  logic [NI-1:0] walk_mc;
+  bit            walk_granted [NI][RowDomains];
+  int unsigned   walk_wait;
+  int unsigned   walk_rounds;
+  int unsigned   walk_grants;
+  int unsigned   walk_lookups;
+  int unsigned   walk_prop_checks;
+  // Choices that the live sets of phase 6 would have changed, by kind and DRAIN_TIME (2 or more
+  // counted as 2), and the rounds that must reach one
+  int unsigned   walk_reached [WalkKinds][3];
+  int unsigned   walk_floor [WalkKinds][3];
+
+  function automatic bit walk_live(int unsigned row, int unsigned d);
+    if (!walk_input[row]) return 0;
+    if (d == McIndex) return walk_mc[row];
+    return walk_output[d / NUM_SUBPORTS] && (d % NUM_SUBPORTS == 0 || walk_mode[d / NUM_SUBPORTS]);
+  endfunction
+
+  function automatic bit walk_fresh(int unsigned row, int unsigned d);
+    return walk_live(row, d) && !walk_granted[row][d];
+  endfunction
+
+  // First fresh domain in domain order from row start on, or inside that row alone
+  function automatic bit walk_first(int unsigned start, bit one_row, output int row, output int d);
+    row = -1;
+    d = -1;
+    for (int unsigned i = start; i < NI; i++) begin
+      if (walk_input[i]) begin
+        for (int unsigned n = 0; n < RowDomains; n++) begin
+          if (walk_fresh(i, n)) begin
+            row = i;
+            d = n;
+            return 1;
+          end
+        end
+      end
+      if (one_row) return 0;
+    end
+    return 0;
+  endfunction
+
+  function automatic string walk_name(int unsigned row, int unsigned d);
+    if (d == McIndex) return $sformatf("(%0d, multicast)", row);
+    return $sformatf("(%0d, %0d, %0d)", row, d / NUM_SUBPORTS, d % NUM_SUBPORTS);
+  endfunction
+
+  function automatic ctrl_record_t walk_record(int unsigned row, int unsigned d);
+    ctrl_record_t c;
+    c = '0;
+    c.kind = CTRL_GRANT;
+    c.scope = SCOPE_DOMAIN;
+    c.mc = d == McIndex;
+    c.row = INPUT_W'(row);
+    c.output_index = c.mc ? '0 : OUTPUT_W'(d / NUM_SUBPORTS);
+    c.subport = c.mc ? '0 : SUBPORT_W'(d % NUM_SUBPORTS);
+    c.amount = LIMIT_W'(own_limit(row, d));
+    return c;
+  endfunction
+
+  // One round after a reset with the upper half of the group's ports enabled (ports 8 to 15 in
+  // group 0 at full size). The setting of the kind is driven so that it arrives in the given
+  // phase of the slot whose phase 5 choice is domain number target of the first walked row:
+  //   0 the enable of the group's first port (its input and its output)
+  //   1 a disable of the walked row's input
+  //   2 sub-port mode on the first walked output
+  //   3 a multicast area of 0 on the walked row
+  // In the chip only an enable can arrive there, since a disable, a mode change and a resize of
+  // a live port apply under the hold of a drain. Kinds 1 to 3 check at the unit that the
+  // candidates are exactly the fresh domains of phase 5.
+  task automatic walk_round(int unsigned kind, int unsigned drain, int unsigned arrival,
+                            int unsigned target);
+    int unsigned   half;
+    int unsigned   base;
+    int unsigned   walked_row;
+    int unsigned   index;
+    int unsigned   slot;
+    int unsigned   quiet;
+    int unsigned   limit;
+    int unsigned   errors_before;
+    int            change_slot;
+    bit            applied;
+    bit            finished;
+    bit            arrives;
+    bit            open;
+    bit            grant_due;
+    int            pick_row;
+    int            pick_index;
+    int            due_row;
+    int            due_index;
+    ctrl_record_t  want;
+    logic [NI-1:0] next_input;
+    logic [NO-1:0] next_output;
+    logic [NO-1:0] next_mode;
+    logic [NI-1:0] next_mc;
+    logic [NI-1:0] last_input;
+    logic [NO-1:0] last_output;
+    logic [NO-1:0] last_mode;
+    logic [NI-1:0] last_mc;
+
+    half = NO / 2;
+    base = group * NO;
+    walked_row = base + half;
+
+    // Reset, aligned from the first clock, no traffic and no drain
+    @(negedge clk);
+    rst_n = 1'b0;
+    aligned = 1'b1;
+    init_done = 1'b1;
+    strobe_permille = 0;
+    phase_strobe = 1'b0;
+    input_enable = '0;
+    output_enable = '0;
+    for (int unsigned k = half; k < NO; k++) begin
+      input_enable[base + k] = 1'b1;
+      output_enable[k] = 1'b1;
+    end
+    subport_mode = '0;
+    share_cfg = '0;
+    for (int unsigned i = 0; i < NI; i++) begin
+      mc_area[i] = COUNT_W'(2);
+      mc_limit[i] = LIMIT_W'(2);
+    end
+    for (int unsigned o = 0; o < NO; o++) uc_limit[o] = LIMIT_W'(3);
+    drain_time = DRAIN_TIME_W'(drain);
+    revoke_req = '0;
+    grant_req = '0;
+    decision = '0;
+    mc_release = '0;
+    immediate = '0;
+    records_in = '0;
+    uc_occupancy = '0;
+    mc_occupancy = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    walk_input = '0;
+    walk_output = '0;
+    walk_mode = '0;
+    walk_mc = '0;
+    foreach (walk_granted[i, d]) walk_granted[i][d] = 0;
+    walk_wait = 0;
+    last_input = '0;
+    last_output = '0;
+    last_mode = '0;
+    last_mc = '0;
+    next_input = input_enable;
+    next_output = output_enable;
+    next_mode = subport_mode;
+    for (int unsigned i = 0; i < NI; i++) next_mc[i] = mc_area[i] != '0;
+    case (kind)
+      0: index = (target < half) ? (half + target) * NUM_SUBPORTS : McIndex;
+      3: index = McIndex;
+      default: index = (half + target) * NUM_SUBPORTS;
+    endcase
+    slot = 0;
+    quiet = 0;
+    change_slot = -1;
+    applied = 0;
+    finished = 0;
+    grant_due = 0;
+    pick_row = -1;
+    pick_index = -1;
+    due_row = -1;
+    due_index = -1;
+    limit = SLOT_CYCLES * (2 * NI * RowDomains / NO + drain + 40);
+    errors_before = rdg_unit_check_pkg::errors;
+
+    // A round ends with the slot of its first mismatch, after which the model and the walker
+    // hold different grants.
+    for (int unsigned cycle = 0; cycle < limit && !finished; cycle++) begin
+      int unsigned phase_index;
+      @(negedge clk);
+      walk_input = next_input;
+      walk_output = next_output;
+      walk_mode = next_mode;
+      walk_mc = next_mc;
+      if (!$onehot(phase)) begin
+        fail($sformatf("walk part: phase %b in an aligned slot without strobes", phase));
+        break;
+      end
+      phase_index = $clog2(phase);
+      if (phase_index == 0) slot++;
+      arrives = |(walk_input & ~last_input) || |(walk_output & ~last_output);
+      open = walk_wait == 0 && !arrives;
+
+      case (phase_index)
+        0: begin
+          due_row = pick_row;
+          due_index = pick_index;
+          pick_row = -1;
+          pick_index = -1;
+          if (due_row >= 0) begin
+            walk_lookups++;
+            if (occ_query.valid !== 1'b1 || occ_query.row != INPUT_W'(due_row) ||
+                occ_query.output_index != ((due_index == McIndex) ? '0 : OUTPUT_W'(due_index / NUM_SUBPORTS))) begin
+              fail($sformatf("walk part, kind %0d, DRAIN_TIME %0d, arrival in phase %0d: slot %0d looks up %p, expected the crosspoint of %s",
+                             kind, drain, arrival, slot, occ_query, walk_name(due_row, due_index)));
+            end
+          end else if (occ_query.valid !== 1'b0) begin
+            fail($sformatf("walk part, kind %0d, DRAIN_TIME %0d, arrival in phase %0d: slot %0d looks up %p with no choice",
+                           kind, drain, arrival, slot, occ_query));
+          end
+        end
+        3: grant_due = due_row >= 0 && open && walk_fresh(due_row, due_index);
+        PH_DECISION: begin
+          want = grant_due ? walk_record(due_row, due_index) : '0;
+          if (records_out.ctrl !== want) begin
+            fail($sformatf("walk part, kind %0d, DRAIN_TIME %0d, arrival in phase %0d: slot %0d sends %p, expected %p",
+                           kind, drain, arrival, slot, records_out.ctrl, want));
+          end
+          if (grant_due) begin
+            walk_granted[due_row][due_index] = 1;
+            walk_grants++;
+          end
+          grant_due = 0;
+        end
+        5: if (open) void'(walk_first(0, 0, pick_row, pick_index));
+        6: begin
+          int alt_row;
+          int alt_index;
+          if (pick_row >= 0) begin
+            void'(walk_first(pick_row, 1, alt_row, alt_index));
+            if (alt_index != pick_index) walk_reached[kind][(drain > 2) ? 2 : drain]++;
+          end
+        end
+        default: ;
+      endcase
+
+      // End of the clock: grants of domains that stopped being live go, an enable restarts the
+      // wait, and phase 0 counts it down
+      if (walk_input != last_input || walk_output != last_output || walk_mode != last_mode ||
+          walk_mc != last_mc) begin
+        foreach (walk_granted[i, d]) if (!walk_live(i, d)) walk_granted[i][d] = 0;
+      end
+      if (arrives) walk_wait = drain;
+      else if (phase_index == 0 && walk_wait > 0) walk_wait--;
+      last_input = walk_input;
+      last_output = walk_output;
+      last_mode = walk_mode;
+      last_mc = walk_mc;
+
+      // The slot of the change is the one whose phase 5 picks the target
+      if (phase_index == PH_DECISION) begin
+        int next_row;
+        int next_index;
+        bit any;
+        any = walk_first(0, 0, next_row, next_index);
+        if (change_slot < 0 && walk_wait == 0 && any && next_row == walked_row &&
+            next_index == index) begin
+          change_slot = slot;
+        end
+        if (applied && !any && slot > change_slot + drain + 2) quiet++;
+        else quiet = 0;
+        finished = quiet >= 3;
+      end
+      if (!applied && change_slot == slot && phase_index == arrival - 1) begin
+        case (kind)
+          0: begin
+            input_enable[base] = 1'b1;
+            output_enable[0] = 1'b1;
+          end
+          1: input_enable[walked_row] = 1'b0;
+          2: subport_mode[half] = 1'b1;
+          default: mc_area[walked_row] = '0;
+        endcase
+        applied = 1;
+      end
+      next_input = init_done ? input_enable : '0;
+      next_output = init_done ? output_enable : '0;
+      next_mode = subport_mode;
+      for (int unsigned i = 0; i < NI; i++) next_mc[i] = mc_area[i] != '0;
+      if (phase_index == SLOT_CYCLES - 1 && rdg_unit_check_pkg::errors != errors_before) break;
+    end
+
+    if (rdg_unit_check_pkg::errors == errors_before) begin
+      if (!applied) begin
+        fail($sformatf("walk part, kind %0d, DRAIN_TIME %0d: the walk never chose %s", kind, drain,
+                       walk_name(walked_row, index)));
+      end else if (!finished) begin
+        fail($sformatf("walk part, kind %0d, DRAIN_TIME %0d, arrival in phase %0d: the walk did not finish",
+                       kind, drain, arrival));
+      end
+    end
+    if (arrival == 6) walk_floor[kind][(drain > 2) ? 2 : drain]++;
+    walk_prop_checks += dut.u_grant.u_walk_props.checks;
+    walk_rounds++;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Configuration helpers
 
   function automatic share_cfg_t random_share();
@@ -2116,7 +2422,7 @@ module tb_rdg_icrd;
     // Part 5: random records again after a reset, with directed landings of grants on unfrozen
     // peer domains beside a record of the same domain, and loans in the landing before and
     // after a grant. Every total of the coalescer is compared in every slot. The part comes
-    // last, so that the slots it adds leave the random choices of the other parts as they were.
+    // after parts 1 to 4, so that the slots it adds leave their random choices as they were.
     begin
       int unsigned beside_loan_before;
       int unsigned beside_plain_before;
@@ -2204,6 +2510,49 @@ module tb_rdg_icrd;
       end
     end
 
+    // Part 6: the enable walk's choice around a setting that arrives in phase 5, 6 or 7 of the
+    // slot whose phase 5 picks a domain of the first walked row. The enable rounds run at
+    // DRAIN_TIME 0, 1 and 2, first with the domain of the row's next to last output as the
+    // target and then with a random one. The part comes last for the reason of part 5.
+    begin
+      automatic int unsigned arrivals [3] = '{5, 6, 7};
+      int unsigned half;
+      half = NO / 2;
+      walk_rounds = 0;
+      walk_grants = 0;
+      walk_lookups = 0;
+      walk_prop_checks = 0;
+      foreach (walk_reached[k, t]) begin
+        walk_reached[k][t] = 0;
+        walk_floor[k][t] = 0;
+      end
+      for (int unsigned drain = 0; drain <= 2; drain++) begin
+        foreach (arrivals[a]) begin
+          walk_round(0, drain, arrivals[a], half - 2);
+          walk_round(0, drain, arrivals[a], $urandom_range(0, half));
+        end
+      end
+      for (int unsigned drain = 0; drain <= 1; drain++) begin
+        foreach (arrivals[a]) begin
+          walk_round(1, drain, arrivals[a], $urandom_range(0, half - 1));
+          walk_round(2, drain, arrivals[a], $urandom_range(1, half - 1));
+          walk_round(3, drain, arrivals[a], half);
+        end
+      end
+      $display("walk part: %0d rounds, %0d grants, %0d lookups, %0d walk choices checked against phase 5",
+               walk_rounds, walk_grants, walk_lookups, walk_prop_checks);
+      $display("walk part: choices that phase 6 would change, enable at DRAIN_TIME 0, 1, 2: %0d, %0d, %0d of %0d, %0d, %0d; disable %0d of %0d, sub-port mode %0d of %0d, multicast area %0d of %0d",
+               walk_reached[0][0], walk_reached[0][1], walk_reached[0][2], walk_floor[0][0],
+               walk_floor[0][1], walk_floor[0][2], walk_reached[1][0] + walk_reached[1][1],
+               walk_floor[1][0] + walk_floor[1][1], walk_reached[2][0] + walk_reached[2][1],
+               walk_floor[2][0] + walk_floor[2][1], walk_reached[3][0] + walk_reached[3][1],
+               walk_floor[3][0] + walk_floor[3][1]);
+      foreach (walk_reached[k, t]) begin
+        if (walk_floor[k][t] == 0 && !(k > 0 && t == 2)) fail($sformatf("walk part: no round of kind %0d at DRAIN_TIME %0d", k, t));
+        if (walk_reached[k][t] < walk_floor[k][t]) fail("the walk part missed a case");
+      end
+      if (walk_prop_checks == 0) fail("walk part: no walk choice reached the phase 5 assertion");
+    end
 
     report_result();
     $finish;
@@ -2215,6 +2564,18 @@ module tb_rdg_icrd;
       assign dut_total[l][d] = dut.g_local[l].u_input.g_domain[d].total_q;
     end
   end
+
+  // Walk choices against the fresh matrix of phase 5, in every part
+  bind rdg_icrd_grant rdg_icrd_grant_props u_walk_props (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .phase_i     (phase_i),
+      .fresh_i     (fresh),
+      .choose_set_i(choose_set_q),
+      .row_found_i (row_found),
+      .row_first_i (row_first),
+      .candidates_i(candidates_q)
+  );
 
   // Proof property as a concurrent assertion: the credit invariant of every domain of the
   // first and the last local input, against the coalescer's own totals, in the flow part
