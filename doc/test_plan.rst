@@ -51,7 +51,9 @@ Features and tests
    * - Credit flow
      - egress credits and their reports, ingress totals, revoke and grant,
        refresh, lost updates, the exchange between the instances, limits
-       from 1 to the area size and round trips from 2 to 64
+       from 1 to the area size and round trips from 2 to 64, and the grant
+       walker's choice when an enable, a disable, a mode change or a resize
+       arrives in phase 5, 6 or 7 of a slot (the walk part of ``icrd_*``)
      - ``ecrd_*``, ``icrd_*``, ``fcx_*``, ``chip_uc_limit1_rtt64``,
        ``chip_uc_limits``, ``chip_uc_refresh``, ``review_lost_update``,
        ``review_egress_loop*``
