@@ -47,9 +47,9 @@ at the top level. These checks were run in part or not at all:
    * - Synthesis of the instance
      - ``make synth`` and ``make synth_layout`` ran on the current RTL,
        each with the machine to itself. The full size misses 533 MHz by
-       123 ps (Targets not met). The layout size meets it by 46.8 ps,
+       132 ps (Targets not met). The layout size meets it by 57.7 ps,
        with its worst path from the slot timer's aligned flag to an egress
-       credit counter, as before (README).
+       credit flag, as before (README).
    * - Layout with sharing and plane switch-over
      - The units that sharing and plane switch-over changed, and that are
        laid out alone, were laid out again (``make pnr_unit``) and met every
@@ -68,7 +68,7 @@ at the top level. These checks were run in part or not at all:
        synth_unit UNIT=qm_bank``).
    * - Gate-level runs
      - ``make gate`` ran on the current RTL and passed the reset check and
-       ``chip_uc_perm_rtt2`` (349,385 cells per instance). It runs one chip
+       ``chip_uc_perm_rtt2`` (349,408 cells per instance). It runs one chip
        test on the netlists, from unknown state rather than the random state
        of the test list, whose trial mode took 50 minutes to reach the first
        slot, so no other chip test ran at gate level on this RTL.
@@ -193,22 +193,23 @@ Targets not met
 
 Two targets of the requirements are missed where they were measured.
 
-* The full-size instance misses 533 MHz by 123 ps in synthesis (``make
-  synth`` on the current RTL, the best of four runs, with the machine to
-  itself). Flat, the instance with sharing held 24.4 GB after 4 minutes and
+* The full-size instance misses 533 MHz in synthesis (``make synth``, with
+  the machine to itself), by 132 ps on the current RTL and by 123 ps, the
+  best figure of five runs, on the RTL before the grant walker's choice from
+  phase 5, which lies on none of the failing paths. Flat, the instance with sharing held 24.4 GB after 4 minutes and
   was stopped by the out-of-memory killer of the 23 GB machine, so the queue
   bank is built once as a kept module for its 256 places, and nothing
   buffers a net at its ports. The run before the phase copies missed by
   130 ps on the slot timer's phase register into the phase inputs of the
   kept banks. Every bank now loads its own copy of the phase from the
-  timer's next phase, and no path from the phase misses, but the run misses
-  by 123 ps on the next border: an arbiter's decision register into the
-  decision inputs of the 16 banks of its column
-  (``gen_output[11].u_oarb.decision_q[8]`` to
-  ``u_qm.g_group[15].g_column[11].u_bank/decision_i[8]``). The same step, a
+  timer's next phase, and no path from the phase misses, but the runs miss
+  on the next border: an arbiter's decision register into the decision
+  inputs of the 16 banks of its column
+  (``gen_output[1].u_oarb.decision_q[10]`` to
+  ``u_qm.g_group[14].g_column[1].u_bank/decision_i[10]`` in the last run). The same step, a
   copy of the decision per bank loaded where the arbiter loads its own, or a
   layout of the banks as hard blocks with their own input timing, is the
-  next one. The layout size (``make synth_layout``) meets the clock by 46.8 ps on the current RTL. Every unit alone meets the clock.
+  next one. The layout size (``make synth_layout``) meets the clock by 57.7 ps on the current RTL. Every unit alone meets the clock.
 * ``make ci`` takes longer than its aim of 30 minutes (Time of a CI run,
   above).
 
@@ -431,7 +432,7 @@ under release 1.0's rule, pass with the slot stretch and left
 Mutants that survive
 --------------------
 
-A hundred and sixteen mutants (deliberate one-line test bugs in copies of
+A hundred and twenty-one mutants (deliberate one-line test bugs in copies of
 the RTL, listed in ``dv/mutants.tsv``) run in CI. Seven were drawn from the lines
 that output rate shaping added to the arbiter and the register block, and
 eleven (m063 to m073) from the lines of congestion marking, each against the
@@ -521,3 +522,15 @@ of the queue banks: m120 of the slot timer's next aligned flag, against
 by hand. m124 drops the plus one of a grant that lands beside a loan, against
 ``icrd_chiptest_group0``. Each was killed by ``make mutants`` (m121 only
 since the bank testbench checks the dequeue record in phase 0).
+
+Five rows (m125 to m129) were written by hand against the grant walker's
+copies of phase 5: the walk's candidates built from the input, output,
+sub-port mode or multicast register of phase 6 in place of its copy, and
+from the whole fresh matrix of phase 6, as before the copies. Each runs
+``icrd_chiptest_group0``, whose walk part makes a setting arrive in phase 5,
+6 or 7 of a walked slot, and ``make mutants`` killed all five. Only an enable
+can arrive in phase 6 at chip level, because a disable, a mode change and a
+resize of a live port apply under the drain's hold and a direct write of
+the mode or area takes effect only on a disabled port. So m125, m127 and
+m128 change nothing that the pins can see, and only the unit testbench,
+which drives the settings itself, kills them.
