@@ -812,24 +812,17 @@ class rdg_drain_model;
     return (group * NUM_OUTPUTS + index / NUM_SUBPORTS) * NUM_SUBPORTS + index % NUM_SUBPORTS;
   endfunction
 
-  // The first row with a domain waiting for its enable grant, by the
-  // enables of one clock, and its first such domain by those of the next
-  function bit first_fresh(bit [NUM_PORTS-1:0] row_enables, bit [NUM_PORTS-1:0] domain_enables, output int row,
-                           output int domain);
+  // The first domain in domain order that waits for its enable grant
+  function bit first_fresh(bit [NUM_PORTS-1:0] enables, output int row, output int domain);
     row = -1;
     domain = -1;
-    for (int candidate = 0; candidate < NUM_INPUTS && row < 0; candidate++)
+    for (int candidate = 0; candidate < NUM_INPUTS; candidate++)
       for (int index = 0; index <= NUM_OUTPUTS * NUM_SUBPORTS; index++)
-        if (walk_fresh(row_enables, candidate, row_domain(candidate, index))) begin
+        if (walk_fresh(enables, candidate, row_domain(candidate, index))) begin
           row = candidate;
-          break;
+          domain = row_domain(candidate, index);
+          return 1;
         end
-    if (row < 0) return 0;
-    for (int index = 0; index <= NUM_OUTPUTS * NUM_SUBPORTS; index++)
-      if (walk_fresh(domain_enables, row, row_domain(row, index))) begin
-        domain = row_domain(row, index);
-        return 1;
-      end
     return 0;
   endfunction
 
@@ -922,7 +915,7 @@ class rdg_drain_model;
       end
     choice_valid = 0;
     if (set_waits(u) || !walk_open(5)) return;
-    if (!first_fresh(enabled_at[5], enabled_at[6], row, domain)) return;
+    if (!first_fresh(enabled_at[5], row, domain)) return;
     choice_valid = 1;
     choice_slot = u + 1;
     choice_row = row;
@@ -936,7 +929,7 @@ class rdg_drain_model;
     int row;
     int domain;
     if (wait_at[6] != 0 || turns.size() > 0) return 1;
-    return first_fresh(enabled_at[6], enabled_at[6], row, domain);
+    return first_fresh(enabled_at[6], row, domain);
   endfunction
 
   // Status reads are checked once the model has passed their slot
