@@ -17,5 +17,6 @@ dv/tests/rdg_mark_drain_test_pkg.sv
 dv/tests/rdg_strobe_test_pkg.sv
 dv/tests/rdg_share_test_pkg.sv
 dv/tests/rdg_plane_test_pkg.sv
+dv/tests/rdg_walk_test_pkg.sv
 dv/env/rdg_chip_dut.sv
 dv/tests/rdg_chip_tb.sv

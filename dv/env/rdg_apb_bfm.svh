@@ -77,6 +77,13 @@ class rdg_apb;
   task access(bit write, int group, int offset, logic [31:0] write_data, logic [3:0] strobe,
               output logic [31:0] read_data, output bit error);
     lock.get();
+    transfer(write, group, offset, write_data, strobe, read_data, error);
+    lock.put();
+  endtask
+
+  // One transfer from the next clock on, with the bus already held
+  task transfer(bit write, int group, int offset, logic [31:0] write_data, logic [3:0] strobe,
+                output logic [31:0] read_data, output bit error);
     @(negedge vif.clk);
     vif.psel = 1'b1;
     vif.penable = 1'b0;
@@ -103,7 +110,27 @@ class rdg_apb;
     @(negedge vif.clk);
     idle();
     accesses++;
+  endtask
+
+  // A write whose access phase is the given phase of the given slot, which
+  // must still be ahead. Slots are counted without waiting clocks.
+  task write_at(int group, int offset, logic [31:0] data, int slot, int phase);
+    int slot_clocks = SLOT_CYCLES;
+    int access_clock = slot * slot_clocks + phase;
+    logic [31:0] unused;
+    bit error;
+    lock.get();
+    @(posedge vif.clk);
+    while (int'(current_slot) * slot_clocks + current_phase < access_clock - 2) @(posedge vif.clk);
+    if (int'(current_slot) * slot_clocks + current_phase != access_clock - 2)
+      tb_error($sformatf("APB: write of instance %0d offset %h meant for phase %0d of slot %0d, and the bus was free only in phase %0d of slot %0d",
+                         group, offset, phase, slot, current_phase, current_slot));
+    transfer(1, group, offset, data, 4'hF, unused, error);
     lock.put();
+    if (error) tb_error($sformatf("APB: write of instance %0d offset %h gave pslverr", group, offset));
+    if (end_slot != slot || end_phase != phase)
+      tb_error($sformatf("APB: write of instance %0d offset %h ended in phase %0d of slot %0d, meant for phase %0d of slot %0d",
+                         group, offset, end_phase, end_slot, phase, slot));
   endtask
 
   task write(int group, int offset, logic [31:0] data, logic [3:0] strobe = 4'hF);
@@ -215,6 +242,28 @@ class rdg_regs;
       end
     cfg.port_enable = mask;
     for (int group = 0; group < NUM_GROUPS; group++) cfg.group_off[group] = '0;
+  endtask
+
+  // PORT_EN_LO of one instance, with its access phase in the given phase
+  // of the given slot. The other instances keep their enables until they
+  // are written.
+  task set_port_enable_in(int group, bit [NUM_PORTS-1:0] mask, int slot, int phase);
+    logic [63:0] wide = 64'(mask);
+    bit [NUM_PORTS-1:0] old[NUM_GROUPS];
+    for (int other = 0; other < NUM_GROUPS; other++)
+      for (int port = 0; port < NUM_PORTS; port++) old[other][port] = cfg.enabled_in(other, port);
+    for (int port = 32; port < NUM_PORTS; port++)
+      if (mask[port] && !old[group][port]) tb_error($sformatf("timed enable of port %0d, above PORT_EN_LO", port));
+    if (plane != null) plane.enable_write_start(mask, old);
+    apb.write_at(group, REG_PORT_EN_LO, wide[31:0], slot, phase);
+    if (plane != null) plane.enable_write_end(current_slot);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!mask[port] || old[group][port]) continue;
+      cfg.set_enable_in(group, port, 1);
+      if (share == null) continue;
+      share.apply_reset_row(group, port);
+      if (port / NUM_OUTPUTS == group) share.apply_reset_column(port);
+    end
   endtask
 
   task set_drain_timeout(int group, int slots);

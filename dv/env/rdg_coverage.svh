@@ -340,6 +340,15 @@ class rdg_coverage;
     }
   endgroup
 
+  // An enable that arrives in phase 6 or 7 of a slot at whose end the walk
+  // has chosen an enable grant at phase 5
+  covergroup walk_cg with function sample(int phase);
+    phase_cp: coverpoint phase {
+      bins phase_6 = {6};
+      bins phase_7 = {7};
+    }
+  endgroup
+
   covergroup plane_cg with function sample(int kind);
     kind_cp: coverpoint kind {
       bins left_set_marker = {PLANE_LEFT_SET_MARKER};
@@ -367,6 +376,7 @@ class rdg_coverage;
   endgroup
 
   function new();
+    walk_cg = new();
     plane_cg = new();
     share_cg = new();
     strobe_cg = new();

@@ -98,6 +98,13 @@ class rdg_drain_model;
   int enable_grants;
   int enable_grants_withheld;
   int finishes_held;
+  grant_turn_t enable_log[$];
+  // Choices that stand when an enable arrives in phase 6 or 7 of their
+  // slot, by the phase, and those of them that went out although a domain
+  // of their row that the enable of phase 6 made live comes first
+  bit choice_late;
+  int late_enable_choices[SLOT_CYCLES];
+  int late_enable_grants;
   // the slot being run, clock by clock: the wait during each phase, an
   // enable arriving in it, and the enables seen from it on
   bit walk_aligned;
@@ -140,7 +147,9 @@ class rdg_drain_model;
     walk_wait = 0;
     arrivals.delete();
     choice_valid = 0;
+    choice_late = 0;
     issue_now = 0;
+    enable_log.delete();
     for (int row = 0; row < NUM_INPUTS; row++)
       for (int domain = 0; domain < NUM_DOMAINS; domain++) walk_granted[row][domain] = 0;
     for (int phase = 0; phase < SLOT_CYCLES; phase++) begin
@@ -826,6 +835,13 @@ class rdg_drain_model;
     return 0;
   endfunction
 
+  // The first waiting domain of one row
+  function int first_fresh_in_row(bit [NUM_PORTS-1:0] enables, int row);
+    for (int index = 0; index <= NUM_OUTPUTS * NUM_SUBPORTS; index++)
+      if (walk_fresh(enables, row, row_domain(row, index))) return row_domain(row, index);
+    return -1;
+  endfunction
+
   function bit revoke_in(int u);
     if (!running) return 0;
     if (step == STEP_RECALL) return u == recall_revoke_slot;
@@ -904,7 +920,10 @@ class rdg_drain_model;
     int row;
     int domain;
     if (issue_now) begin
+      grant_turn_t turn = '{u, choice_row, choice_domain};
       enable_grants++;
+      enable_log.push_back(turn);
+      if (choice_late) late_enable_grants++;
       model.grant_sent(choice_row, choice_domain, u, 1);
     end
     issue_now = 0;
@@ -914,12 +933,21 @@ class rdg_drain_model;
         if (!walk_live(walk_enabled, row, domain)) walk_granted[row][domain] = 0;
       end
     choice_valid = 0;
+    choice_late = 0;
     if (set_waits(u) || !walk_open(5)) return;
     if (!first_fresh(enabled_at[5], row, domain)) return;
     choice_valid = 1;
     choice_slot = u + 1;
     choice_row = row;
     choice_domain = domain;
+
+    // enables that arrive after the choice
+    for (int phase = 6; phase < SLOT_CYCLES; phase++)
+      if (arrival_at[phase]) begin
+        late_enable_choices[phase]++;
+        model.coverage.walk_cg.sample(phase);
+        if (phase == 6 && first_fresh_in_row(enabled_at[6], row) != domain) choice_late = 1;
+      end
   endfunction
 
   // Grants outstanding at the slot boundary, as the walker shows them in

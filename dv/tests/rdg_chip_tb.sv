@@ -35,6 +35,7 @@ module rdg_chip_tb;
     if (rdg_strobe_test_pkg::owns(name)) rdg_strobe_test_pkg::run_test(bus, seed, name);
     if (rdg_share_test_pkg::owns(name)) rdg_share_test_pkg::run_test(bus, seed, name);
     if (rdg_plane_test_pkg::owns(name)) rdg_plane_test_pkg::run_test(bus, seed, name);
+    if (rdg_walk_test_pkg::owns(name)) rdg_walk_test_pkg::run_test(bus, seed, name);
     if (rdg_shape_test_pkg::owns(name)) begin
       shape_test = new(bus, seed);
       shape_test.run(name);
