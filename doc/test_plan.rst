@@ -58,8 +58,10 @@ Features and tests
    * - Drain sequencer
      - mode change, resize, enable and disable with flush, resync, hardware
        resync after a CRC error, time-out, queued and refused requests; the
-       slot of every grant, enable grants included, and drains that meet the
-       enable grants of another port (``drain_meets_enable``)
+       slot of every grant, enable grants included, drains that meet the
+       enable grants of another port (``drain_meets_enable``), and enables
+       that arrive in every phase around the walk's choice (Enable walk,
+       below)
      - ``drain_unit_*``, ``drain_*``, ``cover_drain_outcomes``
    * - Registers and interrupts
      - reset values, shadows and commit, counters, captures, every interrupt
@@ -398,6 +400,71 @@ Exchange SEC-DED errors stay in the exchange's own testbench (``fcx_*``).
 The exchange records travel only between the instances, inside the chip, so
 no pin can corrupt one. ``IRQ_STATUS.XCH_DOUBLE`` is reached at the chip
 level only through ``IRQ_TEST``.
+
+Enable walk
+-----------
+
+The grant walker of an instance chooses the domain of an enable grant at
+the end of slot u among the domains live at phase 5 of u, and sends it in
+slot u + 1 unless the walk is closed at phase 3 (interface specification,
+Revoke and grant). So an enable that arrives in phase 6 or 7 does not change
+a choice already made. The reference model follows every ``PORT_EN`` write
+to the clock in which it reaches the walker and sends every enable grant in
+its slot, and the scoreboard fails an egress header that shows a grant
+before the model has sent it.
+
+The tests below place each ``PORT_EN`` write of one instance in a chosen
+clock (``set_port_enable_in``). They also check the model itself: the test
+package keeps a walk of its own, written from the rule alone for rounds in
+which no drain runs, and every enable grant of the model must equal it in
+slot and domain. The model counts the choices that stand when an enable
+arrives in phase 6 or 7 of their slot, and those of them that go out
+although a domain of their row that the enable of phase 6 made live comes
+first in domain order. In that case a walker that took the domain from the
+enables of phase 6 grants the new domain instead. Each test fails when the
+case it aims at was not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - test
+     - stimulus and check
+     - figures printed
+   * - ``drain_enable_phase6_dt1``
+     - ``DRAIN_TIME`` 1, port mode, ``MC_AREA`` 2, ``MC_LIMIT`` 2 and
+       ``UC_LIMIT`` 3, light unicast traffic. Local output 3 of every
+       instance is enabled at the bring-up, and outputs 1 and 2 then, with
+       the enable arriving in phase 4 of slot S + g at instance g. Inside a
+       row r of each walk, local output 0 is written with its access phase
+       in phase 4 of a slot w, so its enable arrives in phase 6.
+       Slot w + 1 must grant the domain chosen at phase 5 and slot w + 2
+       (0, 4g, 0), not (r, 4g, 0), in every instance, and the case must be
+       reached in every instance
+     - the slots and the two grants of each instance, the count of the
+       case
+   * - ``drain_enable_phase6_dt0``
+     - the same with ``DRAIN_TIME`` 0
+     - the same
+   * - ``drain_enable_timing``
+     - 20 rounds under unicast traffic with random modes and multicast
+       areas of 4. Two ports a and b are disabled through the drain
+       sequencer at ``DRAIN_TIME`` 150 and written back in each
+       instance, which draws its ``DRAIN_TIME`` from 0 to 3 and
+       the access phases from 3 to 7 (arrivals in phases 5, 6, 7, 0 and
+       1). The owner of b takes each pair of ``DRAIN_TIME`` and access
+       phase of b once, with b aimed at the slot whose choice is the
+       multicast domain of row a, which (a, b, 0) comes before. The
+       other instances write b in a slot drawn from the one before
+       their write of a to the end of their walk. Inputs a
+       and b send nothing until every instance has them again, because
+       the model applies a ``PORT_EN`` write to the header filter for
+       the whole slot of its access phase, also to the headers of that
+       slot before it. Every enable grant of the model must equal the
+       rule's walk, and a choice must stand at an enable of phase 6 and
+       of phase 7, with the case of phase 6 reached at least once
+     - arrivals by phase, writes by ``DRAIN_TIME``, grants compared, choices
+       standing by phase, the count of the case
 
 Dynamic sharing
 ---------------
@@ -871,6 +938,11 @@ no crosses: combinations that can happen are named bins of one value.
        same order, revoking a row in a slot before its reinit.
      - the ``chip_share_*`` tests of ``scripts/coverage.mk`` together;
        ``chip_share_recall_sparse`` is the one that drops recalls
+   * - ``walk_cg``
+     - an enable that arrives in phase 6 and one that arrives in phase 7 of
+       a slot at whose end the walk has chosen an enable grant at phase 5
+     - ``drain_enable_timing`` (both), ``drain_enable_phase6_dt0`` and
+       ``drain_enable_phase6_dt1`` (phase 6)
    * - ``arrival_cg``, ``departure_cg``
      - every arrival outcome for unicast and multicast; departures of every
        destination, class and latency range in both modes

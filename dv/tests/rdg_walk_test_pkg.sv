@@ -308,12 +308,12 @@ package rdg_walk_test_pkg;
 
     // Two ports a and b are disabled and enabled again in each round, under
     // traffic. Each instance draws its DRAIN_TIME (0 to 3) and the access
-    // phases (3 to 7) of its writes of a and then b. The owner of b takes
-    // every pair of DRAIN_TIME and access phase of b once over the 20 rounds,
-    // with b's write aimed at the slot whose choice is the multicast domain
-    // of row a, which (a, b, 0) comes before. The others write b in a slot
-    // drawn over their walk. Every enable grant of the model must equal the
-    // walk by the rule.
+    // phases (3 to 7) of its writes of a and b. The owner of b takes every
+    // pair of DRAIN_TIME and access phase of b once over the 20 rounds, with
+    // b's write aimed at the slot whose choice is the multicast domain of
+    // row a, which (a, b, 0) comes before. The others write b in a slot drawn
+    // from the one before their write of a to the end of their walk. Every
+    // enable grant of the model must equal the walk by the rule.
     task test_timing();
       int rounds = 20;
       int deck[$];
