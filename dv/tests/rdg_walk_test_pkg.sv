@@ -100,13 +100,13 @@ package rdg_walk_test_pkg;
       tb_error($sformatf("instance %0d: the predicted walk from slot %0d does not end", group, first_slot));
     endfunction
 
-    function string domain_name(int group, int row, int domain);
+    function string domain_name(int row, int domain);
       if (domain >= MC_DOMAIN_BASE) return $sformatf("(%0d, multicast %0d)", row, domain - MC_DOMAIN_BASE);
       return $sformatf("(%0d, %0d, %0d)", row, domain / NUM_SUBPORTS, domain % NUM_SUBPORTS);
     endfunction
 
-    function string turn_name(int group, grant_turn_t turn);
-      return $sformatf("slot %0d %s", turn.slot, domain_name(group, turn.row, turn.domain));
+    function string turn_name(grant_turn_t turn);
+      return $sformatf("slot %0d %s", turn.slot, domain_name(turn.row, turn.domain));
     endfunction
 
     // The model's enable grants of one instance from first_slot on
@@ -121,8 +121,8 @@ package rdg_walk_test_pkg;
       int wrong = 0;
       model_walk(group, first_slot, seen);
       for (int index = 0; index < expected.size() || index < seen.size(); index++) begin
-        string want = index < expected.size() ? turn_name(group, expected[index]) : "none";
-        string got = index < seen.size() ? turn_name(group, seen[index]) : "none";
+        string want = index < expected.size() ? turn_name(expected[index]) : "none";
+        string got = index < seen.size() ? turn_name(seen[index]) : "none";
         if (want == got) continue;
         wrong++;
         if (wrong <= 4)
@@ -288,15 +288,15 @@ package rdg_walk_test_pkg;
         end
         if (!target_seen)
           tb_error($sformatf("instance %0d: slot %0d does not grant %s, chosen before the enable of phase 6 of slot %0d", group,
-                             targets[group].slot, domain_name(group, targets[group].row, targets[group].domain),
+                             targets[group].slot, domain_name(targets[group].row, targets[group].domain),
                              targets[group].slot - 1));
         if (!next_seen)
           tb_error($sformatf("instance %0d: slot %0d does not grant %s, the first domain of the enable", group,
-                             targets[group].slot + 1, domain_name(group, 0, next_domain)));
+                             targets[group].slot + 1, domain_name(0, next_domain)));
         tb_info($sformatf("instance %0d: enable of port %0d in phase 6 of slot %0d, slot %0d grants %s and slot %0d %s; case reached %0d time(s)",
                           group, group * NUM_OUTPUTS, targets[group].slot - 1, targets[group].slot,
-                          domain_name(group, targets[group].row, targets[group].domain), targets[group].slot + 1,
-                          domain_name(group, 0, next_domain), late));
+                          domain_name(targets[group].row, targets[group].domain), targets[group].slot + 1,
+                          domain_name(0, next_domain), late));
         if (late == 0) tb_error($sformatf("instance %0d: the case was not reached, no grant went out ahead of a domain of an enable of phase 6", group));
       end
 
