@@ -372,7 +372,24 @@ Design limits found
        model follows the enable wait and the walk clock by clock, and it
        completes a drain or recall only at the end of a slot in which no
        grant of the instance waits. ``drain_meets_enable`` makes two
-       resyncs meet the enable grants of another port. For an enable
+       resyncs meet the enable grants of another port. The chip testbench
+       sees a grant only through the coalesced updates of the egress
+       headers, so a grant of the wrong domain is caught but a right grant
+       one slot late is not always caught. The enable walk tests
+       (``drain_enable_*``) therefore also compare every enable grant of the
+       model with a walk of their own, written from the specification's rule
+       alone. The model applies a direct ``PORT_EN`` write to the arrival
+       checks for the whole slot of its access phase, where the
+       specification (Arrival path) takes ``PORT_EN`` as it stands in phase 6,
+       so a header of an input enabled with an access phase of 6 or 7 in the
+       header's slot would be predicted one slot early. No test sends such a
+       header: ``drain_enable_timing`` keeps a re-enabled input silent until
+       every instance has been written, and sends no multicast, so the
+       model's fan-out filter and its egress credit wait at a direct enable
+       that follows a disable are not checked either. The test layer's own
+       record of the enables is updated only once all four instances have
+       been written, about three slots, so the enable tests at a
+       ``DRAIN_TIME`` of 0 or 1 bring the chip up at 8 first. For an enable
        written during the init sweep, the model finds the slot of the
        sweep's end by counting clocks, which is one slot off when a waiting
        clock falls in between. It takes the specification's bound of
