@@ -636,12 +636,10 @@ class rdg_drain_model;
         model.dest_count[port][model.dest_of(item)][item.cls]--;
         model.port_queued[port]--;
         item.pending[port] = 1'b0;
+        item.lost_copies[port] = 1'b1;
+        model.lost++;
         lost_here++;
-        if (item.pending == '0) begin
-          model.cell_by_id.delete(item.id);
-          item.lost = 1;
-          model.lost++;
-        end
+        if (item.pending == '0) model.cell_by_id.delete(item.id);
       end
     end
     live = model.slices.live_in(group, row, output_number);

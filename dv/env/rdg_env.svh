@@ -547,7 +547,7 @@ class rdg_env;
 
   function void report();
     int total_busy = 0;
-    tb_info($sformatf("cells accepted %0d, delivered %0d, lost to reset %0d, model mismatches %0d",
+    tb_info($sformatf("cells accepted %0d, copies delivered %0d, copies lost %0d, model mismatches %0d",
                       model.accepted, model.delivered, model.lost, model.mismatches));
     if (model.all_latency_count > 0)
       tb_info($sformatf("latency header to retrieve: mean %.2f, max %0d slots over %0d cells",

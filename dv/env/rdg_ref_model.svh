@@ -213,6 +213,7 @@ class rdg_ref_model;
   int delivered;
   int delivered_port[NUM_PORTS];
   int accepted;
+  // copies lost to a reset, a reinit or an arrival of unknown fate
   int lost;
   int mismatches;
   int dirty_limit;
@@ -247,13 +248,14 @@ class rdg_ref_model;
   endfunction
 
   // Reset of the whole chip
+  // A reset loses the copies still queued. A multicast cell may have left
+  // at some of its outputs already, and those copies stay delivered.
   function void reset_core();
     foreach (cell_by_id[id]) begin
       rdg_cell item = cell_by_id[id];
-      if (item.pending != 0 && !item.lost) begin
-        item.lost = 1;
-        lost++;
-      end
+      item.lost_copies |= item.pending;
+      lost += $countones(item.pending);
+      item.pending = '0;
     end
     cell_by_id.delete();
     for (int index = 0; index < NUM_XP * XP_QUEUES; index++) xq[index].delete();
@@ -995,8 +997,8 @@ class rdg_ref_model;
         if (fates[group][row] == FATE_UNKNOWN) any_unknown = 1;
       end
       if (any_unknown) begin
-        item.lost = 1;
-        lost++;
+        item.lost_copies |= item.fan_out();
+        lost += $countones(item.fan_out());
       end else if (!any_accept) begin
         ingress[row].cell_dropped(item);
       end

@@ -311,8 +311,8 @@ class rdg_cell;
   int send_slot;
   int core_slot;
   bit accepted;
-  bit lost;
   bit [NUM_PORTS-1:0] pending;
+  bit [NUM_PORTS-1:0] lost_copies;
   int addr;
   bit immediate;
   bit flushed;
@@ -323,6 +323,18 @@ class rdg_cell;
     domain = -1;
     credited = 1;
     fault = "";
+  endfunction
+
+  // Ports of the fan-out, before the arrival checks filter it
+  function bit [NUM_PORTS-1:0] fan_out();
+    bit [NUM_PORTS-1:0] ports = '0;
+    if (marker) return ports;
+    if (!multicast) begin
+      ports[port] = 1'b1;
+      return ports;
+    end
+    for (int index = 0; index < NUM_OUTPUTS; index++) if (bitmap[index]) ports[group * NUM_OUTPUTS + index] = 1'b1;
+    return ports;
   endfunction
 
   function string describe();

@@ -234,6 +234,9 @@ class rdg_plane_bench;
     if (!expected_at(item, port))
       tb_error($sformatf("%s port %0d: %s read at a port it was not sent to", planes[plane].label, port, item.describe()));
     if (got[id][port]) tb_error($sformatf("%s port %0d: %s read twice", planes[plane].label, port, item.describe()));
+    if (item.lost_copies[port])
+      tb_error($sformatf("%s port %0d: %s read, though its copy there was counted lost", planes[plane].label, port,
+                         item.describe()));
     got[id][port] = 1'b1;
     key = flow_key(item, port);
     if (last_id.exists(key) && last_id[key] > id)
@@ -249,15 +252,15 @@ class rdg_plane_bench;
   endfunction
 
   // Every credited cell read once at each port of its fan-out, but for the
-  // cells that the model of its plane lost to a reset or flushed, and those
-  // that a test excuses
+  // copies that the model of its plane lost, the cells that it flushed and
+  // those that a test excuses
   function void final_check(ref bit excused[int unsigned]);
     int missing = 0;
     foreach (sent_cells[id]) begin
       rdg_cell item = sent_cells[id];
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (!expected_at(item, port) || got[id][port]) continue;
-        if (item.lost || item.flushed || excused.exists(id)) begin
+        if (item.lost_copies[port] || item.flushed || excused.exists(id)) begin
           copies_excused++;
           continue;
         end
@@ -269,8 +272,7 @@ class rdg_plane_bench;
     end
     if (missing > 0) tb_error($sformatf("%0d copies never read", missing));
     foreach (got[id])
-      if (got[id] != 0 && (sent_cells[id].lost || excused.exists(id)))
-        tb_error($sformatf("%s read though counted lost", sent_cells[id].describe()));
+      if (got[id] != 0 && excused.exists(id)) tb_error($sformatf("%s read though excused", sent_cells[id].describe()));
     tb_info($sformatf("scoreboard: %0d cells sent, %0d copies read, %0d excused, %0d switches of the egress reads",
                       cells_sent, copies_read, copies_excused, reads_total()));
   endfunction

@@ -66,7 +66,7 @@ package rdg_class_test_pkg;
     function void retire(ref rdg_cell queue[$]);
       while (queue.size() > 0) begin
         rdg_cell item = queue[0];
-        if (!item.lost && !(item.accepted && item.pending == '0)) break;
+        if (item.lost_copies == '0 && !(item.accepted && item.pending == '0)) break;
         void'(queue.pop_front());
       end
     endfunction

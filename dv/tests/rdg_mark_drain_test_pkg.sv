@@ -844,7 +844,7 @@ package rdg_mark_drain_test_pkg;
           tb_error($sformatf("port %0d: C = 1 left cells unmarked after the commit", port));
       end
       if (env.model.lost != lost_before)
-        tb_error($sformatf("%0d cells lost across the strobe", env.model.lost - lost_before));
+        tb_error($sformatf("%0d copies lost across the strobe", env.model.lost - lost_before));
       begin
         int counts[NUM_GROUPS];
         for (int group = 0; group < NUM_GROUPS; group++) begin
