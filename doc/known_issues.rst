@@ -168,13 +168,7 @@ at the top level. These checks were run in part or not at all:
        ``_s2``, ``_s3``). The two-plane tests run under coverage, but for
        ``plane2_marker_crc``, ``plane2_disable_abort`` and
        ``plane2_shaper_credit``, which have not been run under their
-       Verilator seeds since their stimulus was mended. Under coverage
-       ``plane2_reset_old`` fails under its Verilator seed 3263139167, and so
-       does the simulator with ``+seed=3263139167``: in slot 1361 the
-       scoreboard reads ten multicast cells of inputs 0, 1 and 7 that plane
-       X's model counts lost to the reset. It was not analysed, so the fault
-       may lie in the RTL, the model or the bench. Its coverage run is a
-       known failure (Tests that fail).
+       Verilator seeds since their stimulus was mended.
    * - RTL cover properties
      - The coverage report tells the RTL cover properties apart by module
        and source line (227 at the chip-test size) and lists each one that
@@ -382,9 +376,8 @@ Design limits found
 Tests that fail
 ---------------
 
-One run fails and is listed in ``dv/known_failures.txt``: the coverage run
-of ``plane2_reset_old`` under its Verilator seed (Two-plane tests, above).
-Under ``make test`` with the seed of its row the test passes.
+No test and no coverage run fails, so ``dv/known_failures.txt`` holds only
+mutants (Mutants that survive).
 
 Four chip tests that failed before now pass. ``mc_fence_resync_early``
 failed while the specification did not say which row takes the release

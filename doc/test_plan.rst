@@ -660,8 +660,10 @@ line cards:
   outside the cell's fan-out, or behind a later cell of its flow (input,
   port, unicast or multicast, sub-port and class; the cell numbers rise in
   the order the source made them). At the end every copy must have been
-  read, except those that the plane's model marks lost to a reset or
-  flushed, and no lost cell may be read.
+  read, except the copies that the plane's model marks lost and the cells
+  that it flushed. A reset loses only the copies still queued, so a
+  multicast cell can be read at one output and lost at another, and a
+  lost copy fails the run when it is read.
 * The bench predicts the drained bits itself, from the rule alone: the left
   bit of every input from the headers that the bench drove in each slot
   whose headers the instance takes, and the column of each output as empty
@@ -729,8 +731,9 @@ planes and all buffers have drained.
        switch-over to it and back
    * - ``plane2_reset_old``
      - every input leaves plane X within 8 slots, then X is reset while it
-       holds cells; the scoreboard expects exactly the cells that X's model
-       marks lost, and the readers move when X shows drained after the reset
+       holds cells; the scoreboard expects exactly the copies that X's model
+       marks lost, those still queued at the reset, and the readers move
+       when X shows drained after the reset
    * - ``plane2_disable_silent``
      - an input goes silent (idle slots on both planes) before a switch-over;
        no reader may leave plane X until the input is disabled there, and
@@ -922,11 +925,11 @@ Every two-plane test ran once under coverage on two cores
 (``make coverage 'COVERAGE_TESTS=plane2_*' COVERAGE_BUILD_JOBS=2 JOBS=2``),
 in 27 to 179 s each, before the stimulus of three of them was mended. Ten
 passed, ``plane2_disable_abort`` and ``plane2_shaper_credit`` failed as
-their stimulus then did, and ``plane2_marker_crc`` passed. ``plane2_reset_old`` failed under its
-Verilator seed (3263139167), and the simulator fails it the same way when
-given ``+seed=3263139167``: the scoreboard reads ten multicast cells in
-slot 1361 that plane X's model counts lost to the reset. Its coverage run
-is a known failure.
+their stimulus then did, ``plane2_marker_crc`` passed, and
+``plane2_reset_old`` failed on a fault of the scoreboard, which counted a
+reset's loss by cell rather than by copy. With the loss counted by copy it
+passes under its Verilator seed (3263139167), as in the simulator with
+``+seed=3263139167``.
 
 RTL cover properties
 ~~~~~~~~~~~~~~~~~~~~
