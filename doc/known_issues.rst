@@ -46,7 +46,8 @@ at the top level. These checks were run in part or not at all:
        out. No KLayout DRC or LVS was run.
    * - Synthesis of the instance
      - ``make synth`` and ``make synth_layout`` ran on the current RTL,
-       each with the machine to itself. The full size misses 533 MHz by
+       each with no other work on the machine but, beside one of them, one
+       coverage simulation of 46 s. The full size misses 533 MHz by
        132 ps (Targets not met). The layout size meets it by 57.7 ps,
        with its worst path from the slot timer's aligned flag to an egress
        credit flag, as before (README).
@@ -74,10 +75,13 @@ at the top level. These checks were run in part or not at all:
        slot, so no other chip test ran at gate level on this RTL.
    * - Full-size performance points
      - Every point of ``make perf`` and ``make perf-share`` ran to a result on
-       the RTL of this release before its last two RTL changes (each queue
-       bank's own phase copies and the removal of a credit-manager wire that
-       nothing read), which change no decision, credit or order. No point
-       was run again after those changes. The points ran with no other
+       the RTL of this release before its last three RTL changes. Two of
+       them (each queue bank's own phase copies and the removal of a
+       credit-manager wire that nothing read) change no decision, credit or
+       order. The third, the grant walker's choice from phase 5, moves only
+       an enable grant whose enable arrives in phase 6 or 7 of a slot in
+       which the walk chooses, which a point meets at most in its bring-up.
+       No point was run again after those changes. The points ran with no other
        simulation on the machine and at most two full-size runs at once
        (README). Two runs at 95 and 98% load side by side grow by about
        100 MB a minute each and would not have fit in the 23 GB machine, so
@@ -181,6 +185,14 @@ at the top level. These checks were run in part or not at all:
        that a test disabled, nor those of a fenced crosspoint's row, because
        the copies that the arrival checks filter are not seen outside. Such
        copies are still checked for duplicates and order when they are read.
+       A flush by a disable is recorded per cell, not per copy as a reset
+       or a reinit is, so once one output's copy of a multicast cell is
+       flushed the scoreboard excuses every unread copy of that cell, and a
+       copy missing at another output would pass. A cell sent to a plane
+       while that plane is in reset is dropped by the model without being
+       counted lost, so the scoreboard would report it as never read.
+       ``plane2_reset_old`` has every input leave the plane before its
+       reset, so no test sends one.
 
 Targets not met
 ---------------
@@ -188,7 +200,7 @@ Targets not met
 Two targets of the requirements are missed where they were measured.
 
 * The full-size instance misses 533 MHz in synthesis (``make synth``, with
-  the machine to itself), by 132 ps on the current RTL and by 123 ps, the
+  no other work on the machine but a short simulation), by 132 ps on the current RTL and by 123 ps, the
   best figure of five runs, on the RTL before the grant walker's choice from
   phase 5, which lies on none of the failing paths. Flat, the instance with sharing held 24.4 GB after 4 minutes and
   was stopped by the out-of-memory killer of the 23 GB machine, so the queue
