@@ -80,8 +80,7 @@ at the top level. These checks were run in part or not at all:
        credit-manager wire that nothing read) change no decision, credit or
        order. The third, the grant walker's choice from phase 5, moves only
        an enable grant whose enable arrives in phase 6 or 7 of a slot in
-       which the walk chooses, which a point meets at most in its bring-up.
-       No point was run again after those changes. The points ran with no other
+       which the walk chooses. No point was run again after those changes. The points ran with no other
        simulation on the machine and at most two full-size runs at once
        (README). Two runs at 95 and 98% load side by side grow by about
        100 MB a minute each and would not have fit in the 23 GB machine, so
