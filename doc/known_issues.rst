@@ -138,14 +138,17 @@ at the top level. These checks were run in part or not at all:
        each coverage test as an ordinary job, so coverage no longer sets the
        time. With plane switch-over (640 jobs, 27 chip tests more) a run on
        the idle machine took 40.4 minutes and 291 minutes of processor time,
-       which alone needs 36 minutes of eight cores. The current 674 jobs
-       (the split link's tests, the two-plane coverage runs and the new
-       tests, proofs and mutants) took 41.6 minutes on the idle machine (665
-       passed, 9 known). The aim is missed with 40.4 minutes as its best
-       figure with every check kept. No check was shortened or dropped. The
-       two-plane coverage runs hold two job slots, as in ``make test``,
-       although under Verilator each holds some 230 MB. ``.ci/times.tsv``
-       holds the times of the 674-job run.
+       which alone needs 36 minutes of eight cores. The 674 jobs of the
+       run after that (the split link's tests, the two-plane coverage runs and
+       the new tests, proofs and mutants) took 41.6 minutes. The current 683
+       jobs (the enable walk's three chip tests, one more coverage run and
+       five mutants more) took 38.1 minutes (2,285 s) on the idle machine,
+       with 675 passed and 8 known, and 251 minutes of processor time. The
+       aim is missed with 38.1 minutes as its best figure with every check
+       kept. No check was shortened or dropped. The two-plane coverage runs
+       hold two job slots, as in ``make test``, although under Verilator
+       each holds some 230 MB. ``.ci/times.tsv`` holds the times of the
+       683-job run.
    * - Proofs of the shaping buckets
      - The count bound, the update arithmetic and the conformance of the
        shaper are proven for every depth by induction at the formal size,
