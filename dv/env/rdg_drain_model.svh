@@ -819,25 +819,21 @@ class rdg_drain_model;
     return (group * NUM_OUTPUTS + index / NUM_SUBPORTS) * NUM_SUBPORTS + index % NUM_SUBPORTS;
   endfunction
 
-  // The first domain in domain order that waits for its enable grant
-  function bit first_fresh(bit [NUM_PORTS-1:0] enables, output int row, output int domain);
-    row = -1;
-    domain = -1;
-    for (int candidate = 0; candidate < NUM_INPUTS; candidate++)
-      for (int index = 0; index <= NUM_OUTPUTS * NUM_SUBPORTS; index++)
-        if (walk_fresh(enables, candidate, row_domain(candidate, index))) begin
-          row = candidate;
-          domain = row_domain(candidate, index);
-          return 1;
-        end
-    return 0;
-  endfunction
-
   // The first waiting domain of one row
   function int first_fresh_in_row(bit [NUM_PORTS-1:0] enables, int row);
     for (int index = 0; index <= NUM_OUTPUTS * NUM_SUBPORTS; index++)
       if (walk_fresh(enables, row, row_domain(row, index))) return row_domain(row, index);
     return -1;
+  endfunction
+
+  // The first domain in domain order that waits for its enable grant
+  function bit first_fresh(bit [NUM_PORTS-1:0] enables, output int row, output int domain);
+    for (row = 0; row < NUM_INPUTS; row++) begin
+      domain = first_fresh_in_row(enables, row);
+      if (domain >= 0) return 1;
+    end
+    row = -1;
+    return 0;
   endfunction
 
   function bit revoke_in(int u);
