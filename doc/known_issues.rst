@@ -144,11 +144,15 @@ at the top level. These checks were run in part or not at all:
        jobs (the enable walk's three chip tests, one more coverage run and
        five mutants more) took 38.1 minutes (2,285 s) on the idle machine,
        with 675 passed and 8 known, and 251 minutes of processor time. The
-       aim is missed with 38.1 minutes as its best figure with every check
-       kept. No check was shortened or dropped. The two-plane coverage runs
+       next run of the same jobs, with ``.ci/times.tsv`` rewritten from that
+       run so that the runner ordered them by their measured times, took
+       29.9 minutes (1,795 s) and 221 minutes of processor time, with the
+       same results. That is 5 s inside the aim, from one run, so a slower
+       machine or a few more checks will miss it again. No check was
+       shortened or dropped. The two-plane coverage runs
        hold two job slots, as in ``make test``, although under Verilator
        each holds some 230 MB. ``.ci/times.tsv`` holds the times of the
-       683-job run.
+       683-job run of 38.1 minutes, which ordered the 29.9-minute run.
    * - Proofs of the shaping buckets
      - The count bound, the update arithmetic and the conformance of the
        shaper are proven for every depth by induction at the formal size,
@@ -199,7 +203,8 @@ at the top level. These checks were run in part or not at all:
 Targets not met
 ---------------
 
-Two targets of the requirements are missed where they were measured.
+One target of the requirements is missed where it was measured, and one aim is
+met only narrowly.
 
 * The full-size instance misses 533 MHz in synthesis (``make synth``, with
   no other work on the machine but a short simulation), by 132 ps on the current RTL and by 123 ps, the
@@ -218,8 +223,8 @@ Two targets of the requirements are missed where they were measured.
   copy of the decision per bank loaded where the arbiter loads its own, or a
   layout of the banks as hard blocks with their own input timing, is the
   next one. The layout size (``make synth_layout``) meets the clock by 57.7 ps on the current RTL. Every unit alone meets the clock.
-* ``make ci`` takes longer than its aim of 30 minutes (Time of a CI run,
-  above).
+* ``make ci`` met its aim of 30 minutes in the last idle run by only 5 s,
+  after a run of the same jobs took 38.1 minutes (Time of a CI run, above).
 
 The throughput points at 95 and 98% load, which missed over 20,000-slot
 windows because even an ideal output-queued switch was still filling its
