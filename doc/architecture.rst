@@ -120,7 +120,10 @@ then ends at one register input per bit in each bank, with nearly the whole
 clock to get there, and the logic of a bank starts at a register of its
 own. The copies carry a keep attribute, because synthesis would otherwise
 merge equal registers back into one. The other units take the phase from
-the timer directly.
+the timer directly. The decision of an output reaches the 16 banks of its
+column in the same way: its arbiter keeps one register copy of the decision
+per bank, loaded in the same clock as its own decision register, so each
+copy drives the decision input of one bank.
 
 This is the budget behind the two-slot core share of the round trip, for
 unicast and multicast alike. A

@@ -3024,8 +3024,11 @@ rdg_oarb            rdg_qm, rdg_mcam     pick_t [NUM_OUTPUTS]    1             d
                                                                                the slot's decision, for
                                                                                lookups beside the
                                                                                context read
-rdg_oarb            rdg_qm, rdg_ecrd,    decision_t              4             one decision per output
-                    rdg_icrd, rdg_mcam
+rdg_oarb            rdg_ecrd, rdg_icrd,  decision_t              4             one decision per output
+                    rdg_mcam             [NUM_OUTPUTS]
+rdg_oarb            rdg_qm               decision_t              4             the same decision, one
+                                         [o][NUM_BANK_GROUPS]                  register copy per queue
+                                                                               bank of column o
 rdg_qm              rdg_mcam             mc_head_t [o][i]        2 (until the  head address of the
                                                                  next 1)       multicast queue of the
                                                                                picked class, valid when

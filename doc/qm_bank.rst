@@ -67,6 +67,10 @@ phase and aligned flag. ``look_i`` still comes from the recall unit, whose
 look is the timer's phase 7 and feeds only the mark and arrival bits of the
 sharing block.
 
+The decision reaches the banks in the same way. The arbiter of column o keeps
+one copy of its decision register per bank of the column, loaded in the same
+clock, so each copy drives the ``decision_i`` of one bank.
+
 A change of a row's multicast area empties that row's pools in the clock after
 it: the free list is emptied and the fresh pointer restarts at the new area.
 This is what a direct write of ``MC_AREA[i]`` while input i is disabled needs,
@@ -445,7 +449,9 @@ arrival_i               in     arrival_t [NUM_INPUTS-1:0]                   vali
 mc_alloc_i              in     mc_alloc_t [NUM_INPUTS-1:0]                  valid during phase 7
 subport_mode_i          in     port_mode_e [NUM_OUTPUTS-1:0]                changes only while idle
 mc_area_i               in     logic [NUM_INPUTS-1:0][COUNT_W-1:0]          M_i, changes only while idle
-decision_i              in     decision_t [NUM_OUTPUTS-1:0]                 valid during phase 4
+decision_i              in     decision_t [NUM_OUTPUTS-1:0]                 valid during phase 4, one copy of
+                               [NUM_BANK_GROUPS-1:0]                        the decision of output o per bank,
+                                                                            bank (g, o) reads [o][g]
 reinit_i                in     logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]      during phase 7, one clock
 scrub_enable_i          in     logic
 occ_query_i             in     occ_query_t                                  valid during phase 0

@@ -104,6 +104,7 @@ module formal_oarb
   logic context_parity;
   pick_t pick;
   decision_t decision;
+  decision_t [NUM_BANK_GROUPS-1:0] bank_decision;
 
   rdg_oarb u_oarb (
       .clk_i           (clk_i),
@@ -130,6 +131,7 @@ module formal_oarb
       .shaped_o        (),
       .pick_o          (pick),
       .decision_o      (decision),
+      .bank_decision_o (bank_decision),
       .drained_o       ()
   );
 
@@ -157,6 +159,13 @@ module formal_oarb
 
   always_ff @(posedge clk_i) begin
     if (phase[PH_DECIDE_START]) sample_q <= nonempty_i;
+  end
+
+  // Every queue bank's copy equals the decision
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+      a_bank_copies : assert (bank_decision == {NUM_BANK_GROUPS{decision}});
+    end
   end
 
   always_ff @(posedge clk_i) begin

@@ -121,6 +121,7 @@ module formal_oarb_shaped
       .shaped_o        (),
       .pick_o          (),
       .decision_o      (decision),
+      .bank_decision_o (),
       .drained_o       ()
   );
 

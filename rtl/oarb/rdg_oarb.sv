@@ -47,6 +47,7 @@ module rdg_oarb
     output logic                                        shaped_o,
     output pick_t                                       pick_o,
     output decision_t                                   decision_o,
+    output decision_t  [NUM_BANK_GROUPS-1:0]            bank_decision_o,
     output logic                                        drained_o
 );
 
@@ -85,6 +86,7 @@ module rdg_oarb
   logic      [    INPUT_W-1:0]                                  winner_row;
   share_flags_t [NUM_INPUTS-1:0]                                chosen_flags;
   share_flags_t                                                 winner_flags;
+  decision_t                                                    decision_new;
   decision_t                                                    decision_q;
   logic                                                         served;
 
@@ -347,31 +349,49 @@ module rdg_oarb
       CompareWidth'(contention_q) >= CompareWidth'(threshold_q);
 
   // Decision
+  assign decision_new = '{
+      valid: aligned_i & winner_valid,
+      discard: discard_q,
+      cell_type: dest_q[MC_DEST] ? CELL_MULTICAST : CELL_UNICAST,
+      row: winner_row,
+      subport: chosen_subport,
+      cls: chosen_class,
+      contended: contended,
+      lend: winner_flags.lend,
+      take: winner_flags.take
+  };
+
+  // Decision copies, one per queue bank of the column
+  // The full instance builds its queue banks as one kept module, which is not buffered at its
+  // ports, so each bank reads a register of its own. The keep attribute stops synthesis from
+  // joining the copies again.
+  (* keep *) decision_t [NUM_BANK_GROUPS-1:0] bank_decision_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      decision_q <= '0;
+      decision_q      <= '0;
+      bank_decision_q <= '0;
+    end else if (phase_i[PH_DECISION-1]) begin
+      decision_q      <= decision_new;
+      bank_decision_q <= {NUM_BANK_GROUPS{decision_new}};
     end else begin
-      decision_q.valid <= aligned_i & phase_i[PH_DECISION-1] & winner_valid;
-      if (phase_i[PH_DECISION-1]) begin
-        decision_q.discard   <= discard_q;
-        decision_q.cell_type <= dest_q[MC_DEST] ? CELL_MULTICAST : CELL_UNICAST;
-        decision_q.row       <= winner_row;
-        decision_q.subport   <= chosen_subport;
-        decision_q.cls       <= chosen_class;
-        decision_q.contended <= contended;
-        decision_q.lend      <= winner_flags.lend;
-        decision_q.take      <= winner_flags.take;
+      decision_q.valid <= 1'b0;
+      for (int unsigned group = 0; group < NUM_BANK_GROUPS; group++) begin
+        bank_decision_q[group].valid <= 1'b0;
       end
     end
   end
 
   assign decision_o = decision_q;
+  assign bank_decision_o = bank_decision_q;
   assign served = decision_q.valid & phase_i[PH_DECISION];
 
   `RDG_ASSERT_INIT(a_queue_order, MC_DEST * NUM_CLASSES == UC_QUEUES && PH_DECIDE_START == 0)
   `RDG_ASSERT(a_phase_onehot, $onehot0(phase_i), clk_i, rst_ni)
   `RDG_ASSERT(a_sample_onehot, $onehot0(dest_q), clk_i, rst_ni)
   `RDG_ASSERT(a_decision_phase, decision_o.valid |-> phase_i[PH_DECISION], clk_i, rst_ni)
+  `RDG_ASSERT(a_bank_decision_copies, bank_decision_o == {NUM_BANK_GROUPS{decision_o}}, clk_i,
+              rst_ni)
   `RDG_ASSERT_KNOWN_IF(a_decision_known, decision_o, decision_o.valid, clk_i, rst_ni)
   `RDG_ASSERT(a_decision_row, decision_o.valid |-> chosen_rows[decision_o.row], clk_i, rst_ni)
   `RDG_ASSERT(a_winner_when_chosen,

@@ -1,15 +1,15 @@
 // Queue manager: one queue bank per four input rows and output column
 //
 // Arrivals are broadcast to every bank of their rows, and each bank takes the ones whose
-// fan-out names its column. Decisions go to every bank of their column, and only the bank
-// of the decided row acts on one. Store commands and arrival events are gathered here and
-// registered at the end of phase 7. The store commands are held through any waiting clocks
-// to the end of phase 0, and the events last the one clock after phase 7. A drain
-// reinitializes crosspoints at phase 7, and each bank reports the cells it lost. The
-// ingress credit manager looks up the area counters of one crosspoint per slot. The recall
-// unit tells every bank when to look, gathers their marks and offers the next marked domain
-// to the drain sequencer. Each bank keeps its own copy of the slot timer's phase and aligned
-// flag, loaded from the timer's next values.
+// fan-out names its column. Every bank of a column reads its own register copy of the
+// column's decision, and only the bank of the decided row acts on one. Store commands and
+// arrival events are gathered here and registered at the end of phase 7. The store commands
+// are held through any waiting clocks to the end of phase 0, and the events last the one
+// clock after phase 7. A drain reinitializes crosspoints at phase 7, and each bank reports
+// the cells it lost. The ingress credit manager looks up the area counters of one crosspoint
+// per slot. The recall unit tells every bank when to look, gathers their marks and offers
+// the next marked domain to the drain sequencer. Each bank keeps its own copy of the slot
+// timer's phase and aligned flag, loaded from the timer's next values.
 
 `include "rdg_assert.svh"
 
@@ -27,7 +27,7 @@ module rdg_qm
     input  mc_alloc_t  [  NUM_INPUTS-1:0]                                mc_alloc_i,
     input  port_mode_e [ NUM_OUTPUTS-1:0]                                subport_mode_i,
     input  logic       [  NUM_INPUTS-1:0][   COUNT_W-1:0]                mc_area_i,
-    input  decision_t  [ NUM_OUTPUTS-1:0]                                decision_i,
+    input  decision_t  [ NUM_OUTPUTS-1:0][NUM_BANK_GROUPS-1:0]           decision_i,
     input  pick_t      [ NUM_OUTPUTS-1:0]                                pick_i,
     input  mark_cfg_t  [ NUM_OUTPUTS-1:0]                                mark_cfg_i,
     input  logic       [ NUM_OUTPUTS-1:0][NUM_INPUTS-1:0]                reinit_i,
@@ -106,7 +106,7 @@ module rdg_qm
           .mc_alloc_i      (mc_alloc_i[Base+:BANK_ROWS]),
           .subport_mode_i  (subport_mode_i[column]),
           .mc_area_i       (mc_area_i[Base+:BANK_ROWS]),
-          .decision_i      (decision_i[column]),
+          .decision_i      (decision_i[column][group]),
           .pick_i          (pick_i[column]),
           .mark_cfg_i      (mark_cfg_i[column]),
           .reinit_i        (reinit_i[column][Base+:BANK_ROWS]),

@@ -109,6 +109,7 @@ module rdg_cicq
   pick_t [NUM_OUTPUTS-1:0] pick;
   mc_head_t [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] mc_head;
   decision_t [NUM_OUTPUTS-1:0] decision;
+  decision_t [NUM_OUTPUTS-1:0][NUM_BANK_GROUPS-1:0] bank_decision;
   logic [NUM_OUTPUTS-1:0] context_parity;
   logic [NUM_OUTPUTS-1:0] context_inject_done;
   logic [NUM_OUTPUTS-1:0][NUM_AREAS-1:0] area_credit;
@@ -311,7 +312,7 @@ module rdg_cicq
     .subport_mode_i(port_mode),
     .mc_area_i     (mc_area),
     .mark_cfg_i    (mark_cfg),
-    .decision_i    (decision),
+    .decision_i    (bank_decision),
     .pick_i        (pick),
     .reinit_i      (reinit),
     .scrub_enable_i(scrub_enable),
@@ -376,6 +377,7 @@ module rdg_cicq
       .shaped_o       (shaped[o]),
       .pick_o         (pick[o]),
       .decision_o     (decision[o]),
+      .bank_decision_o(bank_decision[o]),
       .drained_o      (drained[o])
     );
 

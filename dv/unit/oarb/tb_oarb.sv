@@ -38,6 +38,7 @@ module tb_oarb;
   logic                                        context_parity;
   pick_t                                       pick;
   decision_t                                   decision;
+  decision_t  [NUM_BANK_GROUPS-1:0]            bank_decision;
 
   // Sharing flags of the queue banks, drawn anew at the end of every phase 1 when
   // +share_flags is given, and the copy that the decision of the slot must carry
@@ -77,6 +78,7 @@ module tb_oarb;
       .shaped_o       (),
       .pick_o         (pick),
       .decision_o     (decision),
+      .bank_decision_o(bank_decision),
       .drained_o      (drained)
   );
 
@@ -402,6 +404,16 @@ module tb_oarb;
   function automatic void check_decision();
     int unsigned queue;
     int unsigned area;
+    // Every queue bank's copy carries the model's decision too
+    for (int unsigned group = 0; group < NUM_BANK_GROUPS; group++) begin
+      if (bank_decision[group].valid !== expected_valid ||
+          (expected_valid && bank_decision[group] !== expected)) begin
+        fail($sformatf("copy of bank group %0d: valid %b row %0d, model valid %b row %0d", group,
+                       bank_decision[group].valid, bank_decision[group].row, expected_valid,
+                       expected.row));
+        return;
+      end
+    end
     if (decision.valid !== expected_valid) begin
       fail($sformatf("decision valid %b, model %b", decision.valid, expected_valid));
       return;

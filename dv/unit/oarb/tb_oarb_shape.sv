@@ -63,6 +63,7 @@ module tb_oarb_shape;
       .shaped_o        (shaped),
       .pick_o          (pick),
       .decision_o      (decision),
+      .bank_decision_o (),
       .drained_o       (drained)
   );
 

@@ -33,6 +33,7 @@ module tb_qm;
   port_mode_e [ NUM_OUTPUTS-1:0]                                mode;
   logic       [  NUM_INPUTS-1:0][   COUNT_W-1:0]                mc_area;
   decision_t  [ NUM_OUTPUTS-1:0]                                decision;
+  decision_t  [ NUM_OUTPUTS-1:0][NUM_BANK_GROUPS-1:0]           bank_decision;
   mark_cfg_t  [ NUM_OUTPUTS-1:0]                                mark_cfg;
   logic                                                         inject_done;
   logic                                                         init_done;
@@ -57,6 +58,13 @@ module tb_qm;
   share_flags_t [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0][NUM_SUBPORTS-1:0] share_flags;
   recall_t                                                      recall;
 
+  // Every bank reads its own copy of its column's decision, as the arbiter registers them
+  always_comb begin
+    for (int column = 0; column < NUM_OUTPUTS; column++) begin
+      bank_decision[column] = {NUM_BANK_GROUPS{decision[column]}};
+    end
+  end
+
   rdg_qm u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -68,7 +76,7 @@ module tb_qm;
       .mc_alloc_i    (mc_alloc),
       .subport_mode_i(mode),
       .mc_area_i     (mc_area),
-      .decision_i    (decision),
+      .decision_i    (bank_decision),
       .pick_i        ('0),
       .mark_cfg_i    (mark_cfg),
       .reinit_i      (reinit),
