@@ -223,9 +223,11 @@ bits  field    meaning
 The CRC-4 uses x^4 + x + 1 (0x3), initial value 0xF, no reflection and no
 final XOR, so an all-zero field fails the check. The field is sampled every
 slot, whether or not the header is valid. Only the instance that owns output
-i reads the field of channel i, and it ignores the field while port i is
-disabled, judged by ``PORT_EN`` as in the Arrival path. In port mode
-unicast cells use area 0.
+i reads the field of channel i. It ignores the field while port i is
+disabled (``PORT_EN``, as in the Arrival path) and while a disable flushes
+output i (Drain and resync, Steps, step 3), in the same header slots in which
+the bit of output i is cleared from arriving headers. An ignored field is
+neither checked nor counted. In port mode unicast cells use area 0.
 
 The egress interface must report every slot. Areas whose total changed since
 they were last reported go first, in round-robin order over the five areas.
@@ -1142,8 +1144,9 @@ become the base. With S the cells sent, R the last reported total and N the
 new report's total, a report with ``(N - R) mod 256 > (S - R) mod 256`` frees
 more than was sent and is an egress overflow: sent and reported totals
 restart at N, so the area is back at its full limit, ``CNT_EGRESS_OVERFLOW`` counts and ``IRQ_STATUS.EGRESS_OVERFLOW``
-is set. A field with a bad check or an invalid area is dropped and counted in
-``CNT_ECF_ERROR`` with ``IRQ_STATUS.ECF_ERROR``.
+is set. A field that is not ignored (Egress credit field) but has a bad
+check or an invalid area is dropped and counted in ``CNT_ECF_ERROR`` with
+``IRQ_STATUS.ECF_ERROR``.
 
 Rate shaping
 ~~~~~~~~~~~~

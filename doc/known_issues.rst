@@ -347,14 +347,6 @@ Design limits found
        below the rule for the resize of a row in all four instances in
        ``plane2_mode_resize``. That test passed with its own seed and three
        others, but its margin was not analysed.
-   * - Egress credit fields during a flush
-     - The specification ignores an egress credit field only while its
-       port is disabled, but the header receiver also drops the fields of
-       an output that a disable is flushing, and does not count a bad one
-       in ``CNT_ECF_ERROR`` then. A report dropped so is healed by the later
-       running totals if the drain aborts, so no credit is lost, but the
-       specification does not say it and no test sends a field during a
-       flush. This was found by reading the RTL beside the specification.
    * - Split link unit
      - Where the specification was silent, the link unit and its
        testbench decide alike, so these points are not checked against a

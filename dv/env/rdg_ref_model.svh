@@ -424,11 +424,12 @@ class rdg_ref_model;
     return mod256(eg_sent[port][area] - eg_reported[port][area]) < cfg.eg_limit[port][area];
   endfunction
 
-  function void apply_field(int port, logic [15:0] word);
+  // Ignored while disabled or flushed
+  function void apply_field(int port, logic [15:0] word, bit flushing);
     egress_field_t field = word;
     int group = port / NUM_OUTPUTS;
     int area = field.area;
-    if (!cfg.enabled_in(group, port)) return;
+    if (!cfg.enabled_in(group, port) || flushing) return;
     if (!field_check_good(word) || area >= NUM_AREAS) begin
       coverage.event_cg.sample(4);
       counter[group][CNT_ECF_ERROR]++;
@@ -806,6 +807,7 @@ class rdg_ref_model;
     bit crc_seen[NUM_GROUPS];
     bit disabled_seen[NUM_GROUPS];
     bit multicast_seen[NUM_GROUPS];
+    bit field_flush[NUM_PORTS];
     bit decisions_live = aligned_before(core_slot);
     bit [NUM_OUTPUTS-1:0] column_busy[NUM_GROUPS];
     bit [NUM_OUTPUTS-1:0] column_doubt[NUM_GROUPS];
@@ -887,6 +889,9 @@ class rdg_ref_model;
         mismatches++;
       end
     end
+
+    // Flush state of the slot's headers, for its fields
+    for (int port = 0; port < NUM_PORTS; port++) field_flush[port] = flush_on[port];
 
     // Arrivals of slot u, against the occupancy before the departures of u
     for (int group = 0; group < NUM_GROUPS; group++) begin
@@ -1021,7 +1026,7 @@ class rdg_ref_model;
 
     // Egress credit fields of slot u serve the decisions of u + 1
     if (arrival_slot[ring] == core_slot && arrival_class[ring] != 0)
-      for (int port = 0; port < NUM_PORTS; port++) apply_field(port, field_word[ring][port]);
+      for (int port = 0; port < NUM_PORTS; port++) apply_field(port, field_word[ring][port], field_flush[port]);
 
     // Mark and fields of every egress header of slot u + 1
     if (aligned_before(slot))
