@@ -563,3 +563,12 @@ resize of a live port apply under the drain's hold and a direct write of
 the mode or area takes effect only on a disabled port. So m125, m127 and
 m128 change nothing that the pins can see, and only the unit testbench,
 which drives the settings itself, kills them.
+
+m130 to m133 are drawn from the arbiter's decision copies for the queue
+banks, and m134, which loads the copies one decision behind, was written by
+hand because the draw took no line of the copies but their reset. Each runs
+``oarb_random_subport_full``, and ``make mutants`` killed all five. A bank
+reads its copy only in phase 4, so a copy whose valid bit is wrong in
+another phase changes nothing that a chip test sees. The arbiter's
+assertion that every copy equals its decision, and the unit testbench's
+check of every copy against the model in phase 4, catch such faults.
