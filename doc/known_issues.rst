@@ -45,42 +45,36 @@ at the top level. These checks were run in part or not at all:
        output register stage and the wiring between the units were not laid
        out. No KLayout DRC or LVS was run.
    * - Synthesis of the instance
-     - ``make synth`` and ``make synth_layout`` ran on the current RTL,
-       each with no other work on the machine but, beside one of them, one
-       coverage simulation of 46 s. The full size misses 533 MHz by
-       132 ps (Targets not met). The layout size meets it by 57.7 ps,
-       with its worst path from the slot timer's aligned flag to an egress
-       credit flag, as before (README).
-   * - Layout with sharing and plane switch-over
-     - The units that sharing and plane switch-over changed, and that are
-       laid out alone, were laid out again (``make pnr_unit``) and met every
-       timing and routing target, and the equivalence checks of their
-       routed netlists passed. The ingress credit manager was laid out again
-       on the RTL with the grant walker's choice from phase 5 (``make
-       pnr_unit UNIT=icrd``, 447,296 cells), and every net is routed with no
-       router violation, setup and hold slack are positive at both corners,
-       and the equivalence check proved the routed netlist equal to its RTL
-       (``pnr/README.rst``). The recall
-       picker sits between the banks and the instance and is laid out with
-       no unit. It was synthesized alone (``make synth_unit UNIT=qm_recall``)
-       and meets the clock. The queue bank with its own phase copies was
-       not laid out again (``make pnr_unit UNIT=qm_bank`` was not run). The bank
-       alone meets the clock in synthesis by 10 ps at full size (``make
-       synth_unit UNIT=qm_bank``).
+     - ``make synth`` and ``make synth_layout`` ran on the current RTL with
+       nothing else on the machine. The full size misses 533 MHz by
+       80.1 ps (Targets not met). The layout size meets it by 44.3 ps, with
+       its worst path from the slot timer's phase register to an egress
+       credit counter (README). The whole queue manager alone (``make
+       synth_unit UNIT=qm`` and ``UNIT=qm_kept``) was not run on the
+       current RTL.
+   * - Layout of the units
+     - ``make pnr_units`` ran on the current RTL with nothing else on the
+       machine, and every unit it lays out met every target: every net
+       routed, no router violation, positive setup and hold slack at both
+       corners, and the routed netlist proved equal to its RTL
+       (``pnr/README.rst``). The recall picker sits between the banks and
+       the instance and is laid out with no unit. It was synthesized alone
+       (``make synth_unit UNIT=qm_recall``) and meets the clock.
    * - Gate-level runs
      - ``make gate`` ran on the current RTL and passed the reset check and
-       ``chip_uc_perm_rtt2`` (349,408 cells per instance). It runs one chip
+       ``chip_uc_perm_rtt2`` (348,702 cells per instance). It runs one chip
        test on the netlists, from unknown state rather than the random state
        of the test list, whose trial mode took 50 minutes to reach the first
        slot, so no other chip test ran at gate level on this RTL.
    * - Full-size performance points
      - Every point of ``make perf`` and ``make perf-share`` ran to a result on
-       the RTL of this release before its last three RTL changes. Two of
-       them (each queue bank's own phase copies and the removal of a
-       credit-manager wire that nothing read) change no decision, credit or
-       order. The third, the grant walker's choice from phase 5, moves only
-       an enable grant whose enable arrives in phase 6 or 7 of a slot in
-       which the walk chooses. No point was run again after those changes. The points ran with no other
+       the RTL of this release before its last four RTL changes. Three of
+       them (each queue bank's own phase copies, each arbiter's copies of its
+       decision for the banks, and the removal of a credit-manager wire that
+       nothing read) change no decision, credit or order. The fourth, the
+       grant walker's choice from phase 5, moves only an enable grant whose
+       enable arrives in phase 6 or 7 of a slot in which the walk chooses.
+       No point was run again after those changes. The points ran with no other
        simulation on the machine and at most two full-size runs at once
        (README). Two runs at 95 and 98% load side by side grow by about
        100 MB a minute each and would not have fit in the 23 GB machine, so
@@ -207,22 +201,22 @@ One target of the requirements is missed where it was measured, and one aim is
 met only narrowly.
 
 * The full-size instance misses 533 MHz in synthesis (``make synth``, with
-  no other work on the machine but a short simulation), by 132 ps on the current RTL and by 123 ps, the
-  best figure of five runs, on the RTL before the grant walker's choice from
-  phase 5, which lies on none of the failing paths. Flat, the instance with sharing held 24.4 GB after 4 minutes and
-  was stopped by the out-of-memory killer of the 23 GB machine, so the queue
-  bank is built once as a kept module for its 256 places, and nothing
-  buffers a net at its ports. The run before the phase copies missed by
-  130 ps on the slot timer's phase register into the phase inputs of the
-  kept banks. Every bank now loads its own copy of the phase from the
-  timer's next phase, and no path from the phase misses, but the runs miss
-  on the next border: an arbiter's decision register into the decision
-  inputs of the 16 banks of its column
-  (``gen_output[1].u_oarb.decision_q[10]`` to
-  ``u_qm.g_group[14].g_column[1].u_bank/decision_i[10]`` in the last run). The same step, a
-  copy of the decision per bank loaded where the arbiter loads its own, or a
-  layout of the banks as hard blocks with their own input timing, is the
-  next one. The layout size (``make synth_layout``) meets the clock by 57.7 ps on the current RTL. Every unit alone meets the clock.
+  nothing else on the machine) by 80.1 ps. Flat, the instance with sharing
+  held 24.4 GB after 4 minutes and was stopped by the out-of-memory killer
+  of the 23 GB machine, so the queue bank is built once as a kept module for
+  its 256 places, and nothing buffers a net at its ports. Every bank loads
+  its own copy of the slot timer's phase, and every arbiter keeps one copy of
+  its decision register per bank of its column, so no path from the phase or
+  the decision misses. The run misses on the next border of the kept bank:
+  the multicast area register of an input in the register block into the
+  area inputs of the banks of its row (``u_csr.u_config.mc_area_q[30]`` to
+  ``u_qm.g_group[0].g_column[0].u_bank/mc_area_i[30]``), which the bank reads
+  directly for the base of its fresh pointer and for the compare that empties
+  a row's pools when the area moves. Taking both from a registered copy of
+  the area in the bank, as its area sizes already are, or a layout of the
+  banks as hard blocks with their own input timing, is the next step
+  (``syn/README.rst``, Timing at full size). The layout size (``make
+  synth_layout``) meets the clock by 44.3 ps, and every unit alone meets it.
 * ``make ci`` met its aim of 30 minutes in the last idle run by only 5 s,
   after a run of the same jobs took 38.1 minutes (Time of a CI run, above).
 
@@ -305,16 +299,11 @@ Design limits found
        bank 38 more (settings copies and evaluator stages), about 58,900 in
        all against the plan's estimate of about 49,000.
    * - Size of the ingress credit manager
-     - Sharing grew its unit synthesis at full size from 392,332 to 515,258
-       cells (``make synth_unit UNIT=icrd``). Runs by module
-       (``SYNTH_BY_MODULE=1``, ``syn/README.rst``) put 116,080 of the growth
-       in the 16 coalescers, where the second increment bit of each unicast
-       domain turned the total's add into a sum of three operands, and
-       17,601 in the grant walker. The loan's second credit now enters the
-       add through the grant operand, and the flat run gives 448,531 cells
-       and meets 533 MHz by 15 ps. That is still 14% above the RTL before
-       sharing: about 11 cells per unicast domain for the select of the
-       grant operand and the walker's sharing grant. Only a grant that
+     - Sharing grew the unit: at full size it synthesizes to 452,586 cells
+       (``make synth_units``), 15% above the 392,332 of its RTL before
+       sharing, for about 11 cells per unicast domain in the coalescers (the
+       select of the grant operand, through which a loan's second credit
+       enters a domain total) and the grant walker's sharing grant. Only a grant that
        lands on an unfrozen domain in the slot of its loan takes the amount
        plus one. The specification sends grants only to frozen domains, so
        at chip level the case needs an exchange double error that drops a
