@@ -124,29 +124,18 @@ at the top level. These checks were run in part or not at all:
        are not built for coverage, because each would be a Verilator build
        of its own; the chip tests alone reach the 90% targets.
    * - Time of a CI run
-     - The requirements aim ``make ci`` at half an hour. Idle runs of
-       ``.ci/run`` from a clean clone took about 27 minutes for 317 checks
-       before congestion marking, 35.7 minutes for 375 with it and 42.0
-       minutes for 514 with sharing. The runner now starts every job by the
-       longest chain it heads, builds coverage first at full width and runs
-       each coverage test as an ordinary job, so coverage no longer sets the
-       time. With plane switch-over (640 jobs, 27 chip tests more) a run on
-       the idle machine took 40.4 minutes and 291 minutes of processor time,
-       which alone needs 36 minutes of eight cores. The 674 jobs of the
-       run after that (the split link's tests, the two-plane coverage runs and
-       the new tests, proofs and mutants) took 41.6 minutes. The current 683
-       jobs (the enable walk's three chip tests, one more coverage run and
-       five mutants more) took 38.1 minutes (2,285 s) on the idle machine,
-       with 675 passed and 8 known, and 251 minutes of processor time. The
-       next run of the same jobs, with ``.ci/times.tsv`` rewritten from that
-       run so that the runner ordered them by their measured times, took
-       29.9 minutes (1,795 s) and 221 minutes of processor time, with the
-       same results. That is 5 s inside the aim, from one run, so a slower
-       machine or a few more checks will miss it again. No check was
-       shortened or dropped. The two-plane coverage runs
-       hold two job slots, as in ``make test``, although under Verilator
-       each holds some 230 MB. ``.ci/times.tsv`` holds the times of the
-       683-job run of 38.1 minutes, which ordered the 29.9-minute run.
+     - The requirements aim ``make ci`` at half an hour. The runner starts
+       every job by the longest chain it heads, builds coverage first at full
+       width and runs each coverage test as an ordinary job, ordered by the
+       times of ``.ci/times.tsv``. The current 688 jobs took 30.1 minutes
+       (1,804 s) of wall clock from a clean clone with nothing else on the
+       8-core machine, 4 s beyond the aim, with 680 passed and 8 known. They
+       took 224 minutes of processor time, which alone fill 28 minutes of
+       eight cores, so the aim leaves almost no room. The best run, of the
+       683 jobs before the arbiter's five new mutants, took 29.9 minutes. No
+       check was shortened or dropped. ``.ci/times.tsv`` holds the times of
+       the 688-job run. The two-plane coverage runs hold two job slots, as in
+       ``make test``, although under Verilator each holds some 230 MB.
    * - Proofs of the shaping buckets
      - The count bound, the update arithmetic and the conformance of the
        shaper are proven for every depth by induction at the formal size,
@@ -198,7 +187,7 @@ Targets not met
 ---------------
 
 One target of the requirements is missed where it was measured, and one aim is
-met only narrowly.
+missed narrowly.
 
 * The full-size instance misses 533 MHz in synthesis (``make synth``, with
   nothing else on the machine) by 80.1 ps. Flat, the instance with sharing
@@ -217,8 +206,9 @@ met only narrowly.
   banks as hard blocks with their own input timing, is the next step
   (``syn/README.rst``, Timing at full size). The layout size (``make
   synth_layout``) meets the clock by 44.3 ps, and every unit alone meets it.
-* ``make ci`` met its aim of 30 minutes in the last idle run by only 5 s,
-  after a run of the same jobs took 38.1 minutes (Time of a CI run, above).
+* ``make ci`` misses its aim of 30 minutes by 4 s in the last run (30.1
+  minutes for 688 jobs), after 29.9 minutes for the 683 jobs before the
+  arbiter's five new mutants (Time of a CI run, above).
 
 The throughput points at 95 and 98% load, which missed over 20,000-slot
 windows because even an ideal output-queued switch was still filling its
