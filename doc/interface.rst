@@ -2711,8 +2711,15 @@ A memory word of a queue bank holds the fields of its ``BANK_ROWS`` rows at
 one output, each with its own check bits. An injection flips every field
 that the next write of the bank enables, and a scrubber write-back enables
 them all, so one injection can fence every row of the bank at that output.
-``RAM_ERROR_CAPTURE`` names the lowest failing row, and ``FENCE`` shows each
-fenced crosspoint, so software reads ``FENCE`` to find the rows to resync.
+An enqueue or dequeue checks only the field of its own row and a scrubber
+read checks every field, so the rows of one word can fail in separate reads;
+a read that finds failing rows not fenced before fences them and gives one
+report, counted once in ``CNT_RAM_DOUBLE``. ``RAM_ERROR_CAPTURE`` keeps the
+first double error until it is written, naming the lowest row that failed in
+that read, and of the lowest bank number (as in ``ERR_INJECT``) when several
+banks report in one clock; a double error in the clock of the write is
+captured. ``FENCE`` shows each fenced crosspoint, so software reads
+``FENCE`` to find the rows to resync.
 
 Reset
 -----
@@ -2807,7 +2814,8 @@ offset name                access reset        fields
 0x050  VIOLATION_CAPTURE   RO     0            [31] valid, [21:16] row, [11:8] output,
                                                [2:0] area; a write clears
 0x054  RAM_ERROR_CAPTURE   RO     0            [31] valid, [30] pointer memory, [21:16]
-                                               row, [11:8] output, [7:0] word; a write clears
+                                               row, [11:8] output, [7:0] word; keeps the
+                                               first double error (Errors), a write clears
 0x058  RECALL_IDLE         RW     0            [15:0] slots between recall looks, 0 turns
                                                recall off (Dynamic sharing)
 0x060  PLANE_LEFT_LO       RO     0            left bits of inputs 31 to 0 (Plane switch-over)
