@@ -129,15 +129,16 @@ at the top level. These checks were run in part or not at all:
        width and runs each coverage test as an ordinary job, ordered by the
        times of ``.ci/times.tsv``. The current 688 jobs took 30.1 minutes
        (1,804 s) of wall clock from a clean clone with nothing else on the
-       8-core machine, ordered by the times of the 683 jobs before them, and
-       27.9 minutes (1,672 s) in the next run, ordered by the times of the
-       first. Both ended with 680 passed and 8 known. The second took 206
-       minutes of processor time, which alone fill 26 minutes of eight
-       cores, so the aim leaves little room, and a slower machine or a few
-       more checks will miss it. No check was shortened or dropped.
-       ``.ci/times.tsv`` holds the times of the first of the two runs. The
-       two-plane coverage runs hold two job slots, as in
-       ``make test``, although under Verilator each holds some 230 MB.
+       8-core machine, ordered by the times of the 683 jobs before them, then
+       27.9 minutes (1,672 s) and 30.5 minutes (1,832 s) in two runs ordered by
+       the times of the first. All three ended with 680 passed and 8 known. The
+       two later runs took 206 and 197 minutes of processor time, which alone
+       fill 25 to 26 minutes of eight cores, so the run ends within a minute or
+       two of the aim either way: the two runs in the same order differed by
+       2.6 minutes. No check was shortened or dropped. ``.ci/times.tsv`` holds
+       the times of the first of the three runs. The two-plane coverage runs
+       hold two job slots, as in ``make test``, although under Verilator each
+       holds some 230 MB.
    * - Proofs of the shaping buckets
      - The count bound, the update arithmetic and the conformance of the
        shaper are proven for every depth by induction at the formal size,
@@ -189,7 +190,7 @@ Targets not met
 ---------------
 
 One target of the requirements is missed where it was measured, and one aim is
-met only narrowly.
+missed in two of the last three runs.
 
 * The full-size instance misses 533 MHz in synthesis (``make synth``, with
   nothing else on the machine) by 80.1 ps. Flat, the instance with sharing
@@ -208,8 +209,9 @@ met only narrowly.
   banks as hard blocks with their own input timing, is the next step
   (``syn/README.rst``, Timing at full size). The layout size (``make
   synth_layout``) meets the clock by 44.3 ps, and every unit alone meets it.
-* ``make ci`` met its aim of 30 minutes in the last run by 2.1 minutes,
-  after a run of the same jobs took 30.1 minutes (Time of a CI run, above).
+* ``make ci`` took 30.1, 27.9 and 30.5 minutes in its last three runs of the
+  same 688 jobs, so it misses its aim of 30 minutes in two of three; the best
+  figure is 27.9 minutes (Time of a CI run, above).
 
 The throughput points at 95 and 98% load, which missed over 20,000-slot
 windows because even an ideal output-queued switch was still filling its
