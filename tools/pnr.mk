@@ -9,10 +9,12 @@ PNR_TIMEOUT ?= 10800
 PNR_UNIT_TIMEOUT ?= 3600
 
 # The flow's synthesis step only copies our netlist, so every stage from the
-# floorplan on runs in the router.
+# floorplan on runs in the router. Before the fillers, the router repairs
+# timing on the extracted wires of the routed design (pnr_route_repair.tcl).
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=. FLOW_VARIANT=base \
-  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES)
+  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
+  PRE_FILLCELL_TCL=$(abspath tools/pnr_route_repair.tcl)
 
 # Runs at the layout size
 # cicq_layout is the whole instance. The units are synthesized again at the
