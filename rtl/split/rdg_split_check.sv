@@ -18,6 +18,8 @@ module rdg_split_check
   localparam int unsigned StreamWidth = NUM_PORTS + NUM_INPUTS * SPLIT_AREA_W;
   localparam int unsigned ChunkWidth = StreamWidth / 2;
 
+  // One CRC step over a chunk, bit by bit with the first bit at the top. It only
+  // defines the check: the logic uses the masks below.
   function automatic logic [SPLIT_CHECK_W-1:0] crc_chunk(logic [SPLIT_CHECK_W-1:0] crc_in,
                                                          logic [ChunkWidth-1:0] data);
     logic [SPLIT_CHECK_W-1:0] crc;
@@ -27,6 +29,46 @@ module rdg_split_check
       feedback = crc[SPLIT_CHECK_W-1] ^ data[i];
       crc = {crc[SPLIT_CHECK_W-2:0], 1'b0};
       if (feedback) crc = crc ^ SPLIT_CHECK_POLY;
+    end
+    return crc;
+  endfunction
+
+  // The step is linear in the check and the data, so each check bit is the parity of
+  // the data bits and check bits that reach it. These masks, found at elaboration, let
+  // each bit be one balanced XOR tree in place of a chain as long as the chunk.
+  typedef logic [SPLIT_CHECK_W-1:0][ChunkWidth-1:0] data_masks_t;
+  typedef logic [SPLIT_CHECK_W-1:0][SPLIT_CHECK_W-1:0] check_masks_t;
+
+  function automatic data_masks_t find_data_masks();
+    data_masks_t masks;
+    logic [SPLIT_CHECK_W-1:0] column;
+    masks = '0;
+    for (int k = 0; k < ChunkWidth; k++) begin
+      column = crc_chunk('0, ChunkWidth'(1) << k);
+      for (int j = 0; j < SPLIT_CHECK_W; j++) masks[j][k] = column[j];
+    end
+    return masks;
+  endfunction
+
+  function automatic check_masks_t find_check_masks();
+    check_masks_t masks;
+    logic [SPLIT_CHECK_W-1:0] column;
+    masks = '0;
+    for (int m = 0; m < SPLIT_CHECK_W; m++) begin
+      column = crc_chunk(SPLIT_CHECK_W'(1) << m, '0);
+      for (int j = 0; j < SPLIT_CHECK_W; j++) masks[j][m] = column[j];
+    end
+    return masks;
+  endfunction
+
+  localparam data_masks_t DataMasks = find_data_masks();
+  localparam check_masks_t CheckMasks = find_check_masks();
+
+  function automatic logic [SPLIT_CHECK_W-1:0] crc_fold(logic [SPLIT_CHECK_W-1:0] crc_in,
+                                                        logic [ChunkWidth-1:0] data);
+    logic [SPLIT_CHECK_W-1:0] crc;
+    for (int j = 0; j < SPLIT_CHECK_W; j++) begin
+      crc[j] = ^(data & DataMasks[j]) ^ ^(crc_in & CheckMasks[j]);
     end
     return crc;
   endfunction
@@ -53,8 +95,8 @@ module rdg_split_check
       partial_q <= '0;
       check_q   <= '0;
     end else begin
-      if (phase_i[1]) partial_q <= crc_chunk(SPLIT_CHECK_INIT, stream[StreamWidth-1-:ChunkWidth]);
-      if (phase_i[2]) check_q <= crc_chunk(partial_q, stream[ChunkWidth-1:0]);
+      if (phase_i[1]) partial_q <= crc_fold(SPLIT_CHECK_INIT, stream[StreamWidth-1-:ChunkWidth]);
+      if (phase_i[2]) check_q <= crc_fold(partial_q, stream[ChunkWidth-1:0]);
     end
   end
 
