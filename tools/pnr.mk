@@ -20,13 +20,15 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # cicq_layout is the whole instance. The units are synthesized again at the
 # layout size under names of their own, so a full-size run is never laid out.
 # The queue manager is laid out as one bank and its occupancy lookup; the
-# whole of it (qm) runs only by name.
-PNR_UNITS ?= oarb ecrd hdr_rx dsc ehb icrd fcx csr mcam drain qm_bank qm
+# whole of it (qm) runs only by name. The split link is the one block of the
+# RTL outside the instance (PNR_OUTSIDE).
+PNR_OUTSIDE ?= split_link
+PNR_UNITS ?= oarb ecrd hdr_rx dsc ehb icrd fcx csr mcam drain qm_bank qm $(PNR_OUTSIDE)
 
 $(foreach unit,$(PNR_UNITS), \
   $(eval syn.$(unit)_layout.top := $(syn.$(unit).top)) \
   $(eval syn.$(unit)_layout.files := $(syn.$(unit).files)) \
-  $(eval syn.$(unit)_layout.defines := RDG_SIZE_LAYOUT))
+  $(eval syn.$(unit)_layout.defines := $(syn.$(unit).defines) RDG_SIZE_LAYOUT))
 
 # Parts without a synthesis run of their own at full size
 syn.slot_timer_layout.top := rdg_slot_timer
@@ -118,15 +120,19 @@ endef
 
 .PHONY: pnr pnr_units pnr_unit pnr_synth pnr_equiv pnr_figures pnr_finish
 
-# Synthesis at the layout size, then the layout, its figures and equivalence
+# Synthesis at the layout size, then the layout, its figures and equivalence:
+# the whole instance, and each block of the RTL outside it. Every run goes to
+# its end before the table, which fails the target if any run fails or misses.
 PNR_SYNTH ?= 1
+PNR_WHOLE := cicq_layout $(addsuffix _layout,$(PNR_OUTSIDE))
 
 pnr:
 	@$(pnr_check_tools); $(synth_check_tools)
-	@$(if $(filter 1,$(PNR_SYNTH)),$(call synth_run,cicq_layout))
-	@$(call pnr_run,cicq_layout); $(call pnr_equiv,cicq_layout)
+	@$(foreach run,$(PNR_WHOLE), \
+	  $(if $(filter 1,$(PNR_SYNTH)),$(call synth_run,$(run));) \
+	  $(call pnr_run,$(run)); $(call pnr_equiv,$(run));) true
 	@$(PYTHON) scripts/pnr_figures.py --table $(PNR_DIR)/layout.tsv \
-	  --run cicq_layout:$(PNR_DIR)/cicq_layout --equiv cicq_layout:$(PNR_DIR)/cicq_layout/equiv
+	  $(foreach run,$(PNR_WHOLE),--run $(run):$(PNR_DIR)/$(run) --equiv $(run):$(PNR_DIR)/$(run)/equiv)
 
 # The same, unit by unit
 PNR_LAYOUT_UNITS ?= $(filter-out qm,$(PNR_UNITS)) qm_occupancy slot_timer

@@ -53,6 +53,12 @@ syn.mcam.files := $(SYNTH_UNIT_PREFIX) -f rtl/mcam.f
 syn.drain.top := rdg_drain
 syn.drain.files := $(SYNTH_UNIT_PREFIX) rtl/icrd/rdg_icrd_pkg.sv -f rtl/drain.f
 
+# The split link of the split build, at the split build's full size. No top
+# holds it yet (README, Features not yet built).
+syn.split_link.top := rdg_split_link
+syn.split_link.files := $(SYNTH_UNIT_PREFIX) -f rtl/split_units.f
+syn.split_link.defines := RDG_SPLIT
+
 # The recall picker sits in the queue manager outside the banks.
 syn.qm_recall.top := rdg_qm_recall
 syn.qm_recall.files := $(SYNTH_UNIT_PREFIX) -f rtl/qm.f
@@ -84,7 +90,7 @@ syn.cicq_layout.files := -f rtl/rdg_cicq.f
 syn.cicq_layout.defines := RDG_SIZE_LAYOUT
 syn.cicq_layout.timeout := $(SYNTH_TOP_TIMEOUT)
 
-SYNTH_UNITS ?= qm_bank oarb ecrd hdr_rx icrd fcx csr dsc ehb mcam drain
+SYNTH_UNITS ?= qm_bank oarb ecrd hdr_rx icrd fcx csr dsc ehb mcam drain split_link
 SYNTH_LARGE_UNITS ?= qm
 SYNTH_NAMED_UNITS ?= qm_recall qm_kept slot_timer
 
