@@ -52,5 +52,11 @@ export TNS_END_PERCENT = 100
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 10
 
+# The repair on the extracted wires of the routed design, before the fillers,
+# keeps the same margins. The flow drops its own margin variables after the
+# global route, so they are handed on under names of the project.
+export RDG_ROUTED_SETUP_MARGIN = $(SETUP_SLACK_MARGIN)
+export RDG_ROUTED_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
+
 # Figures per corner, unrouted nets and the routed check of every net
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_figures.tcl
