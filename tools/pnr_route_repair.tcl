@@ -12,7 +12,8 @@
 # figures take the larger count of that file and the route step's.
 #
 # Runs as the flow's PRE_FILLCELL_TCL, in the fill step's own process, after
-# the route step has written the routed design.
+# the route step has written the routed design. The margins are those of the
+# repairs before routing, which pnr/config.mk hands on to this step.
 
 set repair_drc $::env(REPORTS_DIR)/5_route_repair_drc.rpt
 close [open $repair_drc w]
@@ -21,7 +22,7 @@ set_propagated_clock [all_clocks]
 set_dont_use $::env(DONT_USE_CELLS)
 
 repair_routed_timing \
-  -setup_margin $::env(SETUP_SLACK_MARGIN) \
-  -hold_margin $::env(HOLD_SLACK_MARGIN) \
+  -setup_margin $::env(RDG_ROUTED_SETUP_MARGIN) \
+  -hold_margin $::env(RDG_ROUTED_HOLD_MARGIN) \
   -extract_args [list -ext_model_file $::env(RCX_RULES)] \
   -route_args [list -output_drc $repair_drc]
