@@ -121,8 +121,12 @@ status=$$?; echo $$status >$$run/exit_code; \
 [ $$status -eq 0 ] || { echo "error: synthesis of $(1) ended with exit code $$status, see $$run/synth.log"; grep -m 5 -E '^ERROR|error:' $$run/synth.log; }
 endef
 
+# The size column joins a run's defines with +.
+synth_empty :=
+synth_space := $(synth_empty) $(synth_empty)
+synth_size = $(or $(subst $(synth_space),+,$(strip $(syn.$(1).defines))),full)
 synth_table = $(PYTHON) tools/synth_summary.py --table $(SYNTH_DIR)/$(2).tsv \
-  $(foreach run,$(1),--run $(run):$(syn.$(run).top):$(or $(syn.$(run).defines),full):$(SYNTH_DIR)/$(run))
+  $(foreach run,$(1),--run $(run):$(syn.$(run).top):$(call synth_size,$(run)):$(SYNTH_DIR)/$(run))
 
 define synth_check_tools
 case "$(abspath $(SYNTH_DIR))" in $(abspath syn)|$(abspath syn)/*) echo "error: SYNTH_DIR must not be the constraints folder syn/"; exit 1;; esac; \
