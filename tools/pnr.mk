@@ -25,10 +25,10 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 PNR_OUTSIDE ?= split_link
 PNR_UNITS ?= oarb ecrd hdr_rx dsc ehb icrd fcx csr mcam drain qm_bank qm $(PNR_OUTSIDE)
 
-$(foreach unit,$(PNR_UNITS), \
+$(foreach unit,$(sort $(PNR_UNITS) $(PNR_OUTSIDE)), \
   $(eval syn.$(unit)_layout.top := $(syn.$(unit).top)) \
   $(eval syn.$(unit)_layout.files := $(syn.$(unit).files)) \
-  $(eval syn.$(unit)_layout.defines := $(syn.$(unit).defines) RDG_SIZE_LAYOUT))
+  $(eval syn.$(unit)_layout.defines := $(filter-out RDG_SIZE_%,$(syn.$(unit).defines)) RDG_SIZE_LAYOUT))
 
 # Parts without a synthesis run of their own at full size
 syn.slot_timer_layout.top := rdg_slot_timer
@@ -51,16 +51,21 @@ syn.cicq_chiptest.defines := RDG_SIZE_CHIPTEST
 syn.cicq_chiptest.timeout := $(SYNTH_TOP_TIMEOUT)
 
 # One layout run: $(1) is the synthesis run whose netlist is laid out
+# A run without a netlist leaves exit code 1 in its cleared folder, so the
+# runs after it still go and the table shows it as failed.
 define pnr_run
 run=$(PNR_DIR)/$(1); netlist=$(abspath $(SYNTH_DIR)/$(1)/$(syn.$(1).top).v); \
-test -s $$netlist || { echo "error: no netlist $$netlist, synthesis of $(1) did not finish"; exit 1; }; \
-rm -rf $$run && mkdir -p $$run && \
-echo "layout of $(1) ($(syn.$(1).top), $$(free -g | awk '/^Mem/ { print $$7 }') GB free)" && \
-( cd $$run && /usr/bin/time -v -o time.txt timeout --kill-after=60 $(or $(pnr.$(1).timeout),$(PNR_UNIT_TIMEOUT)) \
-    $(PNR_FLOW) DESIGN_NAME=$(syn.$(1).top) DESIGN_NICKNAME=$(1) SYNTH_NETLIST_FILES=$$netlist finish \
-    >flow.log 2>&1 ); \
-status=$$?; echo $$status >$$run/exit_code; \
-[ $$status -eq 0 ] || { echo "error: layout of $(1) ended with exit code $$status, see $$run/flow.log"; tail -n 5 $$run/flow.log; }
+rm -rf $$run && mkdir -p $$run; \
+if [ ! -s $$netlist ]; then \
+  echo "error: no netlist $$netlist, synthesis of $(1) did not finish"; echo 1 >$$run/exit_code; \
+else \
+  echo "layout of $(1) ($(syn.$(1).top), $$(free -g | awk '/^Mem/ { print $$7 }') GB free)"; \
+  ( cd $$run && /usr/bin/time -v -o time.txt timeout --kill-after=60 $(or $(pnr.$(1).timeout),$(PNR_UNIT_TIMEOUT)) \
+      $(PNR_FLOW) DESIGN_NAME=$(syn.$(1).top) DESIGN_NICKNAME=$(1) SYNTH_NETLIST_FILES=$$netlist finish \
+      >flow.log 2>&1 ); \
+  status=$$?; echo $$status >$$run/exit_code; \
+  [ $$status -eq 0 ] || { echo "error: layout of $(1) ended with exit code $$status, see $$run/flow.log"; tail -n 5 $$run/flow.log; }; \
+fi
 endef
 
 define pnr_check_tools

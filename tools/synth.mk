@@ -54,7 +54,7 @@ syn.drain.top := rdg_drain
 syn.drain.files := $(SYNTH_UNIT_PREFIX) rtl/icrd/rdg_icrd_pkg.sv -f rtl/drain.f
 
 # The split link of the split build, at the split build's full size. No top
-# holds it yet (README, Features not yet built).
+# holds it yet (known issues, Features not yet built).
 syn.split_link.top := rdg_split_link
 syn.split_link.files := $(SYNTH_UNIT_PREFIX) -f rtl/split_units.f
 syn.split_link.defines := RDG_SPLIT
