@@ -94,9 +94,9 @@ def run_figures(name, run_dir):
         raise ReportError(f"{run_dir}: the flow ended with exit code {status}")
     values = read_figures(report_path(run_dir, "6_figures.rpt"))
     # The route step and the repair after it each write the router's report of
-    # the violations left by their last routing. A repair round that does not
-    # gain is undone, so the kept route is that of one of the two, and the
-    # larger count stands.
+    # the violations of their last routing or check. A repair round that does
+    # not gain is undone, so the larger count stands and is never below that
+    # of the route that is kept.
     drc = max(count_drc(report_path(run_dir, "5_route_drc.rpt")),
               count_drc(report_path(run_dir, "5_route_repair_drc.rpt")))
     area = values["cell_area"] + values["macro_area"]
